@@ -1,0 +1,223 @@
+Architecture
+============
+
+Hisar-DSC is two blocks, the encoder ``hsr_enc`` and the decoder ``hsr_dec``,
+joined by a constant-rate link that only the testbench models. The encoder
+cuts every raster line into up to eight vertical slices and codes each slice
+in its own slice engine at one pixel per clock. Every slice line becomes one
+chunk of exactly its bit budget, and the chunk packer sends the chunks of a
+line in slice order on a 256-bit stream. The decoder hands each chunk to the
+matching slice engine, decodes at one pixel per clock per engine and
+reassembles raster lines at the full beat rate. The bitstream is defined in
+``bitstream.rst`` and the rate model in ``rate_control.rst``.
+
+Builds
+------
+
+Both builds come from the same RTL. The top-level parameters select them.
+
+==========================  ===========  ===========
+parameter                   large        small
+==========================  ===========  ===========
+``NUM_SLICES``              8            2
+``PIXELS_PER_BEAT``         8            2
+``MAX_SLICE_WIDTH``         960          1280
+largest line                7680         2560
+peak rate at 480 MHz        3.84 Gpx/s   0.96 Gpx/s
+product rate                2.654 Gpx/s  786 Mpx/s
+==========================  ===========  ===========
+
+The large build serves two 3840 x 3840 eyes at 90 Hz on one link, the small
+build one 2560 x 2560 panel at 120 Hz. The file lists ``rtl/hsr_enc.f`` and
+``rtl/hsr_dec.f`` hold the sources of each block. The parameter defaults give
+the large build, and the small build overrides the three parameters at the
+top.
+
+Each block has one clock ``clk`` and one active-low asynchronous reset
+``rst_n``, which is released through ``hsr_sync``. The APB4 port runs on
+``clk``. There is no clock crossing inside either block.
+
+Encoder
+-------
+
+::
+
+  s_axis --> splitter --> engine 0 .. S-1 --> chunk packer --> m_axis
+                              |
+  engine:  input FIFO -> colour fwd -> lookahead -> decision -> loop
+           -> substream coders -> balance FIFOs -> mux-word model -> rate buffer
+           rate control closes from the loop back to the decision
+
+=========================  ===================================================
+unit                       job
+=========================  ===================================================
+``hsr_enc_splitter``       routes each beat to its slice by position, marks
+                           frame and line starts with the bank parity, checks
+                           line length and frame start
+input FIFO                 one slice line per engine, a beat in, a pixel out
+``hsr_color_fwd``          YCoCg-R, or pass-through for YCbCr
+lookahead and decision     group assembly, flatness of the next group, BP
+                           offset ranking, cost estimates, ICH match, choice
+prediction loop            predictor select, quantize, reconstruct, clamp
+``hsr_linebuf``            previous reconstructed line, 38-bit pixels
+ICH                        32 entries in flops, move-to-front, lookup
+``hsr_rate_ctrl``          drain, fullness, region, QP, stuffing, coarse rule
+substream coders           prefix and suffix packing into 16-bit containers
+balance FIFOs              three per engine, on the RAM wrappers
+mux-word model             the decoder's request order, ``SSM_DELAY`` groups
+                           behind, with a fast line-end flush
+rate buffer                8 KB per engine, mux words gathered to 256 bits,
+                           each chunk padded to ``B(L)``
+``hsr_chunk_packer``       sends the chunks of a line in slice order
+``hsr_regs``               APB4, staging and banked configuration, status
+=========================  ===================================================
+
+The engine decides one group every three cycles. Group ``n`` is decided in
+one cycle with ``QP(n)`` and its coarse flag, and its three pixels then pass
+the prediction loop in the next three cycles while group ``n + 1`` is being
+decided. Work that needs neither the left neighbour nor ``QP(n)`` is done
+ahead in the lookahead: flatness, the BP ranking and the cost estimates use
+source pixels and the previous QP, and the ICH match is reduced to the best
+entry's error per pixel before ``QP(n)`` arrives, so only the threshold
+compare and the final select wait for it.
+
+The prediction loop closes on the left neighbour in one cycle for 12-bit
+samples (13-bit chroma). The three median outcomes and their residuals are
+formed in parallel, the select comes late, and the reconstruction is formed
+as the source plus a bounded quantization error instead of a dequantize then
+add chain. The above and above-left pixels, the source and the shifts arrive
+registered.
+
+The rate-control loop spans six cycles: group ``n - 2``'s last residual is
+registered two cycles before group ``n`` is decided. The group size is kept as
+a running maximum as pixels leave the loop, the region thresholds are
+compared against the group's bit count offset by the fullness already known,
+and the QP of each of the 16 regions is formed in advance, so the last step
+is a select.
+
+Decoder
+-------
+
+::
+
+  s_axis --> chunk demux --> engine 0 .. S-1 --> raster out --> m_axis
+  engine:  receive buffer -> funnel shifters and substream decoders
+           -> parsed-group FIFO -> loop (line buffer, ICH) -> colour inv
+           -> output buffer
+
+=========================  ===================================================
+unit                       job
+=========================  ===================================================
+``hsr_chunk_demux``        gives each chunk to its slice by order, checks
+                           ``tlast``, ``tkeep`` and the frame start
+receive buffer             8 KB per engine
+decoder front              three funnel shifters and substream decoders in
+                           parallel, one group per three cycles, the rate
+                           model for QP, coarse and stuffing
+decoder back               dequantize, predict, reconstruct and clamp in the
+                           one-cycle loop, ICH, line buffer
+``hsr_color_inv``          YCoCg-R inverse or pass-through
+output buffer              one slice line per engine
+``hsr_raster_out``         reads the slices in order at ``PIXELS_PER_BEAT``
+                           pixels per beat
+``hsr_regs``               as the encoder, with per-slice error status
+=========================  ===================================================
+
+The front needs ``QP(n)`` and the coarse flag before it can parse group
+``n``, so the rate model sits with the front. It parses ahead of the back into
+a parsed-group FIFO. A line starts once the start rule of
+``rate_control.rst`` holds, and from then on the front does not wait on the
+link.
+
+Raster output of line ``L`` starts once every slice ``s`` has written at least
+``W - (s + 1) x W / PIXELS_PER_BEAT + 1`` pixels of it, plus the output
+buffer's write-to-read latency and a margin of four pixels. After that it runs
+without a gap, because no engine stalls once started and every engine writes
+one pixel per clock while the output reads its slice later and faster.
+
+Shared units
+------------
+
+``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_ich``, the RAM wrappers, the
+register block and the configuration banks are the same modules on both sides.
+
+Memories
+--------
+
+Every array over 4,096 bits sits behind ``hsr_ram_sp`` (one port) or
+``hsr_ram_1r1w`` (one read and one write port). The wrappers tile the array
+onto ASAP7 macros and have our own simulation models with the macros' port
+behaviour: ``fakeram7`` is single-port with no write mask and
+``fakeregfile`` has one read and one write port.
+
+=================  ======  ===========================  =======================
+memory             side    logical size per engine      macros (large build)
+=================  ======  ===========================  =======================
+input FIFO         enc     960 x 36, 8 pixels a word    1R1W regfile tiles
+line buffer        both    960 x 38                     single-port, wide words
+rate buffer        both    256 x 256 (8 KB)             ``fakeram7_256x256``
+balance FIFOs      enc     3 x 9,216 bits               1R1W regfile tiles
+output buffer      dec     960 x 36, 8 pixels a word    1R1W regfile tiles
+=================  ======  ===========================  =======================
+
+The line buffer needs a read and a write every cycle. It is built on a
+single-port macro with words of several pixels, read ahead and written behind
+through registers, so each port cycle alternates between one word read and
+one word written. The small build's line buffer is 1280 x 38 bits.
+
+The ICH, the BP history, the lookahead window and the funnel shifters are
+flops.
+
+Flow control
+------------
+
+* Encoder input is ready unless the target slice FIFO is full, the block is in
+  reset or disabled, or a frame start waits for its bank. With the link
+  draining at the configured rate the FIFOs do not fill during an active line.
+* A slice engine advances all its stages on one enable. It stalls only when
+  its rate buffer lacks room for the next words, which the rate model rules out
+  while the link drains.
+* The chunk packer keeps strict order and starts chunk ``(L, s)`` only once
+  it is complete in the rate buffer.
+* The decoder accepts a beat unless the target receive buffer is full or the
+  block is in reset. The front stalls when its next word has not arrived. The
+  back stalls when the output buffer is full, so output backpressure reaches
+  the input.
+
+Configuration banks
+-------------------
+
+Registers are written into a staging copy. When a frame-start beat is
+accepted, the staging copy (or, while ``UPDATE_HOLD`` is set, the previous
+frame's settings) is stored into the bank of that frame's parity, and the
+frame-start marker carries the parity through the pipeline. Each unit reads
+the bank of the frame it works on. A bank stays busy until the last unit that
+reads it has finished its frame: the chunk packer in the encoder, the raster
+output in the decoder. A refused frame releases its bank at once, and a
+decoder restart releases the abandoned frame's bank once no unit reads it.
+A frame-start beat whose bank is still busy is held with ready low.
+
+Derived values (groups per line, the product ``W x bpp_x16``, ``X``, ``f``
+and ``Lmax``) are computed when a bank is loaded, over a few cycles and
+without a divide operator.
+
+Budgets
+-------
+
+* Clock: 480 MHz, 2,083 ps at the ASAP7 slow corner.
+* Line time: the product's 7680-pixel lines at 2.654 Gpx/s give ``T = 1389``
+  cycles, of which 960 are active at eight pixels per beat. The small build's
+  2560-pixel lines at 786 Mpx/s give ``T = 1562``.
+* Throughput: each engine takes one pixel per clock, so a 960-pixel slice
+  line takes 960 cycles, the active time of the line. Input ready stays high
+  because the FIFO of slice ``s`` holds at most the pixels received but not
+  yet coded, at most ``W - W / 8`` = 840 pixels.
+* Latency, large build: chunk ``(L, s)`` is complete about
+  ``120 s + 960 + P_enc`` cycles after line ``L`` starts, where ``P_enc``
+  includes the line-end flush. The link sends the chunks of a line back to back
+  at ``T / 8 = 174`` cycles each and starts at slice 0's chunk. Slice 7 of the
+  decoder then starts ``7 x 174 + D_dec`` later, and by the raster start rule
+  the output of the line starts at about ``960 + 1215 + P_enc + D_dec +
+  P_dec`` = 2175 cycles plus pipelines, against two line times (2,778). The
+  small build comes to about ``1280 + 781 + P_enc + D_dec + P_dec`` = 2061
+  plus pipelines, against 3,124.

@@ -1,0 +1,226 @@
+Rate control
+============
+
+Every slice line costs exactly its budget ``B(L)`` (``bitstream.rst``). The
+rate model decides, for each group, its QP, whether it is forced coarse and
+how many stuffing bits it carries. Encoder and decoder run the same model on
+the same state, so none of these is signalled except the flatness flag. The
+model is defined per slice line. Only the drain fraction and the colour
+history reach across lines.
+
+Notation
+--------
+
+* ``n``: group index within the line, ``0 .. G-1``. Group ``n`` has
+  ``p_n`` pixels: 3, except the last group, which has ``W - 3(G-1)``.
+* ``bpp_x16``: the rate in 1/16 bit per pixel.
+* ``M``: rate model size, ``I``: initial offset (registers).
+* ``X``, ``c``, ``f``: worst group content, coarse cost (18) and flush bound,
+  from ``bitstream.rst``.
+* ``QP_MAX = 2 x bd - 1``.
+
+Drain
+-----
+
+A 4-bit fraction ``fr`` is cleared at the start of every slice row and carried
+from group to group and from line to line. Group ``n`` drains::
+
+    t    = p_n x bpp_x16 + fr
+    d(n) = t >> 4
+    fr   = t & 15
+
+``D(n) = d(0) + ... + d(n)`` is the drain of the line up to group ``n``, and
+``D(G-1) = B(L)`` exactly. The largest drain of a group is 54 bits (18 bpp),
+and a full group at 8 bpp drains 24 bits.
+
+Fullness
+--------
+
+``len(n)`` is the number of bits of group ``n`` in all three substreams,
+stuffing included, and ``con(n)`` the same without stuffing. After group
+``n``::
+
+    pre  = F(n-1) + con(n) - d(n)
+    u(n) = max(0, -pre)            stuffing bits of group n
+    F(n) = pre + u(n)              so F(n) >= 0
+
+For ``n < 0`` the state is that of the line start: ``F = I``, ``D = 0`` and
+``con = 0``. ``F = I + P - D``, where ``P`` counts every bit the line has
+emitted so far.
+
+QP
+--
+
+QP of group ``n`` uses the state after group ``n - 2``::
+
+    Frc(n)    = F(n-2) + RAMP_STEP x max(0, n - G + 33)
+    region(n) = number of k in 0..14 with Frc(n) >= RC_TH[k]
+    act(n)    = ACT_DELTA  if con(n-2) >= ACT_TH, else 0
+    flat(n)   = FLAT_DELTA if the flatness flag of group n is set, else 0
+    QP(n)     = clamp(QP_BASE + RC_OFS[region(n)] + act(n) - flat(n), 0, QP_MAX)
+
+The ramp term raises the effective fullness over the last 32 groups of a line,
+so that QP rises gradually before the line-end bound forces coarse groups.
+``RC_OFS`` entries are signed. Software keeps ``RC_TH`` ascending. The region
+is defined as a count, so a table that is not ascending still gives a defined
+result.
+
+The QP gives the shifts ``q_k`` and the steps of ``bitstream.rst``.
+
+Flatness
+--------
+
+The encoder decides the flatness of group ``n + 1`` from its source pixels
+while it codes group ``n``, and sends it in group ``n``'s header. Group
+``n + 1`` is flat when, for every component, the range (largest minus
+smallest) of the coded source samples of its three pixels and of the last
+pixel of group ``n`` is at most the threshold::
+
+    thr = PQ_THR[Ymax >> (b_0 - 3)]   when PQ_EN is set
+    thr = FLAT_TH                     otherwise
+
+where ``Ymax`` is the largest component-0 sample of those four pixels. The
+PQ-aware table has eight entries indexed by luma level, because PQ-coded HDR
+text needs a far smaller threshold in the dark than in the highlights. The
+flatness of group 0 of a line, of the group after a coarse group, and of a
+group ``G`` past the line end is 0.
+
+Forced coarse groups
+--------------------
+
+Before group ``n`` is parsed, both sides decide whether it may be coded
+freely. Two groups are in flight at that point (``n - 1`` and ``n``), and only
+the state after ``n - 2`` is known::
+
+    Xp = 0        if n = 0
+         c        if group n-1 is coarse
+         X        otherwise
+    A  = max(0, F(n-2) + Xp - d(n-1))           with d(-1) = 0
+    E  = A + X - d(n)                           bound on F(n) if n is free
+
+    free(n) = (E <= M) and
+              (E + c x (G - 1 - n) - (B(L) - D(n)) <= I - f)
+
+A group that is not free is coarse. ``A`` bounds ``F(n-1)``, because stuffing
+only ever raises the fullness to zero. The first condition keeps ``F <= M``.
+The second says that the line still fits, flush included, if group ``n`` costs
+``X`` and every later group is coarse.
+
+Bounds
+------
+
+The configuration check at frame start (``interface.rst``) refuses any frame
+that breaks one of::
+
+    c x G + f <= Bmin          Bmin = floor(W x bpp_x16 / 16)
+    I >= f + c
+    M >= I + X
+    M <= 32767
+
+With ``W >= 192`` the first always holds: at 8 bpp ``c x G + f <= 18 x 64 +
+356 = 1,508 < 1,536``. The others are register constraints.
+
+Claim: ``0 <= F(n) <= M`` after every group, and the line's mux words fit in
+``B(L)``.
+
+* ``F >= 0`` by stuffing.
+* Invariant ``Inv(n)``: ``max(0, F(n) + c x (G-1-n) - (B(L) - D(n))) <= I - f``.
+  At the line start it is ``c x G + f <= B(L)``, given by the first check.
+  A free group ``n`` meets it by the second condition of ``free(n)``, because
+  ``F(n) <= max(0, E)``. A coarse group ``n`` costs ``c`` (more only through
+  stuffing, which stops at ``F = 0``), so ``F(n) <= max(0, F(n-1) + c - d(n))``
+  and ``Inv(n-1)`` carries over. The ``max(0, ...)`` side needs ``I >= f + c``.
+* At ``n = G-1`` the invariant reads ``F(G-1) <= I - f``, that is
+  ``P + f <= B(L)``: the content plus the flush fits the budget.
+* ``F(n) <= M``: a free group meets it by the first condition. A full coarse
+  group drains at least 24 bits and costs 18, so ``F`` does not rise. The last
+  group may be partial, but there ``F(G-1) <= I - f < M``.
+
+The padding of a chunk, ``B(L)`` minus its mux words, is therefore never
+negative.
+
+Headroom of the coarse rule
+---------------------------
+
+A full group at 8 bpp drains 24 bits and a coarse group costs 18, so every
+coarse group frees at least 6 bits. At group 0 the second condition reads
+``X + c x (G-1) + f <= B(L)``. For RGB 8 at 8 bpp this holds from
+``W = 224``. At the minimum width of 192 the first few groups of a line can be
+coarse at 8 bpp, until the fullness has room. At 10 bpp and above, and at the
+widths of the product (960 and 1280), group 0 is free.
+
+Decoder start rule
+------------------
+
+The decoder front consumes at most ``P(n-1)`` plus its fill (below
+``sum_s (Lmax_s + 48)``) before group ``n``, and ``P - D = F - I <= M - I``.
+A decoder engine therefore starts a line once it holds
+``min(B(L), M - I + f + START_EXTRA)`` bits of its chunk, where
+``START_EXTRA`` is a register. After that its front never waits on the link
+as long as the link delivers the chunk at least as fast as the engine drains
+it. With one slice the link can be slower than the engine (a chunk takes the
+whole line time); software then sets ``START_EXTRA`` to the bits that the link
+falls behind over the line, ``max(0, B - (T / S) x (bits per cycle of the
+link))`` rounded up.
+
+Default tables
+--------------
+
+The reset values of the registers are those of 8-bit RGB at 8 bpp. The
+defaults for other formats differ only where the table says.
+
+=================  ============================================================
+register           default
+=================  ============================================================
+``M``              8192
+``I``              6144
+``RC_TH[0..14]``   1024, 2048, 3072, 4096, 4608, 5120, 5376, 5632, 5888, 6144,
+                   6400, 6656, 6912, 7168, 7680
+``RC_OFS[0..15]``  -8, -6, -4, -3, -2, -1, 0, 0, 0, 1, 2, 3, 4, 5, 6, 8
+``QP_BASE``        ``max(0, 2 x bd - 6 - floor(bpp_x16 / 24))``
+``ACT_TH``         ``floor(bpp_x16 x 3 / 8)`` (twice a group's drain)
+``ACT_DELTA``      1
+``FLAT_DELTA``     4
+``FLAT_TH``        ``2 << (bd - 8)``: 2, 8, 32
+``PQ_THR[0..7]``   ``{1, 1, 2, 2, 4, 6, 8, 12} << (bd - 8)``
+``PQ_EN``          0
+``ICH_SHIFT``      1
+``RAMP_STEP``      16
+``START_EXTRA``    0
+=================  ============================================================
+
+``QP_BASE`` comes to 5 at 8 bpp on 8-bit sources and 8 at 10 bpp on 10-bit
+sources.
+
+Indexed colour history threshold
+--------------------------------
+
+The encoder may choose an entry for a pixel only when every component is
+within ``thr_k = (1 << q_k) >> ICH_SHIFT`` of the source, with ``q_k`` the
+shifts of the group's QP. ``ICH_SHIFT`` runs from 0 to 3, so the threshold
+never exceeds the step, and at QP 0 only exact matches qualify.
+
+Encoder mode decision
+---------------------
+
+The decision is the encoder's own, but the reference model follows it exactly
+so that chunks can be compared word for word. For a free group ``n``:
+
+1. ICH is feasible when ``ICH_EN`` is set and every pixel of the group has a
+   valid entry within ``thr_k`` of it in every component, in the history that
+   group ``n`` addresses. Each pixel takes the matching entry with the least
+   sum of absolute component differences, the lowest index on a tie. Its cost
+   is 18.
+2. The DPCM estimate applies the DPCM predictor of ``bitstream.rst`` with
+   source pixels in place of reconstructed pixels of the current line
+   (``prev`` stays the reconstructed previous line), quantizes the residuals
+   with the shifts of ``QPe = QP(n-1)`` (``QP(0)`` for group 0), and costs
+   ``2 + sum_k 3 x size_k``, ``size_k`` being the size of component ``k``'s
+   three quantized residuals.
+3. The BP offset is the ``o`` in 1 to 9 with the least sum of absolute
+   differences between the group's source pixels and ``bpsrc_o(x)`` over its
+   three pixels and three components, the smallest ``o`` on a tie, where
+   ``bpsrc_o(x)`` is the BP prediction of ``bitstream.rst`` with ``src`` in
+   place of ``rec``. Its estimate is ``7 + sum_k 3 x size_k`` on the same
+   terms as DPCM. BP is a candidate only when ``BP_EN`` is set.
+4. The mode with the least cost wins, ICH before DPCM before BP on a tie.
