@@ -215,8 +215,8 @@ Coarse   none                    no flatness flag is sent
 =======  ======================  =========================================
 
 A BP offset field of 9 to 15 is a slice error. The flatness flag of the last
-group of a line is written as 0 and ignored by the decoder. After a coarse
-group, and for group 0 of every line, the flatness of the next group is 0.
+group of a line is written as 0 and ignored by the decoder. Group 0 of every
+line, and every group that follows a coarse group, has flatness 0.
 
 Component element (DPCM and BP)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -303,7 +303,7 @@ YCbCr 12   73           66           66           346
 ``f = (Lmax_0 + 47) + (Lmax_1 + 47) + (Lmax_2 + 47)`` bounds the line-end
 flush below. The worst group content is
 ``X = 7 + sum_k (5 x (b_k + 1) + 1)``: 155 for RGB 8, 185 for RGB 10, 215 for
-RGB 12, 145, 160 and 175 for YCbCr 8, 10 and 12.
+RGB 12, 145, 175 and 205 for YCbCr 8, 10 and 12.
 
 Mux words
 ---------
@@ -387,3 +387,20 @@ Edge rules in one place
   reach.
 * Partial last group: padding pixels repeat source pixel ``W - 1``, are coded
   and applied to the history, and are not output.
+
+Slice errors
+------------
+
+A decoder that meets any of these in a slice flags a slice error:
+
+* a size outside ``0 .. smax_k``, a BP offset field of 9 to 15, or a coarse
+  code ``10``;
+* an ICH index to an invalid entry;
+* a word request past the end of the chunk, that is past ``B(L)`` or past the
+  bits that the chunk actually carried;
+* a chunk whose ``tlast`` or ``tkeep`` disagrees with ``B(L)``.
+
+The groups decoded before the failing group keep their pixels. From the
+failing group to the end of the slice row the slice outputs the fill value
+(zero samples) while still consuming its chunks, and it decodes normally
+again from the next slice row. Other slices are not affected.

@@ -145,7 +145,7 @@ Headroom of the coarse rule
 A full group at 8 bpp drains 24 bits and a coarse group costs 18, so every
 coarse group frees at least 6 bits. At group 0 the second condition reads
 ``X + c x (G-1) + f <= B(L)``. For RGB 8 at 8 bpp this holds from
-``W = 224``. At the minimum width of 192 the first few groups of a line can be
+about ``W = 224``. At the minimum width of 192 the first few groups of a line can be
 coarse at 8 bpp, until the fullness has room. At 10 bpp and above, and at the
 widths of the product (960 and 1280), group 0 is free.
 
@@ -174,8 +174,8 @@ register           default
 =================  ============================================================
 ``M``              8192
 ``I``              6144
-``RC_TH[0..14]``   1024, 2048, 3072, 4096, 4608, 5120, 5376, 5632, 5888, 6144,
-                   6400, 6656, 6912, 7168, 7680
+``RC_TH[0..14]``   512, 1536, 2560, 3584, 4096, 4608, 4864, 5120, 5376, 5632,
+                   5888, 6144, 6400, 6656, 7168
 ``RC_OFS[0..15]``  -8, -6, -4, -3, -2, -1, 0, 0, 0, 1, 2, 3, 4, 5, 6, 8
 ``QP_BASE``        ``max(0, 2 x bd - 6 - floor(bpp_x16 / 24))``
 ``ACT_TH``         ``floor(bpp_x16 x 3 / 8)`` (twice a group's drain)
@@ -190,7 +190,9 @@ register           default
 =================  ============================================================
 
 ``QP_BASE`` comes to 5 at 8 bpp on 8-bit sources and 8 at 10 bpp on 10-bit
-sources.
+sources. The thresholds put the regions with a zero offset between 4,864 and
+5,632 bits, below ``I - f - X`` for every format, so that the fullness settles
+where the line-end bound does not yet force coarse groups.
 
 Indexed colour history threshold
 --------------------------------
@@ -214,7 +216,8 @@ so that chunks can be compared word for word. For a free group ``n``:
 2. The DPCM estimate applies the DPCM predictor of ``bitstream.rst`` with
    source pixels in place of reconstructed pixels of the current line
    (``prev`` stays the reconstructed previous line), quantizes the residuals
-   with the shifts of ``QPe = QP(n-1)`` (``QP(0)`` for group 0), and costs
+   with the shifts of ``QPe = QP(n-1)`` (``QP(0)`` for group 0; the rate
+   model's ``QP(n-1)`` also when group ``n - 1`` was coarse), and costs
    ``2 + sum_k 3 x size_k``, ``size_k`` being the size of component ``k``'s
    three quantized residuals.
 3. The BP offset is the ``o`` in 1 to 9 with the least sum of absolute

@@ -1,0 +1,162 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported only faults they could show. A second reading of the plan and the
+requirements later added cases R13 to R17. Every finding below held for the
+plan. The table gives the failing case, its severity, the fix now in the
+specification, and the test or run that covers it. A covering entry that
+names a test that does not pass yet is listed in the known issues of the
+README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - 18 bpp on flat grey: once the fullness reaches zero, each group carries
+       about 48 stuffing bits in substream 0, and 12-bit chroma at QP 0 needs
+       three 13-bit suffixes plus a prefix. One 48-bit word per group feeds
+       neither, so the decoder misparses and the balance FIFO grows.
+     - serious
+     - A funnel shifter requests words until its fill covers the longest
+       element, up to two per group. Stuffing is split over the three
+       substreams and both sides derive its length.
+     - ``flat_18bpp`` and ``noise_12bit_qp0`` on both builds; fill assertion
+       in the decoder front's checker.
+   * - R2
+     - The coarse check counted one unknown group. With the remaining budget
+       exactly ``X + c (G - n) + f``, groups ``n - 1`` and ``n`` both cost
+       ``X`` and the line ends past its budget.
+     - serious
+     - The check accounts for both groups in flight, with ``c`` for group
+       ``n - 1`` when it was coarse, and starts from ``max(0, ...)`` because
+       stuffing lifts the fullness to zero.
+     - ``noise_8bpp`` on both builds; line-end assertion in the rate-control
+       checker; model check of ``P + f <= B(L)`` on every line.
+   * - R3
+     - Two-colour text in ICH mode with all indices in substream 0 leaves Co
+       and Cg empty for hundreds of groups, so a word requested early holds
+       bits the encoder has not coded.
+     - serious
+     - Every mode puts at least one bit into every substream (one index per
+       substream). ``SSM_DELAY = 120`` groups and the balance FIFOs are
+       sized from it.
+     - mux-word unit test; ``ich_text`` (known issue until the encoder's ICH
+       lands).
+   * - R4
+     - Small build, 18 bpp, costly left half of slice 1: a decoder that starts
+       on the first bits of its chunk outruns the link.
+     - serious
+     - A decoder engine starts a line once ``M - I + f`` bits of its chunk
+       have arrived, or the whole chunk.
+     - ``link_small_18bpp`` at the exact link rate.
+   * - R5
+     - An ICH entry within one step per coded component decodes to an RGB
+       error of twice the step.
+     - moderate
+     - The error bound applies to the coded samples, where quantization
+       happens. The testbench checks it there through the reversible
+       transform and reports the RGB error as a figure.
+     - sample-error check in every top-level test; RGB PSNR in the quality
+       report.
+   * - R6
+     - 7,740 bits rounded up to 968 bytes add 4 bits a line, about two line
+       times over a 3,840-line frame behind a link at the exact rate.
+     - serious
+     - Budgets are bit-exact, ``B(L)`` carries the fraction across lines, and
+       the link model carries chunk bits only.
+     - ``fraction_129`` (many lines at a narrow width, link at the exact
+       rate); the full 3,840-line run in ``make test-long``.
+   * - R7
+     - Two-line frames with the link held off: frame ``F + 2`` overwrites the
+       bank that frame ``F``'s chunks still need.
+     - serious
+     - A bank stays busy until the last unit reading it finishes its frame. A
+       frame start whose bank is busy is held.
+     - ``short_frames_backpressure``.
+   * - R8
+     - Raster start at ``W = 960``: slice 7's last word is read in the cycle
+       its last pixel is written, but it is readable only later.
+     - serious
+     - The raster start threshold adds the output buffer's write-to-read
+       latency and a margin of four pixels.
+     - Assertion in the raster output's checker; gapless output measured on
+       eight slices.
+   * - R9
+     - ``W = 8`` at 8 bpp gives a 64-bit budget, less than the initial words.
+     - moderate
+     - The minimum slice width is 192, where even an all-coarse line fits
+       with its flush. Narrower slices are refused at frame start.
+     - ``min_width`` and ``refused_width``.
+   * - R10
+     - BP at ``x = 0``: every offset saturates to the pixel being coded, which
+       the ranking scores as zero distortion.
+     - moderate
+     - At ``x = 0`` BP predicts from the above pixel, or the midpoint on the
+       row's first line, and the ranking uses the same rule.
+     - Reference model self-test; ``bp_left_edge`` (known issue until the
+       encoder's BP lands).
+   * - R11
+     - A coarse cost equal to the 8 bpp drain makes every line coarse from
+       group 0.
+     - serious
+     - A coarse group costs 18 bits against a drain of at least 24 at 8 bpp.
+     - Quality report with the fraction of coarse groups.
+   * - R12
+     - A straight rate-control chain after group ``n - 2``'s last residual
+       is about 6 ns, and the ICH state after ``n - 2`` exists too late for a
+       96-way match.
+     - serious
+     - Running size, region compares against precomputed offsets, per-region
+       QPs formed ahead, cost estimates from the previous QP. ICH indices
+       address the history after group ``n - 3``.
+     - ``make synth`` (not run yet).
+   * - R13
+     - ICH indices at a line start: the encoder, with the next line waiting,
+       addresses the history without the last two groups of the previous
+       line, while an idle decoder has applied them.
+     - serious
+     - Groups are counted across line ends within a slice row. The history
+       holds the updates of the last two groups in a queue that advances only
+       with groups.
+     - ``ich_line_start`` (known issue until the encoder's ICH lands).
+   * - R14
+     - Nothing bounded the fullness from above: the coarse check only guarded
+       the line budget, so a run of worst-case groups could take ``F`` far
+       above ``M`` and starve the decoder.
+     - serious
+     - A group is also coarse unless the bound on ``F(n)`` with both groups in
+       flight is at most ``M``.
+     - ``noise_18bpp_small``; ``F <= M`` assertion in the rate-control
+       checker and the model.
+   * - R15
+     - A refused frame never released its bank, so the input hung two frames
+       later.
+     - serious
+     - A refused frame releases its bank at once. A decoder restart releases
+       the abandoned frame's bank once no unit reads it.
+     - ``refused_then_three`` (decoder restart: not built yet).
+   * - R16
+     - A frame start during a multi-register update loads half old and half
+       new settings.
+     - serious
+     - ``CTRL.UPDATE_HOLD``: while set, a frame start reuses the previous
+       frame's complete settings.
+     - ``update_hold``.
+   * - R17
+     - With one slice the link is slower than the engine, so the raster
+       output overtakes the engine.
+     - moderate
+     - ``START_EXTRA`` raises the decoder's start threshold by the bits the
+       link falls behind over the line.
+     - ``one_slice_line_timing``.
+
+Rejected fix: basing ``QP(n)`` on the fullness after group ``n - 3`` would ease
+R12, but the requirements fix the lag at ``n - 2``.

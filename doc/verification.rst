@@ -1,0 +1,296 @@
+Verification
+============
+
+We verify ``hsr_enc`` and ``hsr_dec`` together in one C++ testbench. Both tops
+are compiled by Verilator (or by the simulator's Verilator-compatible front
+end) and run on one clock. The testbench drives pixels into the encoder,
+carries its chunks to the decoder over a model of the link, and checks the
+chunks and the decoded pixels against the reference model in ``dv/model``.
+Nothing in the testbench depends on the RTL beyond the ports and registers of
+``interface.rst``.
+
+Testbench
+---------
+
+The testbench is in ``dv/tb``. One executable, ``hsr_tb``, is built for each
+configuration and runs one named test per call.
+
+=====================  =======================================================
+part                   job
+=====================  =======================================================
+APB master             one per block, writes the shadowed registers from an
+                       ``hsr::Config``, reads them back, sets ``CTRL.ENABLE``
+                       and reads the status registers at the end
+pixel source           AXI4-Stream beats of ``PIXELS_PER_BEAT`` pixels at the
+                       chosen line timing, ``tuser`` on the first beat of a
+                       frame and ``tlast`` on the last beat of each line
+chunk monitor          compares every encoder output beat with the model's
+                       chunks: data within ``tkeep``, ``tkeep``, ``tlast`` and
+                       ``tuser``, and zero data in lanes with ``tkeep`` clear
+link model             carries the chunk bits to the decoder at the configured
+                       rate, or is bypassed with random stalls
+pixel monitor          compares every decoded sample with the model's
+                       ``decoded`` frame and checks ``tuser`` and ``tlast``
+quantization check     forward-transforms the decoded pixels and bounds their
+                       error against ``source_coded`` with the QP of each pixel
+stability check        a stalled output beat of either block must hold its
+                       payload and ``tvalid`` until it moves
+stand-ins              model-based blocks with the tops' ports, used to check
+                       the testbench itself and to run one RTL block alone
+=====================  =======================================================
+
+Reset is asserted asynchronously before the first clock edge and held for
+eight cycles. The tops are built with ``--x-assign unique`` and
+``--x-initial unique`` and run with ``+verilator+rand+reset+2``, so every flop
+that reset does not reach starts at a random value. A failed RTL assertion is
+counted as a test error instead of stopping the run, so that the test still
+reports its result. A cycle watchdog ends a test that stops making progress.
+
+Line timing
+~~~~~~~~~~~
+
+Two line timings are used:
+
+* Zero blanking. The source sends the lines back to back.
+* Product timing. The line time is the active time scaled by 1389/960 on the
+  large build and by 1562/1280 on the small build. The product geometry
+  (eight slices of 960 pixels, or two of 1280) gives exactly 1389 and 1562
+  cycles.
+
+An engine codes one pixel per clock, so a line of a slice needs about
+``3 x G`` cycles. The link rate is therefore set from the line time
+``T = max(input line time, 3 x G + 64)``. With fewer slices than pixels per
+beat the source runs ahead of the engines and input ready drops, which is
+expected.
+
+Link model
+~~~~~~~~~~
+
+The link carries exactly the chunk bits (``B(L)`` per chunk, no beat padding)
+at ``S x W x bpp_x16 / 16`` bits per line time. It starts 256 cycles after the
+first chunk of a frame is complete in the encoder output. A decoder beat is
+offered once the link has delivered its last bit. The test fails on:
+
+* underflow, when a bit is due on the link before the encoder has sent it;
+* overflow, when the link holds more than ``NUM_SLICES x 64 Kbit`` (the
+  encoder's rate buffers);
+* overrun, when the decoder leaves more than 4,096 delivered bits unaccepted,
+  because a real link cannot be stalled.
+
+When one chunk takes longer on the link than the engine needs to drain it,
+both blocks get ``START_EXTRA = max(0, B - W x r)`` rounded up, where ``r`` is
+the link's bits per cycle for one slice. The same value is written to the
+encoder, which ignores it.
+
+With backpressure on, the link model is bypassed. Both outputs see a random
+``tready`` (55 % on the encoder, 60 % on the decoder) and the chunk beats reach
+the decoder with a random ``tvalid`` (65 %), so stalls fall in the middle of
+chunks and lines.
+
+Configuration between frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When frame ``f + 1`` has a different configuration, the testbench writes it
+to both blocks once both have taken the start of frame ``f`` and the source is
+half way through it. The source holds the start of frame ``f + 1`` until the
+writes are done. The model codes frame ``f`` with the old configuration, so
+any early effect of the write shows up as a chunk mismatch.
+
+Closing checks
+~~~~~~~~~~~~~~
+
+After the last pixel both blocks must read ``ID``, ``VERSION`` and ``BUILD``
+as specified (checked at the start), ``STATUS`` with ``FRAME_DONE`` set and no
+error bit, ``FRAME_COUNT`` equal to the frames sent, ``CFG_REFUSAL`` and
+``SLICE_ERR`` zero, and ``irq`` low. Setting ``IRQ_ENABLE.FRAME_DONE`` must
+raise ``irq``, and clearing ``STATUS`` must drop it again.
+
+Quantization bound
+~~~~~~~~~~~~~~~~~~
+
+Each decoded pixel is forward-transformed and compared with the model's
+``source_coded``. The bound per component follows the group's mode and the
+shift ``q`` of ``pixel_qp``:
+
+======  ==========================================
+mode    bound on ``|coded - source|``
+======  ==========================================
+DPCM    ``2^(q-1)``, zero at ``q = 0``
+BP      ``2^(q-1)``, zero at ``q = 0``
+ICH     ``2^q >> ICH_SHIFT``
+coarse  ``2^(b_k - 1) - 1``
+======  ==========================================
+
+The RGB clamp of the inverse transform can move a pixel away from its coded
+value. A pixel that breaks the bound while one of its decoded RGB components
+sits at 0 or at the top value is counted as exempt and not failed. The count
+is printed.
+
+Tests
+-----
+
+Every test runs on both builds with fixed seeds. The ``make test`` suite uses
+small frames of two to six lines, except where a test needs more.
+
+=====================  =======================================================
+test                   checks
+=====================  =======================================================
+``basic_rgb8``         8-bit RGB at 8 bpp on every slice
+``first_line_group``   one-line slice rows, so every line is the first of its
+                       row; ``W = 200`` is not a multiple of 3 or 16
+``width_392``          a width that is not a multiple of 3 or 16, 10 bits
+``width_max``          one slice of ``MAX_SLICE_WIDTH``
+``noise_8bpp``         white noise at 8 bpp; the model must reach fullness
+                       region 15 or the test fails as a missed cover point
+``rate_129_narrow``    129/16 bpp over a 240-line slice row at ``W = 192``
+``rate_fraction_3``    a fractional rate on every slice
+``backpressure``       random stalls on both outputs, link bypassed
+``backpressure_12b``   the same with 12-bit YCbCr
+``mid_frame_write``    every shadowed register rewritten in the middle of
+                       frame 0, taking effect at frame 1
+``three_frames``       three frames back to back with one configuration
+``upper_bits``         random bits above the sample depth on the input
+``rgb10_160`` ..       the formats: RGB at 10 and 12 bits, YCbCr at 8, 10 and
+``ycbcr12_288``        12 bits, up to 18 bpp
+``pq_text_10b/12b``    PQ HDR text with ``PQ_EN`` set
+``ich_thrash_dpcm``    40 alternating colours with the colour history off
+``testsrc2_8b`` ..     ffmpeg's testsrc2, smptehdbars and mandelbrot at 8, 10
+``mandelbrot_12b``     and 12 bits
+``product_line``       product geometry and line timing
+``random_00`` .. 07    random slices, width, rate, depth, format, heights and
+                       image, with junk above the sample depth; every third
+                       test with backpressure
+=====================  =======================================================
+
+The RTL codes DPCM and coarse groups only for now, so the tests above clear
+``BP_EN`` and ``ICH_EN``. The following tests set them and are listed as known
+failures: they run and report, and they do not fail ``make test``.
+
+=====================  =======================================================
+test                   checks
+=====================  =======================================================
+``bp_text``            block prediction on text
+``ich_ui``             colour history on UI panels
+``ich_thrash``         33 or more alternating colours with BP and ICH on
+``bp_ich_pq_text``     every mode on PQ HDR text
+``bp_ich_random_0x``   random configurations with every mode
+=====================  =======================================================
+
+The ``make test-long`` suite holds a full product frame at product timing
+(3840 lines on the large build, 2560 on the small), 129/16 bpp over a
+3840-line slice row of 192 pixels, 64 lines with backpressure, sixteen larger
+random runs and the BP and ICH modes on wide frames. CI does not run it.
+
+Images
+~~~~~~
+
+The generators are part of the testbench, and ffmpeg renders its sources when
+a test runs. Nothing rendered is kept in the repository.
+
+==============  ===============================================================
+image           content
+==============  ===============================================================
+text            dark two-colour glyph strokes on a light page
+ui              flat panels with one-pixel borders and small icons
+pq_text         near-black background with bright and dim strokes at PQ code
+                values (scaled from 10 bits)
+gradient        smooth horizontal and vertical ramps
+noise           independent uniform samples
+ich_thrash      forty colours cycled so none returns within 32 distinct ones
+testsrc2        ffmpeg ``testsrc2``
+smptehdbars     ffmpeg ``smptehdbars``
+mandelbrot      ffmpeg ``mandelbrot``
+==============  ===============================================================
+
+ffmpeg writes ``rgb24`` at 8 bits and ``gbrp10le`` or ``gbrp12le`` at 10 and
+12 bits. A test whose image cannot be rendered fails. YCbCr tests convert the
+generated RGB with BT.709 weights.
+
+Corner cases
+------------
+
+* First line and first group of a slice row. ``first_line_group`` makes every
+  line a first line, and every test starts each line at group 0 with the
+  predicted sizes, fullness and mux-word fills at their start values.
+* ICH thrash with 33 or more colours. ``ich_thrash`` cycles 40 colours so that
+  every lookup misses and entry 31 is lost on every update.
+* Noise at 8 bpp. ``noise_8bpp`` must pin the fullness in region 15, which
+  forces coarse groups near the line end.
+* A 1/16 bpp fraction over a long slice row. ``rate_129_narrow`` (240 lines)
+  and ``rate_129_3840`` (3840 lines) use one narrow slice. Every chunk length
+  and ``tkeep`` is compared, and the testbench checks independently of the
+  model that the budgets of a slice row add up to ``floor(SH x W x bpp_x16 /
+  16)``.
+* Backpressure in the middle of a chunk, on both outputs.
+* A register write in the middle of a frame that must act only from the next
+  frame.
+* Widths that are not multiples of 3 or 16, the largest width and the
+  smallest (192).
+
+Cover points
+~~~~~~~~~~~~
+
+* Fullness region 15 reached (``noise_8bpp``, checked).
+* Coarse, DPCM, BP and ICH groups, counted from the model per frame and
+  printed with every test.
+* Stuffing bits and the least chunk padding, printed per frame.
+* Clamped RGB samples in the quantization check, printed.
+* Stalls in the middle of a chunk and of a line, by construction of the
+  backpressure tests.
+
+Targets and measurements
+------------------------
+
+Each test prints its measurements with the make target that ran it.
+
+========================  ==================================  ===============
+measurement               how                                 make target
+========================  ==================================  ===============
+input ready duty          beats accepted over cycles with     ``test``
+                          ``tvalid`` high, during active lines
+decoder output rate       pixels of a line over the cycles    ``test``
+                          from its first to its last beat
+latency                   first input beat of a line to its   ``test``
+                          first output beat, in line times
+link buffer peak          largest number of bits sent by the  ``test``
+                          encoder and not yet by the link
+RGB PSNR                  own computation and ffmpeg's        ``quality``
+                          ``psnr`` filter on the raw source
+                          and decoded images, which must
+                          agree within 0.01 dB
+line and branch coverage  Verilator ``--coverage-line`` over  ``coverage``
+                          the ``test`` suite, merged and
+                          annotated
+========================  ==================================  ===============
+
+Throughput and latency only mean something in tests without backpressure, and
+are not printed for the others. The targets are full input ready during active
+lines, ``PIXELS_PER_BEAT`` output pixels per clock within a line, and a latency
+below two line times at the product geometry and timing (``product_line``).
+
+Running
+-------
+
+=====================================  =======================================
+command                                does
+=====================================  =======================================
+``make -C dv test``                    builds both configurations and runs the
+                                       ``test`` suite
+``make -C dv test-long``               the long suite
+``make -C dv quality``                 PSNR of every image at four rates on
+                                       product-wide frames of 16 lines
+``make -C dv coverage``                the ``test`` suite with coverage
+``make -C dv selftest``                the testbench against its stand-ins,
+                                       clean and with planted faults
+``make -C dv test FRONTEND=simulator``  the same tests through the simulator's
+                                       front end
+``make -C dv test BLOCKS=dec``         the decoder RTL with a stand-in
+                                       encoder (``BLOCKS=enc`` the reverse)
+=====================================  =======================================
+
+Builds go to ``build/tb``. ``JOBS`` sets how many tests run at once (2 by
+default), ``SEED`` the random-reset seed and ``CONFIGS`` the builds. A test
+that fails prints its first difference as a case: build, configuration, seed,
+and the first differing chunk word (frame, line, slice, beat, byte lane,
+expected, got) or sample (frame, line, slice, position, expected, got). Its
+full log is in ``build/tb/<front end>/results/<suite>/<build>/<test>/log``.

@@ -1,0 +1,93 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace hsr {
+
+struct Build {
+  int num_slices, pixels_per_beat, max_slice_width;
+};
+
+constexpr Build kLargeBuild{8, 8, 960};
+constexpr Build kSmallBuild{2, 2, 1280};
+
+// CFG_REFUSAL bits
+enum : uint32_t {
+  kRefuseSlices = 1u << 0,
+  kRefuseWidth = 1u << 1,
+  kRefuseWidthAlign = 1u << 2,
+  kRefuseRate = 1u << 3,
+  kRefuseHeight = 1u << 4,
+  kRefuseDepth = 1u << 5,
+  kRefuseRateModel = 1u << 6,
+};
+
+struct Config {
+  int bit_depth = 8;  // 8, 10 or 12; any other value is the BIT_DEPTH code 3
+  bool ycbcr = false, pq_en = false, bp_en = true, ich_en = true;
+  int slices = 1, slice_width = 192, slice_height = 8, frame_height = 8, bpp_x16 = 128;
+  int model_size = 8192, init_offset = 6144, qp_base = 5, flat_delta = 4, act_delta = 1,
+      act_th = 48, ich_shift = 1, flat_th = 2, ramp_step = 16, start_extra = 0;
+  int rc_th[15] = {512,  1536, 2560, 3584, 4096, 4608, 4864, 5120,
+                   5376, 5632, 5888, 6144, 6400, 6656, 7168};
+  int rc_ofs[16] = {-8, -6, -4, -3, -2, -1, 0, 0, 0, 1, 2, 3, 4, 5, 6, 8};
+  int pq_thr[8] = {1, 1, 2, 2, 4, 6, 8, 12};
+
+  static Config defaults(int bit_depth, bool ycbcr, int bpp_x16);
+  uint32_t refusal(const Build& build = kLargeBuild) const;  // 0 when accepted
+};
+
+struct Frame {
+  int width = 0, height = 0;
+  std::vector<uint64_t> pix;  // raster, 36-bit bus pixels
+};
+
+struct Chunk {
+  int line = 0, slice = 0;  // line of the picture
+  uint32_t bits = 0;
+  std::vector<uint8_t> bytes;  // ceil(bits/8); chunk bit i is bit 7-(i&7) of bytes[i>>3]
+};
+
+enum Mode { kModeDpcm = 0, kModeBp = 1, kModeIch = 2, kModeCoarse = 3 };
+
+struct GroupInfo {
+  int line, slice, group, mode, qp, coarse;  // qp is the rate model QP(n), also for coarse groups
+};
+
+struct EncodeResult {
+  std::vector<Chunk> chunks;  // line by line, slice 0..S-1
+  Frame decoded;
+  std::vector<uint64_t> recon_coded;   // raster, hsr_cpix_t packing
+  std::vector<uint64_t> source_coded;  // raster, hsr_cpix_t packing
+  std::vector<uint8_t> pixel_qp;       // coarse pixels carry QP_MAX
+  std::vector<GroupInfo> groups;
+  long mode_count[4] = {0, 0, 0, 0};
+  long stuff_bits = 0;
+  int max_fullness = 0;
+  int min_padding = 1 << 30;
+};
+
+EncodeResult encode(const Config& cfg, const Frame& src);
+
+struct DecodeResult {
+  Frame decoded;
+  std::vector<bool> slice_error_rows;  // index row * slices + slice
+};
+
+// A slice error stops that slice for the rest of its slice row, whose pixels are then zero.
+DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks);
+
+// HELPERS
+uint32_t line_budget(const Config& cfg, int line_in_row);  // B(L)
+int chunk_beats(uint32_t bits);                             // ceil(bits/256)
+int comp_bits(const Config& cfg, int k);                    // b_k
+int elem_len_max(const Config& cfg, int substream);         // Lmax_s
+int worst_group(const Config& cfg);                         // X
+int flush_bound(const Config& cfg);                         // f
+int qp_max(const Config& cfg);
+int qp_shift(const Config& cfg, int qp, int k);             // q_k
+uint64_t color_forward(const Config& cfg, uint64_t bus_pixel);   // bus pixel to hsr_cpix_t
+uint64_t color_inverse(const Config& cfg, uint64_t coded_pixel); // hsr_cpix_t to bus pixel
+
+}  // namespace hsr
