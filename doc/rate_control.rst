@@ -142,12 +142,21 @@ negative.
 Headroom of the coarse rule
 ---------------------------
 
-A full group at 8 bpp drains 24 bits and a coarse group costs 18, so every
-coarse group frees at least 6 bits. At group 0 the second condition reads
-``X + c x (G-1) + f <= B(L)``. For RGB 8 at 8 bpp this holds from
-about ``W = 224``. At the minimum width of 192 the first few groups of a line can be
-coarse at 8 bpp, until the fullness has room. At 10 bpp and above, and at the
-widths of the product (960 and 1280), group 0 is free.
+A full group at 8 bpp drains 24 bits and a coarse group costs 18. Coarse
+groups do not change the slack of the second condition, because each one
+frees ``d - c`` bits of fullness and takes the same ``d - c`` off the drain
+still to come. The slack at the line start is ``B(L) - c x G - f``, and a
+group can be free once the slack covers the extra cost ``X - c`` of a free
+group over a coarse one (twice that while the group before was free too).
+
+* At the minimum width of 192 and 8 bpp the slack is 81 bits for RGB 8, less
+  than ``X - c = 137``, so every group of the line is coarse. The stream is
+  still exact and within budget, which is what the minimum width guarantees.
+* Free coding at 8 bpp needs about ``W >= 232`` for RGB 8 and ``W >= 288``
+  for RGB 12. From 10 bpp up the drain of a group exceeds ``c`` by at least
+  12 bits and 192 is enough.
+* At the widths of the product (960 and 1280) the slack is thousands of bits
+  at every rate.
 
 Decoder start rule
 ------------------

@@ -1,0 +1,258 @@
+// Chunk demultiplexer: hands every chunk of the decoder input to the receive buffer of its slice.
+module hsr_chunk_demux
+  import hsr_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 8
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  hsr_cfg_t                    cfg_bank      [2],
+    // chunk stream
+    input  logic                        s_axis_tvalid,
+    output logic                        s_axis_tready,
+    input  logic     [ CHUNK_BUS_W-1:0] s_axis_tdata,
+    input  logic     [CHUNK_KEEP_W-1:0] s_axis_tkeep,
+    input  logic                        s_axis_tlast,
+    input  logic                        s_axis_tuser,
+    // frame start, to hsr_regs
+    output logic                        sof_req,
+    input  logic                        sof_ack,
+    input  logic                        sof_parity,
+    input  logic                        sof_refused,
+    // receive buffers, one valid per engine, payload shared
+    output logic     [  NUM_SLICES-1:0] rx_valid,
+    input  logic     [  NUM_SLICES-1:0] rx_ready,
+    output logic     [ CHUNK_BUS_W-1:0] rx_data,
+    output logic                        rx_chunk_first,     // first beat of a chunk
+    output logic     [ LINE_BITS_W-1:0] rx_line_bits,       // B(L) of the chunk
+    output logic                        rx_row_first,       // chunk of line 0 of a slice row
+    output logic                        rx_frame_first,     // chunk of the first line of a frame
+    output logic                        rx_parity,          // bank of the frame
+    // errors and events (pulses)
+    output logic     [  NUM_SLICES-1:0] slice_err,          // tlast, tkeep or tuser mismatch
+    output logic                        sof_early,          // tuser inside a frame
+    output logic                        stray_beat          // beat outside a frame
+);
+
+  localparam int unsigned BEAT_CNT_W = 8;  // up to 90 beats a chunk
+  localparam int unsigned SLICE_IDX_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+  localparam int unsigned WB_W = WIDTH_W + BPP_W;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_REQUEST,
+    ST_LOAD,
+    ST_RUN,
+    ST_DROP
+  } state_e;
+
+  state_e                      state;
+  logic                        frame_parity;
+  // Only the geometry and rate fields of the bank are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hsr_cfg_t                    cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                        beat_accept;
+  logic                        beat_last;
+  logic                        chunk_last_of_line;
+  logic                        line_last_of_row;
+  logic                        line_last_of_frame;
+  logic                        drop_first;
+  logic                        running;  // out of reset
+
+  logic     [  BEAT_CNT_W-1:0] beat_count;
+  logic     [ SLICE_IDX_W-1:0] slice_index;
+  logic     [    HEIGHT_W-1:0] row_line;
+  logic     [    HEIGHT_W-1:0] frame_line;
+
+  logic     [             3:0] frac_line;
+  logic     [             3:0] frac_next;
+  logic     [ LINE_BITS_W-1:0] bits_line;
+  logic     [ LINE_BITS_W-1:0] bits_next;
+  logic     [  BEAT_CNT_W-1:0] beats_line;
+  logic     [CHUNK_KEEP_W-1:0] keep_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [ LINE_BITS_W-1:0] bits_line_minus_one;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                        err_last;
+  logic                        err_keep;
+  logic                        err_user;
+  logic                        frame_first_beat;
+
+  assign cfg = cfg_bank[frame_parity];
+
+  // FRAME STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= ST_IDLE;
+      frame_parity <= 1'b0;
+      drop_first   <= 1'b0;
+    end else begin
+      case (state)
+        ST_IDLE: begin
+          if (s_axis_tvalid && s_axis_tuser) begin
+            state <= ST_REQUEST;
+          end
+        end
+        ST_REQUEST: begin
+          if (sof_ack) begin
+            frame_parity <= sof_parity;
+            drop_first   <= sof_refused;
+            state        <= sof_refused ? ST_DROP : ST_LOAD;
+          end
+        end
+        ST_LOAD: begin
+          state <= ST_RUN;
+        end
+        ST_RUN: begin
+          if (beat_accept && beat_last && chunk_last_of_line && line_last_of_frame) begin
+            state <= ST_IDLE;
+          end
+        end
+        ST_DROP: begin
+          if (s_axis_tvalid && s_axis_tready) begin
+            drop_first <= 1'b0;
+          end
+          if (s_axis_tvalid && s_axis_tuser && !drop_first) begin
+            state <= ST_REQUEST;
+          end
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign sof_req = (state == ST_REQUEST);
+
+  // HANDSHAKE
+  // A beat with tuser waits in the idle state until its bank is granted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    case (state)
+      ST_IDLE: s_axis_tready = running && !s_axis_tuser;
+      ST_RUN:  s_axis_tready = rx_ready[slice_index];
+      ST_DROP: s_axis_tready = drop_first || !s_axis_tuser;
+      default: s_axis_tready = 1'b0;
+    endcase
+  end
+
+  assign beat_accept = (state == ST_RUN) && s_axis_tvalid && rx_ready[slice_index];
+
+  always_comb begin
+    rx_valid = '0;
+    if (state == ST_RUN) begin
+      rx_valid[slice_index] = s_axis_tvalid;
+    end
+  end
+
+  assign rx_data            = s_axis_tdata;
+  assign rx_chunk_first     = (beat_count == '0);
+  assign rx_line_bits       = bits_line;
+  assign rx_row_first       = (row_line == '0);
+  assign rx_frame_first     = (frame_line == '0);
+  assign rx_parity          = frame_parity;
+
+  // CHUNK POSITION
+  assign beat_last          = (beat_count == beats_line - 1'b1);
+  assign chunk_last_of_line = (32'(slice_index) == 32'(cfg.slices) - 1);
+  assign line_last_of_row   = (row_line == cfg.slice_height - 1'b1);
+  assign line_last_of_frame = (frame_line == cfg.frame_height - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count       <= '0;
+      slice_index      <= '0;
+      row_line         <= '0;
+      frame_line       <= '0;
+      frame_first_beat <= 1'b0;
+    end else if (state == ST_LOAD) begin
+      beat_count       <= '0;
+      slice_index      <= '0;
+      row_line         <= '0;
+      frame_line       <= '0;
+      frame_first_beat <= 1'b1;
+    end else if (beat_accept) begin
+      frame_first_beat <= 1'b0;
+      if (!beat_last) begin
+        beat_count <= beat_count + 1'b1;
+      end else begin
+        beat_count <= '0;
+        if (!chunk_last_of_line) begin
+          slice_index <= slice_index + 1'b1;
+        end else begin
+          slice_index <= '0;
+          frame_line  <= frame_line + 1'b1;
+          row_line    <= line_last_of_row ? '0 : row_line + 1'b1;
+        end
+      end
+    end
+  end
+
+  // LINE BUDGET
+  // B(L) of the following line is refreshed every cycle in two steps. A line
+  // lasts at least six beats, so both steps have settled when it is used.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_line <= '0;
+      bits_line <= '0;
+      frac_next <= '0;
+      bits_next <= '0;
+    end else begin
+      frac_next <= 4'((WB_W + 1)'(frac_line) + (WB_W + 1)'(cfg.width_bpp));
+      bits_next <= LINE_BITS_W'(((WB_W + 1)'(frac_next) + (WB_W + 1)'(cfg.width_bpp)) >> 4);
+      if (state == ST_LOAD || (beat_accept && beat_last && chunk_last_of_line && line_last_of_row))
+      begin
+        frac_line <= '0;
+        bits_line <= LINE_BITS_W'(cfg.width_bpp >> 4);
+      end else if (beat_accept && beat_last && chunk_last_of_line) begin
+        frac_line <= frac_next;
+        bits_line <= bits_next;
+      end
+    end
+  end
+
+  // Beat count and last-beat lanes follow bits_line one cycle later.
+  assign bits_line_minus_one = bits_line - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_line <= '0;
+      keep_last  <= '0;
+    end else begin
+      beats_line <= BEAT_CNT_W'((bits_line + LINE_BITS_W'(255)) >> 8);
+      for (int lane = 0; lane < CHUNK_KEEP_W; lane++) begin
+        keep_last[lane] <= (lane <= 32'(bits_line_minus_one[7:3]));
+      end
+    end
+  end
+
+  // FRAMING CHECKS
+  assign err_last = (s_axis_tlast != beat_last);
+  assign err_keep = (s_axis_tkeep != (beat_last ? keep_last : '1));
+  assign err_user = (s_axis_tuser != frame_first_beat);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_err  <= '0;
+      sof_early  <= 1'b0;
+      stray_beat <= 1'b0;
+    end else begin
+      slice_err <= '0;
+      if (beat_accept && (err_last || err_keep || err_user)) begin
+        slice_err[slice_index] <= 1'b1;
+      end
+      sof_early  <= beat_accept && s_axis_tuser && !frame_first_beat;
+      stray_beat <= (state == ST_IDLE) && running && s_axis_tvalid && !s_axis_tuser;
+    end
+  end
+
+endmodule

@@ -1,0 +1,621 @@
+// Decoder front of one slice engine: parses the chunks of its slice into group records.
+module hsr_dec_front
+  import hsr_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  hsr_cfg_t                     cfg_bank          [2],
+    // head chunk of the receive buffer
+    input  logic                         chunk_valid,
+    input  logic       [LINE_BITS_W-1:0] chunk_line_bits,
+    input  logic                         chunk_row_first,
+    input  logic                         chunk_frame_first,
+    input  logic                         chunk_parity,
+    input  logic       [LINE_BITS_W-1:0] chunk_bits_arrived,
+    output logic                         chunk_done,
+    // beats of the head chunk
+    input  logic                         beat_avail,
+    output logic                         beat_req,
+    input  logic                         beat_valid,
+    input  logic       [CHUNK_BUS_W-1:0] beat_data,
+    // parsed groups
+    output logic                         grp_valid,
+    output hsr_group_t                   grp,
+    input  logic                         grp_ready,
+    // syntax error of this slice (pulse)
+    output logic                         slice_err
+);
+
+  localparam int unsigned FUNNEL_W = 128;
+  localparam int unsigned FILL_W = 8;
+  localparam int unsigned HEAD_W = 40;
+  localparam int unsigned SUFFIX_W = 3 * 14;  // three residuals of the largest size
+  localparam int unsigned WORDS_OUT = 6;
+  localparam int unsigned GROUP_FIFO_DEPTH = 4;
+  localparam int unsigned START_W = FULL_W + 3;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_WAIT,
+    ST_COMMIT,  // decide the next group and refill the funnels
+    ST_PARSE,
+    ST_REPORT,  // report the content, take the stuffing, drop the content bits
+    ST_ERROR,   // records of a slice row in error
+    ST_END
+  } state_e;
+
+  state_e state;
+  hsr_cfg_t cfg;
+
+  // LINE STATE
+  logic line_parity;
+  logic line_row_first;
+  logic line_frame_first;
+  logic [LINE_BITS_W-1:0] line_bits;
+  logic [LINE_BITS_W-1:0] start_threshold;
+  logic row_error;
+  logic [GROUP_IDX_W-1:0] group_index;
+  logic line_first_commit;
+  logic [LINE_BITS_W-1:0] word_bits;  // bits of the words taken
+
+  // GROUP STATE
+  logic [QP_W-1:0] group_qp;
+  logic group_coarse;
+  logic [NUM_COMP-1:0][SHIFT_W-1:0] group_shift;
+  logic [NUM_COMP-1:0][SIZE_W-1:0] last_size;  // sl
+  logic [NUM_COMP-1:0][SHIFT_W-1:0] last_shift;  // ql
+  logic [NUM_COMP-1:0][SIZE_W-1:0] pred_size;
+  logic [NUM_COMP-1:0][SIZE_W-1:0] size_limit;
+
+  // FUNNELS AND WORDS
+  logic [NUM_SUBSTREAMS-1:0][FUNNEL_W-1:0] funnel_head;
+  logic [NUM_SUBSTREAMS-1:0][FILL_W-1:0] funnel_fill;
+  logic [NUM_SUBSTREAMS-1:0][1:0] word_need;
+  logic [NUM_SUBSTREAMS-1:0][1:0][MUX_WORD_W-1:0] funnel_words;
+  logic [WORDS_OUT-1:0][MUX_WORD_W-1:0] words;
+  logic [4:0] words_avail;
+  logic [2:0] words_total;
+  logic wordq_busy;
+  logic wordq_clear;
+  logic fetch_en;
+  logic funnel_clear;
+  logic consume_en;
+  logic refill_en;
+
+  // PARSE RESULTS
+  logic [NUM_SUBSTREAMS-1:0] parse_error;
+  logic [NUM_SUBSTREAMS-1:0][4:0] parse_ones;
+  logic [NUM_SUBSTREAMS-1:0][SIZE_W-1:0] parse_size;
+  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] parse_len;
+  // Only substream 0 carries a header, so the header outputs of the other
+  // two decoders are left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hsr_mode_e [NUM_SUBSTREAMS-1:0] parse_mode;
+  logic [NUM_SUBSTREAMS-1:0][2:0] parse_header_len;
+  logic [NUM_SUBSTREAMS-1:0] parse_flat;
+  logic [NUM_SUBSTREAMS-1:0][BP_OFFSET_W-1:0] parse_bp_field;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hsr_mode_e mode_s1;
+  logic flat_s1;
+  logic [BP_OFFSET_W-1:0] bp_field_s1;
+  logic [2:0] header_len_s1;
+  logic [NUM_SUBSTREAMS-1:0][4:0] ones_s1;
+  logic [NUM_COMP-1:0][SIZE_W-1:0] size_s1;
+  logic [NUM_COMP-1:0][SIZE_W-1:0] pred_size_s1;
+  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] content_len_s1;
+  logic error_s1;
+
+  logic [NUM_SUBSTREAMS-1:0][SUFFIX_W-1:0] suffix_s2;
+  logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ich_index_s2;
+  logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] stuff_s2;
+  logic record_pending;
+
+  // RATE CONTROL
+  logic rc_line_start;
+  logic rc_decide_ready;
+  logic rc_decide_en;
+  logic rc_drain;  // finishing the rate model's line after an abort
+  logic rc_drain_report;
+  logic [GROUP_IDX_W-1:0] rc_drain_index;
+  logic rc_decide_flat;
+  logic [QP_W-1:0] rc_decide_qp;
+  logic rc_decide_coarse;
+  logic rc_report_en;
+  logic [GROUP_BITS_W-1:0] rc_report_con;
+  logic [STUFF_W-1:0] rc_report_stuff;
+  logic [STUFF_W-1:0] stuff_third;
+
+  // COMMIT CONDITIONS
+  logic last_group;
+  logic words_past_end;
+  logic words_ready;
+  logic record_free;
+  logic commit_next;
+  logic commit_stop;
+  logic parse_failed;  // group just parsed is in error
+  logic word_wait;
+
+  // RECORD FIFO
+  hsr_group_t record_parsed;
+  hsr_group_t record_error;
+  hsr_group_t fifo_push_data;
+  logic fifo_push;
+  logic fifo_full;
+  logic fifo_empty;
+  logic [$clog2(GROUP_FIFO_DEPTH+1)-1:0] fifo_count;
+
+  assign cfg = cfg_bank[line_parity];
+
+  // CONTROL
+  assign last_group = !line_first_commit && (group_index == cfg.groups - 1'b1);
+  assign words_total = 3'(word_need[0]) + 3'(word_need[1]) + 3'(word_need[2]);
+  assign words_past_end = (17'(word_bits) + 17'(words_total) * 17'(MUX_WORD_W)) > 17'(line_bits);
+  assign words_ready = (words_avail >= 5'(words_total));
+  assign record_free = !record_pending || !fifo_full;
+
+  // Leaving the commit state either starts the next group or ends the
+  // parsed part of the line (last group, syntax error, words past B(L)).
+  assign parse_failed = !line_first_commit && error_s1;
+  assign commit_stop = (state == ST_COMMIT) && record_free &&
+      (last_group || parse_failed || words_past_end);
+  assign commit_next = (state == ST_COMMIT) && record_free && !commit_stop && words_ready &&
+      rc_decide_ready;
+  // The first commit of a line waits on the fetch pipeline, never on the
+  // link, because the start rule already holds more than its six words.
+  assign word_wait = (state == ST_COMMIT) && !line_first_commit && !last_group && !parse_failed &&
+      !words_past_end && !words_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state             <= ST_IDLE;
+      line_parity       <= 1'b0;
+      line_row_first    <= 1'b0;
+      line_frame_first  <= 1'b0;
+      line_bits         <= '0;
+      start_threshold   <= '0;
+      row_error         <= 1'b0;
+      group_index       <= '0;
+      line_first_commit <= 1'b0;
+      word_bits         <= '0;
+      slice_err         <= 1'b0;
+    end else begin
+      slice_err <= 1'b0;
+      case (state)
+        ST_IDLE: begin
+          if (chunk_valid) begin
+            line_parity      <= chunk_parity;
+            line_row_first   <= chunk_row_first;
+            line_frame_first <= chunk_frame_first;
+            line_bits        <= chunk_line_bits;
+            if (chunk_row_first) begin
+              row_error <= 1'b0;
+            end
+            state <= ST_SETUP;
+          end
+        end
+        ST_SETUP: begin
+          start_threshold <= start_bits(
+              cfg.model_size, cfg.init_offset, cfg.flush_bound, cfg.start_extra, line_bits
+          );
+          group_index <= '0;
+          state <= row_error ? ST_ERROR : ST_WAIT;
+        end
+        ST_WAIT: begin
+          if (chunk_bits_arrived >= start_threshold) begin
+            line_first_commit <= 1'b1;
+            word_bits         <= '0;
+            state             <= ST_COMMIT;
+          end
+        end
+        ST_COMMIT: begin
+          if (commit_stop) begin
+            if (last_group) begin
+              state <= ST_END;
+            end else begin
+              group_index <= group_index + 1'b1;
+              state       <= ST_ERROR;
+              if (!parse_failed) begin
+                row_error <= 1'b1;
+                slice_err <= 1'b1;
+              end
+            end
+            if (line_first_commit) begin
+              group_index <= '0;
+            end
+          end else if (commit_next) begin
+            line_first_commit <= 1'b0;
+            word_bits         <= word_bits + LINE_BITS_W'(words_total) * LINE_BITS_W'(MUX_WORD_W);
+            group_index       <= line_first_commit ? '0 : group_index + 1'b1;
+            state             <= ST_PARSE;
+          end
+        end
+        ST_PARSE: begin
+          if (|parse_error) begin
+            row_error <= 1'b1;
+            slice_err <= 1'b1;
+          end
+          state <= ST_REPORT;
+        end
+        ST_REPORT: begin
+          state <= ST_COMMIT;
+        end
+        ST_ERROR: begin
+          if (!fifo_full && !record_pending) begin
+            if (group_index == cfg.groups - 1'b1) begin
+              state <= ST_END;
+            end else begin
+              group_index <= group_index + 1'b1;
+            end
+          end
+        end
+        ST_END: begin
+          if (chunk_done) begin
+            state <= ST_IDLE;
+          end
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  function automatic logic [LINE_BITS_W-1:0] start_bits(
+      input logic [FULL_W-1:0] model_size, input logic [FULL_W-1:0] init_offset,
+      input logic [9:0] flush_bound, input logic [FULL_W-1:0] start_extra,
+      input logic [LINE_BITS_W-1:0] budget);
+    logic [START_W-1:0] need;
+    need = START_W'(model_size) - START_W'(init_offset) + START_W'(flush_bound) +
+        START_W'(start_extra);
+    return (need < START_W'(budget)) ? LINE_BITS_W'(need) : budget;
+  endfunction
+
+  assign chunk_done = (state == ST_END) && !wordq_busy && !rc_drain;
+  assign wordq_clear = chunk_done;
+  assign fetch_en     = (state == ST_SETUP) || (state == ST_WAIT) || (state == ST_COMMIT) || (state == ST_PARSE) ||
+      (state == ST_REPORT);
+  assign funnel_clear = (state == ST_WAIT);
+  assign consume_en = (state == ST_REPORT) && !error_s1;
+  assign refill_en = commit_next;
+
+  // WORDS
+  hsr_dec_wordq #(
+      .WORDS_OUT(WORDS_OUT)
+  ) u_wordq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (wordq_clear),
+      .fetch_en   (fetch_en),
+      .beat_avail (beat_avail),
+      .beat_req   (beat_req),
+      .beat_valid (beat_valid),
+      .beat_data  (beat_data),
+      .words      (words),
+      .words_avail(words_avail),
+      .pop        (commit_next),
+      .pop_count  (words_total),
+      .busy       (wordq_busy)
+  );
+
+  // Substream s takes the words after those of substreams 0 .. s-1, at most
+  // two each, so the second substream starts at word 0 to 2 and the third at
+  // word 0 to 4.
+  function automatic logic [1:0][MUX_WORD_W-1:0] word_pair(
+      input logic [WORDS_OUT-1:0][MUX_WORD_W-1:0] queue, input logic [2:0] first);
+    case (first)
+      3'd0:    return {queue[1], queue[0]};
+      3'd1:    return {queue[2], queue[1]};
+      3'd2:    return {queue[3], queue[2]};
+      3'd3:    return {queue[4], queue[3]};
+      default: return {queue[5], queue[4]};
+    endcase
+  endfunction
+
+  always_comb begin
+    funnel_words[0] = word_pair(words, 3'd0);
+    funnel_words[1] = word_pair(words, 3'(word_need[0]));
+    funnel_words[2] = word_pair(words, 3'(word_need[0]) + 3'(word_need[1]));
+  end
+
+  // FUNNELS
+  for (genvar ss = 0; ss < NUM_SUBSTREAMS; ss++) begin : g_funnel
+    hsr_dec_funnel #(
+        .FUNNEL_W(FUNNEL_W),
+        .FILL_W  (FILL_W)
+    ) u_funnel (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear      (funnel_clear),
+        .lmax       (cfg.lmax[ss]),
+        .consume_en (consume_en),
+        .consume_len(content_len_s1[ss]),
+        .refill_en  (refill_en),
+        .stuff_len  (stuff_s2[ss]),
+        .words      (funnel_words[ss]),
+        .word_need  (word_need[ss]),
+        .head       (funnel_head[ss]),
+        .fill       (funnel_fill[ss])
+    );
+  end
+
+  // RATE CONTROL
+  assign rc_line_start = (state == ST_WAIT) && (chunk_bits_arrived >= start_threshold);
+  assign rc_decide_en = commit_next || (rc_drain && !rc_drain_report && rc_decide_ready);
+  assign rc_decide_flat = !rc_drain && !line_first_commit && (mode_s1 != MODE_COARSE) && flat_s1;
+  // A group in error is still reported, with no content, so that the rate
+  // model holds no group between decision and report when the line is dropped.
+  assign rc_report_en = (state == ST_REPORT) || (rc_drain && rc_drain_report);
+  assign rc_report_con  = (error_s1 || state != ST_REPORT) ? '0 : GROUP_BITS_W'(content_len_s1[0]) +
+      GROUP_BITS_W'(content_len_s1[1]) + GROUP_BITS_W'(content_len_s1[2]);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hsr_rate_ctrl u_rate_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .line_start   (rc_line_start),
+      .row_start    (line_row_first),
+      .decide_ready (rc_decide_ready),
+      .decide_en    (rc_decide_en),
+      .decide_flat  (rc_decide_flat),
+      .decide_qp    (rc_decide_qp),
+      .decide_coarse(rc_decide_coarse),
+      .prev_qp      (),
+      .report_en    (rc_report_en),
+      .report_con   (rc_report_con),
+      .report_stuff (rc_report_stuff)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The rate model only starts a line once the last one is complete. A line
+  // dropped on an error is therefore run to its end with empty groups.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_drain        <= 1'b0;
+      rc_drain_report <= 1'b0;
+      rc_drain_index  <= '0;
+    end else if (commit_stop && !last_group) begin
+      rc_drain        <= 1'b1;
+      rc_drain_report <= 1'b0;
+      rc_drain_index  <= line_first_commit ? '0 : group_index + 1'b1;
+    end else if (rc_drain) begin
+      if (rc_drain_report) begin
+        rc_drain_report <= 1'b0;
+        if (rc_drain_index == cfg.groups - 1'b1) begin
+          rc_drain <= 1'b0;
+        end else begin
+          rc_drain_index <= rc_drain_index + 1'b1;
+        end
+      end else if (rc_decide_ready) begin
+        rc_drain_report <= 1'b1;
+      end
+    end
+  end
+
+  // floor(u / 3) as (u x 43) >> 7, exact for u below 128.
+  assign stuff_third = STUFF_W'((13'(rc_report_stuff) * 13'd43) >> 7);
+
+  // DECISION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_qp     <= '0;
+      group_coarse <= 1'b0;
+      group_shift  <= '0;
+    end else if (commit_next) begin
+      group_qp     <= rc_decide_qp;
+      group_coarse <= rc_decide_coarse;
+      for (int k = 0; k < NUM_COMP; k++) begin
+        group_shift[k] <= rc_decide_coarse ? cfg.comp_bits[k] - 1'b1 :
+            qp_shift(rc_decide_qp, cfg.comp_bits[k], k);
+      end
+    end
+  end
+
+  // PREDICTED SIZES
+  always_comb begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      logic signed [6:0] raw;
+      size_limit[k] = size_max(cfg.comp_bits[k], group_shift[k]);
+      raw = signed'(7'(last_size[k])) + signed'(7'(last_shift[k])) - signed'(7'(group_shift[k]));
+      if (raw < 0) begin
+        pred_size[k] = '0;
+      end else if (raw > signed'(7'(size_limit[k]))) begin
+        pred_size[k] = size_limit[k];
+      end else begin
+        pred_size[k] = SIZE_W'(raw);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_size  <= '0;
+      last_shift <= '0;
+    end else if (state == ST_WAIT) begin
+      last_size  <= '0;
+      last_shift <= '0;
+    end else if (state == ST_PARSE && !(|parse_error) &&
+                 (parse_mode[0] == MODE_DPCM || parse_mode[0] == MODE_BP)) begin
+      last_size  <= parse_size;
+      last_shift <= group_shift;
+    end
+  end
+
+  // PARSE
+  for (genvar ss = 0; ss < NUM_SUBSTREAMS; ss++) begin : g_ssdec
+    hsr_dec_ssdec #(
+        .HEADER(ss == 0),
+        .HEAD_W(HEAD_W)
+    ) u_ssdec (
+        .head       (funnel_head[ss][FUNNEL_W-1-:HEAD_W]),
+        .coarse     (group_coarse),
+        .mode_in    (parse_mode[0]),
+        .pred_size  (pred_size[ss]),
+        .size_limit (size_limit[ss]),
+        .mode       (parse_mode[ss]),
+        .flat_next  (parse_flat[ss]),
+        .bp_field   (parse_bp_field[ss]),
+        .header_len (parse_header_len[ss]),
+        .prefix_ones(parse_ones[ss]),
+        .size       (parse_size[ss]),
+        .content_len(parse_len[ss]),
+        .error      (parse_error[ss])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_s1        <= MODE_DPCM;
+      flat_s1        <= 1'b0;
+      bp_field_s1    <= '0;
+      header_len_s1  <= '0;
+      ones_s1        <= '0;
+      size_s1        <= '0;
+      pred_size_s1   <= '0;
+      content_len_s1 <= '0;
+      error_s1       <= 1'b0;
+    end else if (state == ST_PARSE) begin
+      mode_s1        <= parse_mode[0];
+      flat_s1        <= parse_flat[0];
+      bp_field_s1    <= parse_bp_field[0];
+      header_len_s1  <= parse_header_len[0];
+      ones_s1        <= parse_ones;
+      size_s1        <= parse_size;
+      pred_size_s1   <= pred_size;
+      content_len_s1 <= parse_len;
+      error_s1       <= |parse_error;
+    end
+  end
+
+  // SUFFIXES AND STUFFING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      suffix_s2    <= '0;
+      ich_index_s2 <= '0;
+      stuff_s2     <= '0;
+    end else if (state == ST_WAIT) begin
+      stuff_s2 <= '0;
+    end else if (state == ST_REPORT) begin
+      for (int ss = 0; ss < NUM_SUBSTREAMS; ss++) begin
+        logic [5:0] start;
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic [FUNNEL_W-1:0] aligned;
+        /* verilator lint_on UNUSEDSIGNAL */
+        if (mode_s1 == MODE_DPCM || mode_s1 == MODE_BP) begin
+          start = 6'(ss == 0 ? header_len_s1 : 3'd0) + 6'(ones_s1[ss]) + 1'b1;
+        end else begin
+          start = '0;
+        end
+        aligned = funnel_head[ss] << start;
+        suffix_s2[ss] <= aligned[FUNNEL_W-1-:SUFFIX_W];
+      end
+      ich_index_s2[0] <= funnel_head[0][FUNNEL_W-4-:ICH_INDEX_W];
+      ich_index_s2[1] <= funnel_head[1][FUNNEL_W-1-:ICH_INDEX_W];
+      ich_index_s2[2] <= funnel_head[2][FUNNEL_W-1-:ICH_INDEX_W];
+      if (error_s1) begin
+        stuff_s2 <= '0;
+      end else begin
+        stuff_s2[0] <= rc_report_stuff - STUFF_W'({stuff_third, 1'b0});
+        stuff_s2[1] <= stuff_third;
+        stuff_s2[2] <= stuff_third;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_pending <= 1'b0;
+    end else if (state == ST_REPORT) begin
+      record_pending <= 1'b1;
+    end else if (!fifo_full) begin
+      record_pending <= 1'b0;
+    end
+  end
+
+  // RECORDS
+  function automatic logic [RES_W-1:0] residual_field(
+      input logic [SUFFIX_W-1:0] suffix, input logic [SIZE_W-1:0] size, input logic [1:0] pixel);
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SUFFIX_W-1:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [13:0] field;
+    logic [RES_W-1:0] value;
+    shifted = suffix << (6'(pixel) * 6'(size));
+    field   = shifted[SUFFIX_W-1-:14] >> (4'd14 - size);
+    value   = RES_W'(field);
+    // The sign is the first bit of the field.
+    if (size != 0 && shifted[SUFFIX_W-1]) begin
+      value = value | ({RES_W{1'b1}} << size);
+    end
+    return value;
+  endfunction
+
+  always_comb begin
+    record_parsed           = '0;
+    record_parsed.mode      = mode_s1;
+    record_parsed.flat_next = (mode_s1 != MODE_COARSE) && !last_group && flat_s1;
+    record_parsed.bp_offset = (mode_s1 == MODE_BP) ? bp_field_s1 + 1'b1 : '0;
+    record_parsed.qp        = group_qp;
+    record_parsed.shift     = group_shift;
+    record_parsed.ich_index = (mode_s1 == MODE_ICH) ? ich_index_s2 : '0;
+    for (int k = 0; k < NUM_COMP; k++) begin
+      if (mode_s1 == MODE_DPCM || mode_s1 == MODE_BP || mode_s1 == MODE_COARSE) begin
+        record_parsed.size[k] = size_s1[k];
+        for (int pixel = 0; pixel < GROUP_PIXELS; pixel++) begin
+          record_parsed.residual[k][pixel] = residual_field(suffix_s2[k], size_s1[k], 2'(pixel));
+        end
+      end
+      if (mode_s1 == MODE_DPCM || mode_s1 == MODE_BP) begin
+        record_parsed.pred_size[k] = pred_size_s1[k];
+      end
+      record_parsed.stuff[k]    = stuff_s2[k];
+      record_parsed.elem_len[k] = content_len_s1[k] + ELEM_LEN_W'(stuff_s2[k]);
+    end
+    record_parsed.line_first  = (group_index == '0);
+    record_parsed.line_last   = last_group;
+    record_parsed.row_first   = line_row_first;
+    record_parsed.frame_first = line_frame_first && (group_index == '0);
+    record_parsed.parity      = line_parity;
+    record_parsed.error       = error_s1;
+    if (error_s1) begin
+      record_parsed.flat_next = 1'b0;
+      record_parsed.size      = '0;
+      record_parsed.pred_size = '0;
+      record_parsed.residual  = '0;
+      record_parsed.ich_index = '0;
+      record_parsed.elem_len  = '0;
+    end
+  end
+
+  always_comb begin
+    record_error             = '0;
+    record_error.mode        = MODE_DPCM;
+    record_error.line_first  = (group_index == '0);
+    record_error.line_last   = (group_index == cfg.groups - 1'b1);
+    record_error.row_first   = line_row_first;
+    record_error.frame_first = line_frame_first && (group_index == '0);
+    record_error.parity      = line_parity;
+    record_error.error       = 1'b1;
+  end
+
+  assign fifo_push = !fifo_full && (record_pending || (state == ST_ERROR));
+  assign fifo_push_data = record_pending ? record_parsed : record_error;
+
+  hsr_fifo #(
+      .WIDTH($bits(hsr_group_t)),
+      .DEPTH(GROUP_FIFO_DEPTH)
+  ) u_group_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (fifo_push),
+      .push_data(fifo_push_data),
+      .full     (fifo_full),
+      .pop      (grp_valid && grp_ready),
+      .pop_data (grp),
+      .empty    (fifo_empty),
+      .count    (fifo_count)
+  );
+
+  assign grp_valid = !fifo_empty;
+
+endmodule

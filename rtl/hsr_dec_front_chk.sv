@@ -1,0 +1,129 @@
+// Assertions of the decoder front, bound to every hsr_dec_front.
+module hsr_dec_front_chk
+  import hsr_pkg::*;
+(
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            grp_valid,
+    input logic                                            grp_ready,
+    input hsr_group_t                                      grp,
+    input logic                                            chunk_valid,
+    input logic                                            chunk_done,
+    input logic                                            beat_req,
+    input logic                                            beat_avail,
+    input logic                                            fifo_push,
+    input logic                                            fifo_full,
+    input logic       [               2:0]                 fifo_count,
+    input logic                                            rc_decide_en,
+    input logic                                            rc_decide_ready,
+    input logic                                            rc_report_en,
+    input logic                                            parse_valid,
+    input logic       [NUM_SUBSTREAMS-1:0]                 parse_error,
+    input logic       [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] parse_len,
+    input logic       [NUM_SUBSTREAMS-1:0][           7:0] funnel_fill,
+    input logic                                            refill_en,
+    input logic       [NUM_SUBSTREAMS-1:0][   STUFF_W-1:0] stuff_len,
+    input logic       [               4:0]                 words_avail,
+    input logic                                            word_wait,
+    input logic                                            rc_line_start,
+    input logic                                            rc_drain
+);
+
+  // The reset is asynchronous in the design and only disables the properties here.
+  /* verilator lint_off SYNCASYNCNET */
+
+  int unsigned word_wait_cycles;
+
+  // GROUP STREAM
+  grp_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grp_valid && !grp_ready |=> grp_valid && $stable(
+      grp
+  ));
+
+  grp_fifo_push_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full);
+
+  grp_fifo_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd4);
+
+  // RECEIVE BUFFER
+  beat_req_a :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_req |-> beat_avail);
+
+  chunk_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_done |-> chunk_valid && !beat_req);
+
+  // RATE MODEL
+  decide_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_decide_en |-> rc_decide_ready);
+
+  // A dropped line is run to its end in the rate model before the next line.
+  line_start_after_drain_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_line_start |-> !rc_drain);
+
+  report_after_parse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) parse_valid |=> rc_report_en);
+
+  // FUNNELS
+  // The element must lie inside the funnel when it is parsed, and the
+  // stuffing share inside what is left after the content.
+  for (genvar ss = 0; ss < NUM_SUBSTREAMS; ss++) begin : g_fill
+    fill_covers_element_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        parse_valid && !(|parse_error) |-> 8'(parse_len[ss]) <= funnel_fill[ss]);
+
+    fill_covers_stuffing_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        refill_en |-> 8'(stuff_len[ss]) <= funnel_fill[ss]);
+
+    fill_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) funnel_fill[ss] <= 8'd128);
+  end
+
+  words_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) words_avail <= 5'd16);
+
+  // LINK
+  // A wait for words after the start rule means the link fell behind the
+  // start rule. It is a warning so that the top-level tests can count it.
+  word_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !word_wait)
+  else $warning("hsr_dec_front word wait after line start");
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_wait_cycles <= 0;
+    end else if (word_wait) begin
+      word_wait_cycles <= word_wait_cycles + 1;
+    end
+  end
+
+endmodule
+
+bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .grp_valid      (grp_valid),
+    .grp_ready      (grp_ready),
+    .grp            (grp),
+    .chunk_valid    (chunk_valid),
+    .chunk_done     (chunk_done),
+    .beat_req       (beat_req),
+    .beat_avail     (beat_avail),
+    .fifo_push      (fifo_push),
+    .fifo_full      (fifo_full),
+    .fifo_count     (fifo_count),
+    .rc_decide_en   (rc_decide_en),
+    .rc_decide_ready(rc_decide_ready),
+    .rc_report_en   (rc_report_en),
+    .parse_valid    (state == ST_PARSE),
+    .parse_error    (parse_error),
+    .parse_len      (parse_len),
+    .funnel_fill    (funnel_fill),
+    .refill_en      (refill_en),
+    .stuff_len      (stuff_s2),
+    .words_avail    (words_avail),
+    .word_wait      (word_wait),
+    .rc_line_start  (rc_line_start),
+    .rc_drain       (rc_drain)
+);
