@@ -1,0 +1,67 @@
+// Assertions on the encoder core: output hold under stall, decision cadence, group assembly.
+module hsr_enc_core_chk
+  import hsr_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             stall,
+    input logic             grp_valid,
+    input hsr_group_t       grp,
+    input logic             group_valid,
+    input logic             loop_free,
+    input logic             lb_rd_next,
+    input logic             lb_rd_valid,
+    input logic             rc_decide_en,
+    input logic             rc_decide_ready,
+    input logic             rc_line_start,
+    input logic             rc_line_active,
+    input logic             asm_accept,
+    input logic             asm_line_first,
+    input logic       [1:0] asm_count
+);
+
+  a_output_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) grp_valid && stall |=> grp_valid && $stable(
+      grp
+  ));
+
+  a_group_cadence :
+  assert property (@(posedge clk) disable iff (!rst_n) group_valid |=> !group_valid [* 2]);
+
+  a_decide_with_loop :
+  assert property (@(posedge clk) disable iff (!rst_n) group_valid |-> loop_free && !stall);
+
+  a_decide_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_decide_en |-> rc_decide_ready);
+
+  // The encoder never gives up a line, so the rate model has decided every group of it.
+  a_line_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_line_start |-> !rc_line_active);
+
+  a_previous_line :
+  assert property (@(posedge clk) disable iff (!rst_n) lb_rd_next |-> lb_rd_valid);
+
+  a_group_at_line_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    asm_accept && asm_line_first |-> asm_count == '0);
+
+endmodule
+
+bind hsr_enc_core hsr_enc_core_chk u_hsr_enc_core_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .stall          (stall),
+    .grp_valid      (grp_valid),
+    .grp            (grp),
+    .group_valid    (group_valid),
+    .loop_free      (loop_free),
+    .lb_rd_next     (lb_rd_next),
+    .lb_rd_valid    (lb_rd_valid),
+    .rc_decide_en   (rc_decide_en),
+    .rc_decide_ready(rc_decide_ready),
+    .rc_line_start  (rc_line_start),
+    .rc_line_active (u_rate_ctrl.line_active),
+    .asm_accept     (u_lookahead.assembly_accept),
+    .asm_line_first (u_lookahead.marks_s2.line_first),
+    .asm_count      (u_lookahead.assembly_count)
+);

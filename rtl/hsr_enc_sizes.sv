@@ -1,0 +1,222 @@
+// Residual sizes, predicted sizes, element lengths and stuffing of each coded group.
+module hsr_enc_sizes
+  import hsr_pkg::*;
+  import hsr_enc_core_pkg::*;
+(
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     stall,
+    // loop output
+    input  logic                                     in_valid,
+    input  logic       [ PIXEL_CNT_W-1:0]            in_slot,
+    input  logic       [    NUM_COMP-1:0][RES_W-1:0] in_residual,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  enc_group_t                               in_group,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // rate control report
+    output logic                                     report_en,
+    output logic       [GROUP_BITS_W-1:0]            report_con,
+    input  logic       [     STUFF_W-1:0]            report_stuff,
+    // coded groups
+    output logic                                     grp_valid,
+    output hsr_group_t                               grp
+);
+
+  localparam int unsigned DPCM_HEADER = 2;
+  localparam int unsigned BP_HEADER = 7;
+  localparam int unsigned ICH_ELEM_0 = 8;
+  localparam int unsigned ICH_ELEM = 5;
+  localparam int unsigned COARSE_ELEM = 6;
+  localparam int unsigned COARSE_SIZE = 2;
+  localparam int unsigned THIRD_MUL = 43;  // floor(u / 3) = (u x 43) >> 7 for u < 128
+  localparam int unsigned THIRD_SHIFT = 7;
+
+  typedef logic signed [RES_W-1:0] res_t;
+
+  function automatic logic [SIZE_W-1:0] residual_size(input res_t value);
+    logic [ RES_W-1:0] magnitude;
+    logic [SIZE_W-1:0] size;
+    magnitude = (value < 0) ? ~value : value;
+    size = '0;
+    for (int i = 0; i < RES_W; i++) begin
+      if (magnitude[i]) size = SIZE_W'(i + 2);
+    end
+    if (value == '0) return '0;
+    if (value == '1) return SIZE_W'(1);
+    return size;
+  endfunction
+
+  function automatic logic [SIZE_W-1:0] max_size(input logic [SIZE_W-1:0] a,
+                                                 input logic [SIZE_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  logic slot_first;
+  logic slot_middle;
+  logic slot_last;
+
+  assign slot_first  = ~stall & in_valid & (in_slot == '0);
+  assign slot_middle = ~stall & in_valid & (in_slot == PIXEL_CNT_W'(1));
+  assign slot_last   = ~stall & in_valid & (in_slot == PIXEL_CNT_W'(2));
+
+  // RUNNING SIZE
+  logic [NUM_COMP-1:0][SIZE_W-1:0] size_run;
+  logic [NUM_COMP-1:0][SIZE_W-1:0] size_pix;
+  res_t [NUM_COMP-1:0][       1:0] residual_held;
+
+  always_comb begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      size_pix[k] = residual_size(in_residual[k]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      if (slot_first) begin
+        size_run[k]         <= size_pix[k];
+        residual_held[k][0] <= in_residual[k];
+      end else if (slot_middle) begin
+        size_run[k]         <= max_size(size_run[k], size_pix[k]);
+        residual_held[k][1] <= in_residual[k];
+      end
+    end
+  end
+
+  // PREDICTED SIZE
+  // Last DPCM or BP size and shift of the line, treated as zero at group 0.
+  logic [NUM_COMP-1:0][ SIZE_W-1:0] last_size;
+  logic [NUM_COMP-1:0][SHIFT_W-1:0] last_shift;
+  logic [NUM_COMP-1:0][ SIZE_W-1:0] pred_size;
+  logic [NUM_COMP-1:0][ SIZE_W-1:0] size_final;
+  logic                             mode_residual;
+
+  assign mode_residual = (in_group.mode == MODE_DPCM) | (in_group.mode == MODE_BP);
+
+  always_ff @(posedge clk) begin
+    if (slot_middle) begin
+      for (int k = 0; k < NUM_COMP; k++) begin
+        logic signed [6:0] pred;
+        logic [SIZE_W-1:0] limit;
+        pred = in_group.src.line_first ? '0 :
+            7'(last_size[k]) + 7'(last_shift[k]) - 7'(in_group.shift[k]);
+        limit = size_max(in_group.bits[k], in_group.shift[k]);
+        if (pred < 0) pred_size[k] <= '0;
+        else if (pred > 7'(limit)) pred_size[k] <= limit;
+        else pred_size[k] <= SIZE_W'(pred);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_size  <= '0;
+      last_shift <= '0;
+    end else if (slot_last && mode_residual) begin
+      last_size  <= size_final;
+      last_shift <= in_group.shift;
+    end else if (slot_last && in_group.src.line_first) begin
+      last_size  <= '0;
+      last_shift <= '0;
+    end
+  end
+
+  // CONTENT
+  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] content_len;
+
+  always_comb begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      size_final[k] = max_size(size_run[k], size_pix[k]);
+    end
+    for (int k = 0; k < NUM_COMP; k++) begin
+      case (in_group.mode)
+        MODE_COARSE: content_len[k] = ELEM_LEN_W'(COARSE_ELEM);
+        MODE_ICH: content_len[k] = ELEM_LEN_W'((k == 0) ? ICH_ELEM_0 : ICH_ELEM);
+        default: begin
+          content_len[k] = prefix_len(size_final[k], pred_size[k]) +
+              ELEM_LEN_W'({size_final[k], 1'b0}) + ELEM_LEN_W'(size_final[k]);
+          if (k == 0) begin
+            content_len[k] = content_len[k] +
+                ELEM_LEN_W'((in_group.mode == MODE_BP) ? BP_HEADER : DPCM_HEADER);
+          end
+        end
+      endcase
+    end
+    report_con = GROUP_BITS_W'(content_len[0]) + GROUP_BITS_W'(content_len[1]) +
+        GROUP_BITS_W'(content_len[2]);
+  end
+
+  assign report_en = slot_last;
+
+  // RECORD
+  logic                                            rec_valid;
+  hsr_group_t                                      rec_group;
+  logic       [       STUFF_W-1:0]                 rec_stuff;
+  logic       [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] rec_content;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid <= 1'b0;
+    end else if (!stall) begin
+      rec_valid <= slot_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_last) begin
+      rec_stuff             <= report_stuff;
+      rec_content           <= content_len;
+      rec_group             <= '0;
+      rec_group.mode        <= in_group.mode;
+      rec_group.flat_next   <= in_group.flat_next;
+      rec_group.bp_offset   <= in_group.bp_offset;
+      rec_group.qp          <= in_group.qp;
+      rec_group.shift       <= in_group.shift;
+      rec_group.ich_index   <= in_group.ich_index;
+      rec_group.line_first  <= in_group.src.line_first;
+      rec_group.line_last   <= in_group.src.line_last;
+      rec_group.row_first   <= in_group.row_first;
+      rec_group.frame_first <= in_group.src.frame_first;
+      rec_group.parity      <= in_group.src.parity;
+      for (int k = 0; k < NUM_COMP; k++) begin
+        rec_group.residual[k][0] <= residual_held[k][0];
+        rec_group.residual[k][1] <= residual_held[k][1];
+        rec_group.residual[k][2] <= in_residual[k];
+        if (in_group.mode == MODE_COARSE) begin
+          rec_group.size[k]      <= SIZE_W'(COARSE_SIZE);
+          rec_group.pred_size[k] <= '0;
+        end else begin
+          rec_group.size[k]      <= size_final[k];
+          rec_group.pred_size[k] <= pred_size[k];
+        end
+      end
+    end
+  end
+
+  // STUFFING SHARES
+  logic [STUFF_W-1:0] stuff_third;
+  logic [       12:0] stuff_product;
+
+  assign stuff_product = 13'(rec_stuff) * 13'(THIRD_MUL);
+  assign stuff_third   = STUFF_W'(stuff_product >> THIRD_SHIFT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_valid <= 1'b0;
+    end else if (!stall) begin
+      grp_valid <= rec_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!stall && rec_valid) begin
+      grp <= rec_group;
+      grp.stuff[0] <= rec_stuff - {stuff_third[STUFF_W-2:0], 1'b0};
+      grp.stuff[1] <= stuff_third;
+      grp.stuff[2] <= stuff_third;
+      grp.elem_len[0] <= rec_content[0] + ELEM_LEN_W'(rec_stuff - {stuff_third[STUFF_W-2:0], 1'b0});
+      grp.elem_len[1] <= rec_content[1] + ELEM_LEN_W'(stuff_third);
+      grp.elem_len[2] <= rec_content[2] + ELEM_LEN_W'(stuff_third);
+    end
+  end
+
+endmodule

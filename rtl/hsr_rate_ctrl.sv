@@ -1,0 +1,469 @@
+// Rate model shared by the encoder and decoder: drain, fullness, QP, forced coarse and stuffing.
+module hsr_rate_ctrl
+  import hsr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input hsr_cfg_t cfg,  // valid from the line_start cycle to the line end
+    input logic line_start,
+    input logic row_start,
+    // decision of group n
+    output logic decide_ready,
+    input logic decide_en,
+    input logic decide_flat,
+    output logic [QP_W-1:0] decide_qp,
+    output logic decide_coarse,
+    output logic [QP_W-1:0] prev_qp,
+    // report of group m
+    input logic report_en,
+    input logic [GROUP_BITS_W-1:0] report_con,
+    output logic [STUFF_W-1:0] report_stuff
+);
+
+  localparam int unsigned SUM_W = FULL_W + 3;  // signed model arithmetic
+  localparam int unsigned NUM_TH = RC_REGIONS - 1;
+  localparam int unsigned REGION_W = $clog2(RC_REGIONS);
+  localparam int unsigned FRAC_W = 4;
+  localparam int unsigned DRAIN_W = 7;  // one group drains at most 54 bits
+  localparam int unsigned META_DEPTH = 4;
+  localparam int unsigned META_PTR_W = $clog2(META_DEPTH);
+  localparam int unsigned RAMP_SPAN = RAMP_GROUPS + 1;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [FULL_W-1:0] full_t;
+
+  // Group in flight between decision and report.
+  typedef struct packed {
+    logic [DRAIN_W-1:0] drain;
+    logic               first;
+    logic               last;
+    logic               feeds;     // its fullness feeds group n + 2 of the same line
+    logic               line_tag;
+  } meta_t;
+
+  // Fullness after a report, waiting for the decision of group m + 2.
+  typedef struct packed {
+    full_t full;
+    logic  act;
+  } report_t;
+
+  function automatic logic [REGION_W:0] count_ones(input logic [NUM_TH-1:0] bits);
+    logic [REGION_W:0] total;
+    total = '0;
+    for (int index = 0; index < NUM_TH; index++) begin
+      total = total + (REGION_W + 1)'(bits[index]);
+    end
+    return total;
+  endfunction
+
+  // CONFIGURATION CONSTANTS
+  // Registered every cycle. The first use is one cycle after line_start.
+  sum_t                                                  cfg_mx_q;  // M - X
+  sum_t                                                  cfg_ixm_q;  // I + X - M
+  sum_t                                                  cfg_xgf_q;  // X + c (G - 1) + f
+  sum_t                                                  cfg_ifx_q;  // I - f - X
+  logic [            1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_q;  // [act][flat][region]
+  logic [GROUP_IDX_W+4:0]                                cfg_cg_full;
+
+  assign cfg_cg_full = ({cfg.groups, 4'b0} + {4'b0, cfg.groups, 1'b0});
+
+  always_ff @(posedge clk) begin
+    cfg_mx_q <= sum_t'(cfg.model_size) - sum_t'(cfg.worst_group);
+    cfg_ixm_q <= sum_t'(cfg.init_offset) + sum_t'(cfg.worst_group) - sum_t'(cfg.model_size);
+    cfg_xgf_q <= sum_t'(cfg.worst_group) + sum_t'(cfg_cg_full) - sum_t'(COARSE_COST) +
+        sum_t'(cfg.flush_bound);
+    cfg_ifx_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.worst_group);
+  end
+
+  logic [1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_d;
+
+  always_comb begin
+    for (int act = 0; act < 2; act++) begin
+      for (int flat = 0; flat < 2; flat++) begin
+        for (int region = 0; region < RC_REGIONS; region++) begin
+          logic signed [7:0] raw;
+          raw = 8'(signed'({1'b0, cfg.qp_base})) + 8'(signed'(cfg.rc_ofs[region]));
+          if (act != 0) raw = raw + 8'(signed'({1'b0, cfg.act_delta}));
+          if (flat != 0) raw = raw - 8'(signed'({1'b0, cfg.flat_delta}));
+          if (raw < 0) qp_table_d[act][flat][region] = '0;
+          else if (raw > 8'(signed'({1'b0, cfg.qp_max})))
+            qp_table_d[act][flat][region] = cfg.qp_max;
+          else qp_table_d[act][flat][region] = QP_W'(raw);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    qp_table_q <= qp_table_d;
+  end
+
+  // LINE START
+  logic [     FRAC_W-1:0] line_fr_carry;  // drain fraction after the last line
+  logic [LINE_BITS_W-1:0] line_budget;  // B(L)
+  sum_t                   line_k2;  // B(L) + I - f - X
+  logic [    DRAIN_W-1:0] line_d0;  // d(0)
+  logic                   line_active;
+  logic [     FRAC_W-1:0] line_fr0;
+  logic [WIDTH_W+BPP_W:0] line_total;
+  logic [      BPP_W+1:0] cfg_bpp3;
+  logic [      BPP_W+1:0] line_t0;
+
+  assign line_fr0   = row_start ? '0 : line_fr_carry;
+  assign line_total = (WIDTH_W + BPP_W + 1)'(cfg.width_bpp) + (WIDTH_W + BPP_W + 1)'(line_fr0);
+  assign cfg_bpp3   = (BPP_W + 2)'({cfg.bpp_x16, 1'b0}) + (BPP_W + 2)'(cfg.bpp_x16);
+  assign line_t0    = cfg_bpp3 + (BPP_W + 2)'(line_fr0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_fr_carry <= '0;
+    end else if (line_start) begin
+      line_fr_carry <= line_total[FRAC_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_start) begin
+      line_budget <= LINE_BITS_W'(line_total >> FRAC_W);
+      line_d0     <= DRAIN_W'(line_t0 >> FRAC_W);
+    end
+    line_k2 <= sum_t'(line_budget) + cfg_ifx_q;
+  end
+
+  // DRAIN STAGE
+  // Runs one group ahead of the decisions: fraction, d(n), D(n - 1), c (G - 1 - n) and ramp.
+  logic                    drain_valid;
+  logic  [GROUP_IDX_W-1:0] drain_group;
+  logic                    drain_last;
+  logic  [     FRAC_W-1:0] drain_fraction;
+  full_t                   drain_sum;  // D(n - 1)
+  logic  [    DRAIN_W-1:0] drain_prev;  // d(n - 1)
+  full_t                   drain_coarse_rest;  // c (G - 1 - n)
+  full_t                   drain_ramp;
+  logic  [      BPP_W+1:0] drain_total;
+  logic  [    DRAIN_W-1:0] drain_group_bits;
+  logic                    drain_move;
+
+  logic  [      BPP_W+1:0] drain_pixel_bits;  // p_n x bpp_x16
+
+  always_comb begin
+    if (!drain_last) drain_pixel_bits = cfg_bpp3;
+    else if (cfg.last_group_pixels == 2'd1) drain_pixel_bits = (BPP_W + 2)'(cfg.bpp_x16);
+    else if (cfg.last_group_pixels == 2'd2) drain_pixel_bits = (BPP_W + 2)'({cfg.bpp_x16, 1'b0});
+    else drain_pixel_bits = cfg_bpp3;
+  end
+  assign drain_total = drain_pixel_bits + (BPP_W + 2)'(drain_fraction);
+  assign drain_group_bits = DRAIN_W'(drain_total >> FRAC_W);
+
+  // THRESHOLD STAGE INPUT
+  logic                    bound_valid;
+  logic  [GROUP_IDX_W-1:0] bound_group;
+  logic                    bound_last;
+  logic  [    DRAIN_W-1:0] bound_drain;  // d(n)
+  logic  [    DRAIN_W-1:0] bound_drain_prev;  // d(n - 1)
+  full_t                   bound_rest;  // c (G - 1 - n) + D(n - 1)
+  full_t                   bound_ramp;
+  logic                    bound_move;
+
+  // THRESHOLDS OF GROUP n
+  logic                    limit_valid;
+  logic  [GROUP_IDX_W-1:0] limit_group;
+  logic                    limit_last;
+  logic  [    DRAIN_W-1:0] limit_drain;
+  sum_t  [            1:0] limit_full;  // largest F(n - 2) of a free group, by coarse(n - 1)
+  sum_t  [     NUM_TH-1:0] limit_region_th;  // RC_TH[k] - ramp(n)
+  logic                    limit_take;
+
+  sum_t                    bound_t1;
+  sum_t                    bound_t2;
+  sum_t                    bound_min;
+  sum_t  [            1:0] bound_limit;
+
+  // A free group needs max(0, F(n-2) + Xp - d(n-1)) <= min(T1, T2) with T1 = M - X + d(n) and
+  // T2 = B + I - f - X - c (G-1-n) - D(n-1), so both bounds fold into one limit on F(n-2).
+  always_comb begin
+    bound_t1 = cfg_mx_q + sum_t'(bound_drain);
+    bound_t2 = line_k2 - sum_t'(bound_rest);
+    bound_min = (bound_t1 < bound_t2) ? bound_t1 : bound_t2;
+    bound_limit[0] = bound_min + sum_t'(bound_drain_prev) - sum_t'(cfg.worst_group);
+    bound_limit[1] = bound_min + sum_t'(bound_drain_prev) - sum_t'(COARSE_COST);
+    if (bound_min < 0) begin
+      bound_limit[0] = '1;
+      bound_limit[1] = '1;
+    end
+  end
+
+  assign drain_move = drain_valid & (~bound_valid | bound_move);
+  assign bound_move = bound_valid & (~limit_valid | limit_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_valid <= 1'b0;
+      bound_valid <= 1'b0;
+      limit_valid <= 1'b0;
+    end else if (line_start) begin
+      drain_valid <= (cfg.groups > GROUP_IDX_W'(1));
+      bound_valid <= 1'b0;
+      limit_valid <= 1'b0;
+    end else begin
+      if (drain_move) drain_valid <= ~drain_last;
+      if (drain_move) bound_valid <= 1'b1;
+      else if (bound_move) bound_valid <= 1'b0;
+      if (bound_move) limit_valid <= 1'b1;
+      else if (limit_take) limit_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_start) begin
+      drain_group       <= GROUP_IDX_W'(1);
+      drain_last        <= (cfg.groups == GROUP_IDX_W'(2));
+      drain_fraction    <= line_t0[FRAC_W-1:0];
+      drain_sum         <= full_t'(line_t0[BPP_W+1:FRAC_W]);
+      drain_prev        <= DRAIN_W'(line_t0 >> FRAC_W);
+      drain_coarse_rest <= full_t'(cfg_cg_full) - full_t'(2 * COARSE_COST);
+      drain_ramp        <= '0;
+    end else if (drain_move) begin
+      drain_group       <= drain_group + 1'b1;
+      drain_last        <= (drain_group + GROUP_IDX_W'(2) == cfg.groups);
+      drain_fraction    <= drain_total[FRAC_W-1:0];
+      drain_sum         <= drain_sum + full_t'(drain_group_bits);
+      drain_prev        <= drain_group_bits;
+      drain_coarse_rest <= drain_coarse_rest - full_t'(COARSE_COST);
+      if ((GROUP_IDX_W + 1)'(drain_group) + (GROUP_IDX_W + 1)'(RAMP_SPAN + 1) >
+          (GROUP_IDX_W + 1)'(cfg.groups)) begin
+        drain_ramp <= drain_ramp + full_t'(cfg.ramp_step);
+      end else begin
+        drain_ramp <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_move) begin
+      bound_group      <= drain_group;
+      bound_last       <= drain_last;
+      bound_drain      <= drain_group_bits;
+      bound_drain_prev <= drain_prev;
+      bound_rest       <= drain_coarse_rest + drain_sum;
+      bound_ramp       <= drain_ramp;
+    end
+    if (bound_move) begin
+      limit_group <= bound_group;
+      limit_last  <= bound_last;
+      limit_drain <= bound_drain;
+      limit_full  <= bound_limit;
+      for (int k = 0; k < NUM_TH; k++) begin
+        limit_region_th[k] <= sum_t'(cfg.rc_th[k]) - sum_t'(bound_ramp);
+      end
+    end
+  end
+
+  // REPORTED FULLNESS QUEUE
+  report_t       reported_entry      [2];
+  logic    [1:0] reported_valid;
+  logic          reported_push;
+  logic          reported_pop;
+  report_t       reported_push_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_valid <= '0;
+    end else if (line_start) begin
+      reported_valid <= '0;
+    end else begin
+      case ({
+        reported_push, reported_pop
+      })
+        2'b10:   reported_valid <= {reported_valid[0], 1'b1};
+        2'b01:   reported_valid <= {1'b0, reported_valid[1]};
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    case ({
+      reported_push, reported_pop
+    })
+      2'b10: begin
+        if (reported_valid[0]) reported_entry[1] <= reported_push_entry;
+        else reported_entry[0] <= reported_push_entry;
+      end
+      2'b01:   reported_entry[0] <= reported_entry[1];
+      2'b11: begin
+        if (reported_valid[1]) begin
+          reported_entry[0] <= reported_entry[1];
+          reported_entry[1] <= reported_push_entry;
+        end else begin
+          reported_entry[0] <= reported_push_entry;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // REGION AND COARSE STAGE
+  logic  [GROUP_IDX_W-1:0]           dec_group;  // n
+  logic                              dec_prev_coarse;
+  logic  [       QP_W-1:0]           dec_last_qp;
+  logic                              result_valid;
+  logic  [            1:0][QP_W-1:0] result_qp;  // [flat]
+  logic                              result_coarse;
+  logic  [    DRAIN_W-1:0]           result_drain;
+  logic                              result_last;
+  logic                              result_feeds;
+  logic                              region_go;
+  logic                              region_first;
+  logic                              region_early;  // n < 2: state of the line start
+  full_t                             region_full;
+  logic                              region_act;
+  logic                              region_free;
+  logic  [     NUM_TH-1:0]           region_above;
+  logic  [   REGION_W-1:0]           region_index;
+
+  assign region_first = (dec_group == '0);
+  assign region_early = (dec_group < GROUP_IDX_W'(2));
+  assign region_go = line_active & ~line_start & ~result_valid & (region_first | limit_valid) & (region_early | reported_valid[0]);
+  assign limit_take = region_go & ~region_first;
+  assign reported_pop = region_go & ~region_early;
+  assign region_full = region_early ? cfg.init_offset : reported_entry[0].full;
+  assign region_act = region_early ? (cfg.act_th == '0) : reported_entry[0].act;
+
+  // Group 0 of a line has F(-2) = I and ramp(0) = 0, because G >= 64.
+  always_comb begin
+    for (int k = 0; k < NUM_TH; k++) begin
+      region_above[k] = region_first ? (cfg.init_offset >= cfg.rc_th[k]) : (sum_t'(region_full) >= limit_region_th[k]);
+    end
+    region_index = REGION_W'(count_ones(region_above));
+    if (region_first) begin
+      region_free = (sum_t'(line_d0) >= cfg_ixm_q) & (cfg_xgf_q <= sum_t'(line_budget));
+    end else begin
+      region_free = (sum_t'(region_full) <= limit_full[dec_prev_coarse]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+    end else if (line_start) begin
+      result_valid <= 1'b0;
+    end else if (region_go) begin
+      result_valid <= 1'b1;
+    end else if (decide_en) begin
+      result_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (region_go) begin
+      result_qp[0] <= qp_table_q[region_act][0][region_index];
+      result_qp[1] <= qp_table_q[region_act][1][region_index];
+      result_coarse <= ~region_free;
+      result_drain <= region_first ? line_d0 : limit_drain;
+      result_last <= region_first ? (cfg.groups == GROUP_IDX_W'(1)) : limit_last;
+      result_feeds  <= (GROUP_IDX_W + 1)'(dec_group) + (GROUP_IDX_W + 1)'(2) <
+          (GROUP_IDX_W + 1)'(cfg.groups);
+    end
+  end
+
+  // DECISION
+  assign decide_ready = result_valid;
+  assign decide_qp = decide_flat ? result_qp[1] : result_qp[0];
+  assign decide_coarse = result_coarse;
+  assign prev_qp = region_first ? result_qp[0] : dec_last_qp;
+
+  logic dec_line_tag;  // toggles with every line start
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_group       <= '0;
+      dec_prev_coarse <= 1'b0;
+      dec_last_qp     <= '0;
+      dec_line_tag    <= 1'b0;
+      line_active     <= 1'b0;
+    end else if (line_start) begin
+      dec_group       <= '0;
+      dec_prev_coarse <= 1'b0;
+      dec_line_tag    <= ~dec_line_tag;
+      line_active     <= 1'b1;
+    end else if (decide_en) begin
+      dec_group       <= dec_group + 1'b1;
+      dec_prev_coarse <= result_coarse;
+      dec_last_qp     <= decide_qp;
+      if (result_last) line_active <= 1'b0;
+    end
+  end
+
+  // GROUPS IN FLIGHT
+  meta_t                  meta_entry  [META_DEPTH];
+  logic  [META_PTR_W-1:0] meta_wr_ptr;
+  logic  [META_PTR_W-1:0] meta_rd_ptr;
+  logic  [  META_PTR_W:0] meta_count;
+  meta_t                  meta_head;
+
+  assign meta_head = meta_entry[meta_rd_ptr];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_wr_ptr <= '0;
+      meta_rd_ptr <= '0;
+      meta_count  <= '0;
+    end else begin
+      if (decide_en) meta_wr_ptr <= meta_wr_ptr + 1'b1;
+      if (report_en) meta_rd_ptr <= meta_rd_ptr + 1'b1;
+      case ({
+        decide_en, report_en
+      })
+        2'b10:   meta_count <= meta_count + 1'b1;
+        2'b01:   meta_count <= meta_count - 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_en) begin
+      meta_entry[meta_wr_ptr] <= '{
+          drain: result_drain,
+          first: region_first,
+          last: result_last,
+          feeds: result_feeds,
+          line_tag: dec_line_tag
+      };
+    end
+  end
+
+  // REPORT
+  full_t rep_full;  // F(m - 1)
+  sum_t  rep_pre;
+  full_t rep_full_next;
+
+  always_comb begin
+    rep_pre = (meta_head.first ? sum_t'(cfg.init_offset) : sum_t'(rep_full)) +
+        sum_t'(report_con) - sum_t'(meta_head.drain);
+    if (rep_pre < 0) begin
+      report_stuff  = STUFF_W'(-rep_pre);
+      rep_full_next = '0;
+    end else begin
+      report_stuff  = '0;
+      rep_full_next = full_t'(rep_pre);
+    end
+  end
+
+  // A line given up before its end leaves no fullness behind for the next line.
+  assign reported_push = report_en & meta_head.feeds & (meta_head.line_tag == dec_line_tag);
+  assign reported_push_entry = '{
+          full: rep_full_next,
+          act: (SUM_W'(report_con) >= SUM_W'(cfg.act_th))
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_full <= '0;
+    end else if (report_en) begin
+      rep_full <= rep_full_next;
+    end
+  end
+
+endmodule
