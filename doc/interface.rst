@@ -64,89 +64,251 @@ A pixel frame is ``H`` lines of ``S x W / PIXELS_PER_BEAT`` beats each. The
 first beat carries ``tuser`` and the last beat of every line ``tlast``.
 A chunk frame is ``H x S`` chunks in the order of ``bitstream.rst``.
 
+Registers
+---------
+
+Both blocks contain the same register block. Its registers are 32 bits wide
+at word addresses, and only ``ID``, ``STATUS``, ``IRQ_ENABLE`` and
+``SLICE_ERR`` differ between the encoder and the decoder.
+
+We use these access types:
+
+* RO: read only. Writes are ignored and complete without error.
+* RW: read and write, acting at once.
+* W1C: read, and a write of one clears the bit. A write of zero has no effect.
+* SH: read and write, shadowed. A write goes to the staging copy and reaches
+  the logic at the next accepted frame start. A read returns the staging copy.
+
+APB access
+~~~~~~~~~~
+
+Every access takes two cycles, a setup cycle and one access cycle with
+``pready`` high. There are no wait states once the block is out of reset.
+
+* Addresses are decoded on ``paddr[11:2]``. ``paddr[1:0]`` and ``pprot`` are
+  ignored.
+* An access to an address outside the map completes with ``pslverr`` high in
+  its access cycle. A write to it has no effect and a read returns zero.
+* A write updates only the byte lanes whose ``pstrb`` bit is set. For a W1C
+  register a lane with its strobe low clears nothing.
+* Unused bits read as zero and ignore writes.
+* ``prdata`` is zero outside the access cycle of a read.
+* A read returns the register as it was at the start of its access cycle. An
+  update made in that cycle shows in the next access.
+* A write takes effect at the end of its access cycle.
+
 Register map
-------------
-
-Registers are 32 bits at word addresses. Unused bits read as zero and ignore
-writes. Writes honour ``pstrb``. An access outside the map completes with
-``pslverr`` high, and a write to it has no effect. Every access completes in
-two cycles (setup and one access cycle), ``pready`` high in the access cycle.
-
-Fields marked *shadowed* are written into the staging copy and reach the
-logic at the next accepted frame start (``architecture.rst``, configuration
-banks). A read returns the staging copy.
+~~~~~~~~~~~~
 
 ==========  ===============  ======  ==========================================
-address     register         access  fields
+address     register         access  reset value
 ==========  ===============  ======  ==========================================
 0x000       ``ID``           RO      ``0x48534501`` (encoder),
                                      ``0x48534402`` (decoder)
 0x004       ``VERSION``      RO      ``0x00010000``
-0x008       ``BUILD``        RO      [3:0] ``NUM_SLICES``, [7:4]
-                                     ``PIXELS_PER_BEAT``, [26:16]
-                                     ``MAX_SLICE_WIDTH``
-0x010       ``CTRL``         RW      [0] ``ENABLE``, [1] ``UPDATE_HOLD``
-0x014       ``STATUS``       W1C     event and error bits, below
-0x018       ``IRQ_ENABLE``   RW      one enable per ``STATUS`` bit
-0x01C       ``IRQ_PENDING``  RO      ``STATUS & IRQ_ENABLE``
-0x020       ``FRAME_COUNT``  RO      [31:0] frames completed, wrapping
-0x024       ``SLICE_ERR``    W1C     decoder: [``NUM_SLICES``-1:0] slice
-                                     error per slice; encoder: reads zero
-0x028       ``CFG_REFUSAL``  RO      reasons of the last refused frame, below
-0x040       ``FORMAT``       RW sh.  [1:0] ``BIT_DEPTH`` (0: 8, 1: 10,
-                                     2: 12), [2] ``YCBCR``, [3] ``PQ_EN``,
-                                     [4] ``BP_EN``, [5] ``ICH_EN``
-0x044       ``GEOMETRY``     RW sh.  [3:0] ``SLICES``, [26:16]
-                                     ``SLICE_WIDTH``
-0x048       ``HEIGHT``       RW sh.  [12:0] ``SLICE_HEIGHT``, [28:16]
-                                     ``FRAME_HEIGHT``
-0x04C       ``RATE``         RW sh.  [8:0] ``BPP_X16``
-0x050       ``RC_MODEL``     RW sh.  [15:0] ``M``, [31:16] ``I``
-0x054       ``RC_QP``        RW sh.  [4:0] ``QP_BASE``, [11:8]
-                                     ``FLAT_DELTA``, [15:12] ``ACT_DELTA``,
-                                     [25:16] ``ACT_TH``, [29:28]
-                                     ``ICH_SHIFT``
-0x058       ``FLAT``         RW sh.  [11:0] ``FLAT_TH``
-0x05C       ``RAMP``         RW sh.  [7:0] ``RAMP_STEP``
-0x060       ``START_EXTRA``  RW sh.  [15:0] extra start bits (decoder; the
-                                     encoder stores and ignores it)
-0x080+4j    ``RC_TH[j]``     RW sh.  j = 0..7: [15:0] ``RC_TH[2j]``,
-                                     [31:16] ``RC_TH[2j+1]`` (j = 7: low
-                                     half only)
-0x0A0+4j    ``RC_OFS[j]``    RW sh.  j = 0..3: ``RC_OFS[4j+i]`` in bits
-                                     [8i+5:8i], signed
-0x0B0+4j    ``PQ_THR[j]``    RW sh.  j = 0..3: [11:0] ``PQ_THR[2j]``,
-                                     [27:16] ``PQ_THR[2j+1]``
+0x008       ``BUILD``        RO      ``0x03C00088`` (large),
+                                     ``0x05000022`` (small)
+0x010       ``CTRL``         RW      ``0x00000000``
+0x014       ``STATUS``       W1C     ``0x00000000``
+0x018       ``IRQ_ENABLE``   RW      ``0x00000000``
+0x01C       ``IRQ_PENDING``  RO      ``0x00000000``
+0x020       ``FRAME_COUNT``  RO      ``0x00000000``
+0x024       ``SLICE_ERR``    W1C     ``0x00000000``
+0x028       ``CFG_REFUSAL``  RO      ``0x00000000``
+0x040       ``FORMAT``       SH      ``0x00000030``
+0x044       ``GEOMETRY``     SH      ``0x00C00001``
+0x048       ``HEIGHT``       SH      ``0x00080008``
+0x04C       ``RATE``         SH      ``0x00000080``
+0x050       ``RC_MODEL``     SH      ``0x18002000``
+0x054       ``RC_QP``        SH      ``0x10301405``
+0x058       ``FLAT``         SH      ``0x00000002``
+0x05C       ``RAMP``         SH      ``0x00000010``
+0x060       ``START_EXTRA``  SH      ``0x00000000``
+0x080+4j    ``RC_TH[j]``     SH      j = 0..7, below
+0x0A0+4j    ``RC_OFS[j]``    SH      j = 0..3, below
+0x0B0+4j    ``PQ_THR[j]``    SH      j = 0..3, below
 ==========  ===============  ======  ==========================================
 
-Reset values of the shadowed registers are those of 8-bit RGB at 8 bpp
-(``rate_control.rst``, default tables), one slice of 192 pixels, a slice
-height and frame height of 8 lines, ``BP_EN`` and ``ICH_EN`` set and
-``PQ_EN`` clear. ``CTRL`` resets to zero.
+Every other address in 0x000 to 0xFFC is outside the map (0x00C, 0x02C to
+0x03C, 0x064 to 0x07C and 0x0C0 upwards).
 
-STATUS bits
-~~~~~~~~~~~
+The shadowed registers reset to 8-bit RGB at 8 bpp with the default tables of
+``rate_control.rst``, one slice of 192 pixels, a slice height and frame height
+of 8 lines, ``BP_EN`` and ``ICH_EN`` set and ``PQ_EN`` clear. The table
+registers reset to:
+
+=====  ==============  ==============  ==============
+j      ``RC_TH[j]``    ``RC_OFS[j]``   ``PQ_THR[j]``
+=====  ==============  ==============  ==============
+0      ``0x06000200``  ``0x3D3C3A38``  ``0x00010001``
+1      ``0x0E000A00``  ``0x00003F3E``  ``0x00020002``
+2      ``0x12001000``  ``0x03020100``  ``0x00060004``
+3      ``0x14001300``  ``0x08060504``  ``0x000C0008``
+4      ``0x16001500``
+5      ``0x18001700``
+6      ``0x1A001900``
+7      ``0x00001C00``
+=====  ==============  ==============  ==============
+
+Fields
+~~~~~~
+
+Reset values are decimal unless they have a prefix.
+
+===============  =========  ===================  ======  ==========  ============================
+register         bits       field                access  reset       meaning
+===============  =========  ===================  ======  ==========  ============================
+``ID``           [31:0]     ``ID``               RO      see map
+``VERSION``      [31:0]     ``VERSION``          RO      0x00010000
+``BUILD``        [3:0]      ``NUM_SLICES``       RO      parameter
+\                [7:4]      ``PIXELS_PER_BEAT``  RO      parameter
+\                [26:16]    ``MAX_SLICE_WIDTH``  RO      parameter
+``CTRL``         [0]        ``ENABLE``           RW      0           input stream accepted while
+                                                                     set
+\                [1]        ``UPDATE_HOLD``      RW      0           frame starts reuse the
+                                                                     previous settings
+``STATUS``       [5:0]      events               W1C     0           tables below, decoder bit 5
+                                                                     reads zero
+``IRQ_ENABLE``   [5:0]      enables              RW      0           one per ``STATUS`` bit,
+                                                                     decoder bit 5 reads zero
+``IRQ_PENDING``  [5:0]      pending              RO      0           ``STATUS & IRQ_ENABLE``
+``FRAME_COUNT``  [31:0]     ``FRAME_COUNT``      RO      0           frames completed, wrapping
+``SLICE_ERR``    [S-1:0]    ``SLICE_ERR``        W1C     0           decoder: bit s for slice s
+                                                                     (``S = NUM_SLICES``),
+                                                                     encoder: reads zero
+``CFG_REFUSAL``  [6:0]      reasons              RO      0           table below
+``FORMAT``       [1:0]      ``BIT_DEPTH``        SH      0           0: 8, 1: 10, 2: 12 bits
+\                [2]        ``YCBCR``            SH      0           YCbCr input, else RGB
+\                [3]        ``PQ_EN``            SH      0           PQ flatness table
+\                [4]        ``BP_EN``            SH      1           block prediction allowed
+\                [5]        ``ICH_EN``           SH      1           colour history allowed
+``GEOMETRY``     [3:0]      ``SLICES``           SH      1           slices per line ``S``
+\                [26:16]    ``SLICE_WIDTH``      SH      192         ``W`` in pixels
+``HEIGHT``       [12:0]     ``SLICE_HEIGHT``     SH      8           lines per slice row
+\                [28:16]    ``FRAME_HEIGHT``     SH      8           lines per frame ``H``
+``RATE``         [8:0]      ``BPP_X16``          SH      128         rate in 1/16 bit per pixel
+``RC_MODEL``     [15:0]     ``M``                SH      8192        rate model size
+\                [31:16]    ``I``                SH      6144        initial offset
+``RC_QP``        [4:0]      ``QP_BASE``          SH      5
+\                [11:8]     ``FLAT_DELTA``       SH      4
+\                [15:12]    ``ACT_DELTA``        SH      1
+\                [25:16]    ``ACT_TH``           SH      48
+\                [29:28]    ``ICH_SHIFT``        SH      1
+``FLAT``         [11:0]     ``FLAT_TH``          SH      2
+``RAMP``         [7:0]      ``RAMP_STEP``        SH      16
+``START_EXTRA``  [15:0]     ``START_EXTRA``      SH      0           decoder start bits, stored
+                                                                     and ignored by the encoder
+``RC_TH[j]``     [15:0]     ``RC_TH[2j]``        SH      table
+\                [31:16]    ``RC_TH[2j+1]``      SH      table       unused for j = 7
+``RC_OFS[j]``    [8i+5:8i]  ``RC_OFS[4j+i]``     SH      table       i = 0..3, signed
+``PQ_THR[j]``    [11:0]     ``PQ_THR[2j]``       SH      table
+\                [27:16]    ``PQ_THR[2j+1]``     SH      table
+===============  =========  ===================  ======  ==========  ============================
+
+``ENABLE`` gates the input stream (``s_axis_tready`` is low while it is
+clear). Clearing it pauses the input between beats and does not abort a
+frame. The meaning of the rate-control fields is in ``rate_control.rst``.
+
+Status
+------
+
+``STATUS`` collects events. A bit is set by its event and stays set until
+software writes one to it. ``FRAME_DONE`` and ``CFG_REFUSED`` are the same on
+both blocks. The other bits differ.
+
+Encoder STATUS
+~~~~~~~~~~~~~~
 
 =====  ==================  ====================================================
 bit    name                set when
 =====  ==================  ====================================================
-0      ``FRAME_DONE``      the last chunk (encoder) or the last pixel beat
-                           (decoder) of a frame has been sent
+0      ``FRAME_DONE``      the last chunk beat of a frame has been sent
 1      ``CFG_REFUSED``     a frame start found its configuration outside the
                            limits
-2      ``SHORT_LINE``      encoder: a line ended early (``tlast`` before its
-                           last beat); decoder: a slice error occurred
-3      ``LONG_LINE``       encoder: a line had no ``tlast`` on its last beat;
-                           decoder: a frame start came before the expected
-                           number of chunks
-4      ``EARLY_SOF``       encoder: a frame start came before the last line;
-                           decoder: chunks came after the frame's last chunk
-                           or without a frame start
-5      ``EXTRA_LINES``     encoder: lines came after the frame's last line
+2      ``SHORT_LINE``      a line ended early (``tlast`` before its last beat)
+3      ``LONG_LINE``       a line had no ``tlast`` on its last beat
+4      ``EARLY_SOF``       a frame start came before the frame's last line
+5      ``EXTRA_LINES``     beats came after the frame's last line, or without
+                           a frame start
 =====  ==================  ====================================================
 
-CFG_REFUSAL bits
-~~~~~~~~~~~~~~~~
+Decoder STATUS
+~~~~~~~~~~~~~~
+
+=====  ==================  ====================================================
+bit    name                set when
+=====  ==================  ====================================================
+0      ``FRAME_DONE``      the last pixel beat of a frame has been sent
+1      ``CFG_REFUSED``     a frame start found its configuration outside the
+                           limits
+2      ``SLICE_ERROR``     a slice error occurred (set with any ``SLICE_ERR``
+                           bit)
+3      ``SHORT_FRAME``     a frame start came before the expected number of
+                           chunks
+4      ``EXTRA_CHUNKS``    chunks came after the frame's last chunk, or without
+                           a frame start
+5      unused              reads zero
+=====  ==================  ====================================================
+
+``SLICE_ERR`` is set per slice by the same events that set ``SLICE_ERROR``
+and is cleared per bit by software. Clearing ``SLICE_ERR`` does not clear
+``SLICE_ERROR`` and the reverse.
+
+``FRAME_COUNT`` counts ``FRAME_DONE`` events, whether or not the bit was
+already set. It wraps from ``0xFFFFFFFF`` to zero and only a reset clears it.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is a level. It is high while any ``STATUS`` bit with its
+``IRQ_ENABLE`` bit set is high, that is while ``IRQ_PENDING`` is not zero.
+The output is registered, so ``irq`` in one cycle is
+``|(STATUS & IRQ_ENABLE)`` of the cycle before. It rises two cycles after an
+event and falls two cycles after the access cycle of the write that clears the
+last pending bit or its enable. ``irq`` is low during reset and in the first
+cycles after it, because ``STATUS`` and ``IRQ_ENABLE`` reset to zero.
+
+Frame start
+-----------
+
+When the first beat of a frame arrives (``s_axis_tuser`` high), the block holds
+it with ``s_axis_tready`` low and prepares the frame's configuration bank:
+
+#. The bank is loaded with the staging copy, or with the settings of the
+   previous frame while ``UPDATE_HOLD`` is set.
+#. The values derived from the registers (groups per line, ``W x bpp_x16``,
+   ``X``, ``f`` and ``Lmax``) are computed.
+#. The configuration is checked against the limits below.
+
+The register block takes 16 cycles for these steps, and the stream unit adds
+its own request and grant cycles. The beat then moves and the frame runs with
+that bank. A write to a shadowed register reaches the frame when its access
+cycle ends before the frame-start beat is presented, and the next frame when
+it ends after the beat has moved. For a write in between, while the beat is
+held, either outcome is allowed.
+
+A frame that passes the check keeps its bank busy until the last unit reading
+it has finished (the chunk packer in the encoder, the raster output in the
+decoder). There are two banks, and frames use them in turn starting with bank
+0 after reset. When a frame starts while the bank it needs still holds an
+earlier frame, its first beat waits with ``s_axis_tready`` low until that
+frame has finished. This only happens with very short frames under long output
+backpressure.
+
+Refused frames
+~~~~~~~~~~~~~~
+
+A frame whose configuration fails a check is refused:
+
+* ``CFG_REFUSED`` is set and ``CFG_REFUSAL`` is loaded with every failing
+  reason of this frame.
+* The frame is dropped. Its beats, the first included, are accepted and
+  discarded up to the next frame start, and nothing of it reaches the output.
+* Its bank is released at once and the bank order does not advance, so the
+  next frame start loads the same bank again.
+
+``CFG_REFUSAL`` keeps its value until the next refused frame. Accepted frames
+and a write to ``STATUS`` leave it unchanged.
 
 =====  ===================================================================
 bit    reason
@@ -161,3 +323,69 @@ bit    reason
 5      ``BIT_DEPTH`` is 3
 6      ``I < f + 18``, ``M < I + X`` or ``M > 32767`` (``rate_control.rst``)
 =====  ===================================================================
+
+``X`` and ``f`` in bit 6 are those of ``bitstream.rst`` for the frame's
+``BIT_DEPTH`` and ``YCBCR``. With ``BIT_DEPTH`` 3 the 8-bit values are used.
+
+Update hold
+~~~~~~~~~~~
+
+While ``CTRL.UPDATE_HOLD`` is set, a frame start copies the bank of the last
+accepted frame instead of the staging copy, so the frame runs with the complete
+settings of the previous frame. Before the first accepted frame after reset
+that bank holds the reset values. Software sets ``UPDATE_HOLD``, writes any
+number of shadowed registers and clears it again, and no frame starts with
+half an update. The staging copy is not changed by the hold.
+
+Resets
+------
+
+``rst_n`` resets the whole block asynchronously. It is released through a
+two-flop synchronizer inside the block, and the register block keeps its port
+closed for one more cycle. The encoder and the decoder have their own resets
+and can be reset alone.
+
+* While ``rst_n`` is low, and up to the third rising edge of ``clk`` after it
+  rises, no port accepts a transfer. ``s_axis_tready``, ``pready``,
+  ``m_axis_tvalid`` and ``irq`` are low. An APB access in that time waits
+  with ``pready`` low. If ``rst_n`` rises close to an edge, the synchronizer
+  can add one cycle.
+* Every register returns to its reset value. Frames in flight are lost and
+  both banks are free.
+* After reset the block waits for a frame start. Beats that arrive before it
+  are accepted and discarded, and set ``EXTRA_LINES`` (encoder) or
+  ``EXTRA_CHUNKS`` (decoder).
+* A reset of the encoder alone leaves the decoder with a short frame. The
+  decoder sets ``SHORT_FRAME`` at the next frame start and decodes the new
+  frame normally from there.
+* A reset of the decoder alone makes it ignore the chunk stream up to the next
+  frame start, as above.
+
+Requests that meet
+------------------
+
+When two requests act on the same register or bank in one cycle, the outcome
+is fixed:
+
+=====================================  =======================================
+requests in the same cycle             outcome
+=====================================  =======================================
+APB write to a shadowed register and   the bank takes the staging value from
+a bank load                            before the write, and the write reaches
+                                       the next frame
+APB write to ``CTRL.UPDATE_HOLD`` and  the load uses the old ``UPDATE_HOLD``
+a bank load
+W1C write and a new event on the same  the event wins and the bit stays set
+``STATUS`` or ``SLICE_ERR`` bit
+W1C write of one bit and an event on   both act, one bit clears and the other
+another bit                            sets
+read of ``STATUS``, ``IRQ_PENDING``,   the read returns the old value
+``SLICE_ERR``, ``FRAME_COUNT`` or
+``CFG_REFUSAL`` and an event that
+updates it
+frame start and its bank still busy    the frame-start beat is held with
+                                       ``s_axis_tready`` low until the bank is
+                                       released, then the load starts
+write to ``IRQ_ENABLE`` and an event   both act, and ``irq`` follows the new
+                                       ``IRQ_PENDING`` one cycle later
+=====================================  =======================================
