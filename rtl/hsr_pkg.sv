@@ -84,62 +84,62 @@ package hsr_pkg;
   // Register fields as software writes them, plus values derived at bank load.
   typedef struct packed {
     // format and geometry
-    hsr_depth_e                             depth;
-    logic                                   ycbcr;
-    logic                                   pq_en;
-    logic                                   bp_en;
-    logic                                   ich_en;
-    logic [SLICE_CNT_W-1:0]                 slices;
-    logic [WIDTH_W-1:0]                     slice_width;
-    logic [HEIGHT_W-1:0]                    slice_height;
-    logic [HEIGHT_W-1:0]                    frame_height;
-    logic [BPP_W-1:0]                       bpp_x16;
+    hsr_depth_e                                depth;
+    logic                                      ycbcr;
+    logic                                      pq_en;
+    logic                                      bp_en;
+    logic                                      ich_en;
+    logic [SLICE_CNT_W-1:0]                    slices;
+    logic [WIDTH_W-1:0]                        slice_width;
+    logic [HEIGHT_W-1:0]                       slice_height;
+    logic [HEIGHT_W-1:0]                       frame_height;
+    logic [BPP_W-1:0]                          bpp_x16;
     // rate model
-    logic [FULL_W-1:0]                      model_size;
-    logic [FULL_W-1:0]                      init_offset;
-    logic [QP_W-1:0]                        qp_base;
-    logic [3:0]                             flat_delta;
-    logic [3:0]                             act_delta;
-    logic [ACT_TH_W-1:0]                    act_th;
-    logic [1:0]                             ich_shift;
-    logic [THR_W-1:0]                       flat_th;
-    logic [7:0]                             ramp_step;
-    logic [FULL_W-1:0]                      start_extra;
-    logic [RC_REGIONS-2:0][FULL_W-1:0]      rc_th;
-    logic [RC_REGIONS-1:0][5:0]             rc_ofs;  // signed
-    logic [PQ_LEVELS-1:0][THR_W-1:0]        pq_thr;
+    logic [FULL_W-1:0]                         model_size;
+    logic [FULL_W-1:0]                         init_offset;
+    logic [QP_W-1:0]                           qp_base;
+    logic [3:0]                                flat_delta;
+    logic [3:0]                                act_delta;
+    logic [ACT_TH_W-1:0]                       act_th;
+    logic [1:0]                                ich_shift;
+    logic [THR_W-1:0]                          flat_th;
+    logic [7:0]                                ramp_step;
+    logic [FULL_W-1:0]                         start_extra;
+    logic [RC_REGIONS-2:0][FULL_W-1:0]         rc_th;
+    logic [RC_REGIONS-1:0][5:0]                rc_ofs;             // signed
+    logic [PQ_LEVELS-1:0][THR_W-1:0]           pq_thr;
     // derived at bank load
-    logic [GROUP_IDX_W-1:0]                 groups;  // G = ceil(W / 3)
-    logic [1:0]                             last_group_pixels;  // 1 to 3
-    logic [WIDTH_W+BPP_W-1:0]               width_bpp;  // W x bpp_x16
-    logic [NUM_COMP-1:0][3:0]               comp_bits;  // b_k
+    logic [GROUP_IDX_W-1:0]                    groups;             // G = ceil(W / 3)
+    logic [1:0]                                last_group_pixels;  // 1 to 3
+    logic [WIDTH_W+BPP_W-1:0]                  width_bpp;          // W x bpp_x16
+    logic [NUM_COMP-1:0][3:0]                  comp_bits;          // b_k
     logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] lmax;
-    logic [GROUP_BITS_W-1:0]                worst_group;  // X
-    logic [9:0]                             flush_bound;  // f
-    logic [QP_W-1:0]                        qp_max;
+    logic [GROUP_BITS_W-1:0]                   worst_group;        // X
+    logic [9:0]                                flush_bound;        // f
+    logic [QP_W-1:0]                           qp_max;
   } hsr_cfg_t;
 
   // GROUP RECORD
   // One coded group, from the encoder's loop to its substream coders, and from
   // the decoder's front to its back end.
   typedef struct packed {
-    hsr_mode_e                                  mode;
-    logic                                       flat_next;  // flag sent in the header
-    logic [BP_OFFSET_W-1:0]                     bp_offset;  // 1 to 9
-    logic [QP_W-1:0]                            qp;
-    logic [NUM_COMP-1:0][SHIFT_W-1:0]           shift;  // q_k
-    logic [NUM_COMP-1:0][SIZE_W-1:0]            size;  // s_k
-    logic [NUM_COMP-1:0][SIZE_W-1:0]            pred_size;  // ps_k
+    hsr_mode_e mode;
+    logic flat_next;  // flag sent in the header
+    logic [BP_OFFSET_W-1:0] bp_offset;  // 1 to 9
+    logic [QP_W-1:0] qp;
+    logic [NUM_COMP-1:0][SHIFT_W-1:0] shift;  // q_k
+    logic [NUM_COMP-1:0][SIZE_W-1:0] size;  // s_k
+    logic [NUM_COMP-1:0][SIZE_W-1:0] pred_size;  // ps_k
     logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][RES_W-1:0] residual;  // [k][pixel], signed
-    logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0]   ich_index;
-    logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0]     stuff;  // stuffing share
-    logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0]  elem_len;  // with stuffing
-    logic                                       line_first;  // group 0 of a line
-    logic                                       line_last;  // group G-1 of a line
-    logic                                       row_first;  // line 0 of a slice row
-    logic                                       frame_first;  // first group of a frame
-    logic                                       parity;  // configuration bank of the frame
-    logic                                       error;  // decoder: slice in error, output fill
+    logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ich_index;
+    logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] stuff;  // stuffing share
+    logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] elem_len;  // with stuffing
+    logic line_first;  // group 0 of a line
+    logic line_last;  // group G-1 of a line
+    logic row_first;  // line 0 of a slice row
+    logic frame_first;  // first group of a frame
+    logic parity;  // configuration bank of the frame
+    logic error;  // decoder: slice in error, output fill
   } hsr_group_t;
 
   // SLICE PIXEL STREAM
@@ -147,9 +147,9 @@ package hsr_pkg;
   typedef struct packed {
     hsr_bus_pix_t pix;
     logic         frame_first;  // first pixel of the frame in this slice
-    logic         line_first;  // first pixel of a slice line
-    logic         line_last;  // last pixel of a slice line
-    logic         parity;  // configuration bank of the frame
+    logic         line_first;   // first pixel of a slice line
+    logic         line_last;    // last pixel of a slice line
+    logic         parity;       // configuration bank of the frame
   } hsr_in_pix_t;
 
   // BITSTREAM ARITHMETIC
@@ -162,8 +162,8 @@ package hsr_pkg;
   endfunction
 
   // Quantization shift q_k of component k at a QP.
-  function automatic logic [SHIFT_W-1:0] qp_shift(input logic [QP_W-1:0] qp,
-                                                  input logic [3:0] bits, input int unsigned k);
+  function automatic logic [SHIFT_W-1:0] qp_shift(input logic [QP_W-1:0] qp, input logic [3:0] bits,
+                                                  input int unsigned k);
     logic [SHIFT_W-1:0] raw;
     raw = (k == 0) ? SHIFT_W'(qp >> 1) : SHIFT_W'((qp + 1'b1) >> 1);
     return (raw > bits - 4'd1) ? bits - 4'd1 : raw;

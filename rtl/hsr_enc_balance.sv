@@ -1,0 +1,157 @@
+// Balance FIFO of one substream: element bits in, 48-bit mux words out.
+module hsr_enc_balance
+  import hsr_pkg::*;
+#(
+    parameter int unsigned ELEM_W = 80,
+    parameter int unsigned DEPTH  = 192  // words, 9,216 bits
+) (
+    input logic clk,
+    input logic rst_n,
+    // elements from the substream coder
+    input logic elem_valid,
+    input logic [ELEM_W-1:0] elem_bits,  // left-aligned, zero below the element
+    input logic [ELEM_LEN_W-1:0] elem_len,
+    input logic elem_line_last,
+    // words to the mux-word model, [0] first
+    output logic [1:0] word_ready,  // words that can be popped now
+    output logic [1:0][MUX_WORD_W-1:0] word_data,
+    input logic [1:0] word_pop,
+    input logic line_done  // the model finished the line
+);
+
+  localparam int unsigned WORD_W = MUX_WORD_W;
+  localparam int unsigned ACC_W = ELEM_W + WORD_W;
+  localparam int unsigned ACC_BITS_W = $clog2(ACC_W + 1);
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned ENTRY_W = WORD_W + 1;  // word and last-of-line tag
+  localparam int unsigned PREFETCH = 3;
+
+  typedef struct packed {
+    logic              last;
+    logic [WORD_W-1:0] data;
+  } entry_t;
+
+  // WRITE SIDE
+  // The accumulator gathers elements, and a word leaves it whenever 48 bits
+  // are ready. The last element of a line also flushes the partial word, tagged.
+  logic   [     ACC_W-1:0] acc;
+  logic   [ACC_BITS_W-1:0] acc_bits;
+  logic                    flush_pending;
+  logic                    wr_en;
+  logic                    wr_last;
+  logic   [     ACC_W-1:0] acc_shifted;
+  logic   [ACC_BITS_W-1:0] bits_after_write;
+  logic                    flush_after_write;
+  logic   [    ADDR_W-1:0] wr_ptr;
+  entry_t                  wr_entry;
+
+  assign wr_en = (acc_bits >= ACC_BITS_W'(WORD_W)) || (flush_pending && (acc_bits != '0));
+  assign wr_last = flush_pending && (acc_bits <= ACC_BITS_W'(WORD_W));
+  assign acc_shifted = wr_en ? (acc << WORD_W) : acc;
+  assign bits_after_write = !wr_en ? acc_bits
+                          : (acc_bits >= ACC_BITS_W'(WORD_W)) ? acc_bits - ACC_BITS_W'(WORD_W)
+                          : '0;
+  assign flush_after_write = flush_pending && (bits_after_write != '0);
+  assign wr_entry = '{last: wr_last, data: acc[ACC_W-1-:WORD_W]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc           <= '0;
+      acc_bits      <= '0;
+      flush_pending <= 1'b0;
+      wr_ptr        <= '0;
+    end else begin
+      if (elem_valid) begin
+        acc      <= acc_shifted | ({elem_bits, {WORD_W{1'b0}}} >> bits_after_write);
+        acc_bits <= bits_after_write + ACC_BITS_W'(elem_len);
+      end else begin
+        acc      <= acc_shifted;
+        acc_bits <= bits_after_write;
+      end
+      flush_pending <= flush_after_write || (elem_valid && elem_line_last);
+      if (wr_en) wr_ptr <= (wr_ptr == ADDR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
+    end
+  end
+
+  // RAM
+  logic [ ADDR_W-1:0] rd_ptr;
+  logic               rd_en;
+  logic [ENTRY_W-1:0] rd_data;
+  logic [COUNT_W-1:0] ram_count;
+
+  hsr_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_ptr),
+      .wr_data(wr_entry),
+      .rd_en  (rd_en),
+      .rd_addr(rd_ptr),
+      .rd_data(rd_data)
+  );
+
+  // PREFETCH
+  // Up to three words wait in flops so that the model can take two in one cycle.
+  entry_t [PREFETCH-1:0] prefetch;
+  logic   [         1:0] prefetch_count;
+  logic                  landing;
+  logic                  zero_mode;  // tagged word gone: the rest of the line reads zero
+  logic   [         1:0] prefetch_pop;
+  logic                  popped_last;
+  logic   [         1:0] count_after_pop;
+
+  always_comb begin
+    prefetch_pop = '0;
+    if (!zero_mode) begin
+      if (word_pop == 2'd1) prefetch_pop = 2'd1;
+      else if (word_pop == 2'd2) prefetch_pop = prefetch[0].last ? 2'd1 : 2'd2;
+    end
+  end
+
+  assign popped_last = ((prefetch_pop != '0) && prefetch[0].last)
+                     || ((prefetch_pop == 2'd2) && prefetch[1].last);
+  assign count_after_pop = prefetch_count - prefetch_pop;
+  assign rd_en = (ram_count != '0) && ((3'(count_after_pop) + 3'(landing)) < 3'(PREFETCH));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr         <= '0;
+      ram_count      <= '0;
+      landing        <= 1'b0;
+      prefetch_count <= '0;
+      zero_mode      <= 1'b0;
+    end else begin
+      if (rd_en) rd_ptr <= (rd_ptr == ADDR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
+      ram_count      <= ram_count + COUNT_W'(wr_en) - COUNT_W'(rd_en);
+      landing        <= rd_en;
+      prefetch_count <= count_after_pop + 2'(landing);
+      zero_mode      <= !line_done && (zero_mode || popped_last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < PREFETCH; slot++) begin
+      if (prefetch_pop == 2'd2) begin
+        if (slot + 2 < PREFETCH) prefetch[slot] <= prefetch[slot+2];
+      end else if (prefetch_pop == 2'd1) begin
+        if (slot + 1 < PREFETCH) prefetch[slot] <= prefetch[slot+1];
+      end
+      if (landing && (2'(slot) == count_after_pop)) prefetch[slot] <= rd_data;
+    end
+  end
+
+  // MODEL VIEW
+  always_comb begin
+    if (zero_mode) word_ready = 2'd2;
+    else if ((prefetch_count != '0) && prefetch[0].last) word_ready = 2'd2;
+    else if (prefetch_count >= 2'd2) word_ready = 2'd2;
+    else word_ready = prefetch_count;
+  end
+
+  assign word_data[0] = zero_mode ? '0 : prefetch[0].data;
+  assign word_data[1] = (zero_mode || prefetch[0].last) ? '0 : prefetch[1].data;
+
+endmodule

@@ -1,0 +1,79 @@
+// Assertions of the balance FIFO.
+module hsr_enc_balance_chk
+  import hsr_pkg::*;
+#(
+    parameter int unsigned DEPTH    = 192,
+    parameter int unsigned PREFETCH = 3
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       elem_valid,
+    input logic [     ELEM_LEN_W-1:0] elem_len,
+    input logic [$clog2(DEPTH+1)-1:0] ram_count,
+    input logic                       wr_en,
+    input logic                       rd_en,
+    input logic [  $clog2(DEPTH)-1:0] wr_ptr,
+    input logic [  $clog2(DEPTH)-1:0] rd_ptr,
+    input logic [                7:0] bits_after_write,
+    input logic                       flush_after_write,
+    input logic [                1:0] word_ready,
+    input logic [                1:0] word_pop,
+    input logic                       line_done,
+    input logic                       zero_mode,
+    input logic                       popped_last,
+    input logic [                1:0] count_after_pop,
+    input logic                       landing
+);
+
+  // OCCUPANCY
+  ram_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> 32'(ram_count) < DEPTH);
+
+  ram_read_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> ram_count != 0);
+
+  ram_read_not_written_address :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_en && wr_en) |-> rd_ptr != wr_ptr);
+
+  prefetch_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_after_pop) + 32'(landing) <= PREFETCH);
+
+  // ELEMENTS
+  element_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) elem_valid |-> elem_len != 0);
+
+  element_fits_accumulator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   elem_valid |-> (32'(bits_after_write) < MUX_WORD_W) && !flush_after_write);
+
+  // WORDS
+  pop_within_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) word_pop <= word_ready);
+
+  line_data_taken_at_line_end :
+  assert property (@(posedge clk) disable iff (!rst_n) line_done |-> zero_mode || popped_last);
+
+endmodule
+
+bind hsr_enc_balance hsr_enc_balance_chk #(
+    .DEPTH(DEPTH)
+) u_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .elem_valid       (elem_valid),
+    .elem_len         (elem_len),
+    .ram_count        (ram_count),
+    .wr_en            (wr_en),
+    .rd_en            (rd_en),
+    .wr_ptr           (wr_ptr),
+    .rd_ptr           (rd_ptr),
+    .bits_after_write (8'(bits_after_write)),
+    .flush_after_write(flush_after_write),
+    .word_ready       (word_ready),
+    .word_pop         (word_pop),
+    .line_done        (line_done),
+    .zero_mode        (zero_mode),
+    .popped_last      (popped_last),
+    .count_after_pop  (count_after_pop),
+    .landing          (landing)
+);

@@ -1,0 +1,234 @@
+// Mux-word model: the decoder's word requests, run SSM_DELAY groups behind the coders.
+module hsr_enc_muxmodel
+  import hsr_pkg::*;
+#(
+    parameter int unsigned LEN_DEPTH   = 128,
+    parameter int unsigned STALL_LEVEL = SSM_DELAY + 3
+) (
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  hsr_cfg_t                                                      cfg_bank         [2],
+    // element lengths of each coded group, with the group markers
+    input  logic                                                          elem_valid,
+    input  logic     [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0]                 elem_len,
+    input  logic                                                          elem_line_first,
+    input  logic                                                          elem_line_last,
+    input  logic                                                          elem_row_first,
+    input  logic                                                          elem_frame_first,
+    input  logic                                                          elem_parity,
+    output logic                                                          core_stall,
+    // balance FIFOs
+    input  logic     [NUM_SUBSTREAMS-1:0][           1:0]                 bal_ready,
+    input  logic     [NUM_SUBSTREAMS-1:0][           1:0][MUX_WORD_W-1:0] bal_data,
+    output logic     [NUM_SUBSTREAMS-1:0][           1:0]                 bal_pop,
+    output logic                                                          bal_line_done,
+    // mux words to the rate buffer, up to two a cycle
+    output logic     [               1:0]                                 word_count,
+    output logic     [               1:0][MUX_WORD_W-1:0]                 word_data,
+    output logic                                                          chunk_start,
+    output logic                                                          chunk_row_first,
+    output logic                                                          chunk_frame_first,
+    output logic                                                          chunk_parity,
+    output logic                                                          chunk_end,
+    input  logic                                                          word_ready
+);
+
+  localparam int unsigned COUNT_W = $clog2(LEN_DEPTH + 2);
+  localparam int unsigned FILL_W = ELEM_LEN_W + 1;
+  localparam int unsigned ITEMS = 2 * NUM_SUBSTREAMS;
+  localparam int unsigned ITEM_W = $clog2(ITEMS + 1);
+
+  typedef struct packed {
+    logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] len;
+    logic                                      line_first;
+    logic                                      line_last;
+    logic                                      row_first;
+    logic                                      frame_first;
+    logic                                      parity;
+  } len_entry_t;
+
+  // LENGTH FIFO
+  len_entry_t                           push_entry;
+  len_entry_t                           head_entry;
+  logic                                 fifo_full;
+  logic                                 fifo_empty;
+  logic                                 fifo_pop;
+  logic       [$clog2(LEN_DEPTH+1)-1:0] fifo_count;
+
+  assign push_entry = '{
+          len: elem_len,
+          line_first: elem_line_first,
+          line_last: elem_line_last,
+          row_first: elem_row_first,
+          frame_first: elem_frame_first,
+          parity: elem_parity
+      };
+
+  hsr_fifo #(
+      .WIDTH($bits(len_entry_t)),
+      .DEPTH(LEN_DEPTH)
+  ) u_len_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (elem_valid),
+      .push_data(push_entry),
+      .full     (fifo_full),
+      .pop      (fifo_pop),
+      .pop_data (head_entry),
+      .empty    (fifo_empty),
+      .count    (fifo_count)
+  );
+
+  // CURRENT GROUP
+  // The head of the FIFO moves into a register so that the step logic starts from flops.
+  len_entry_t               cur;
+  logic                     cur_valid;
+  logic       [COUNT_W-1:0] group_count;  // FIFO and current group
+  logic       [COUNT_W-1:0] last_count;  // line ends among them
+  logic                     step_allowed;
+  logic                     step_done;
+
+  assign fifo_pop = !fifo_empty && (!cur_valid || step_done);
+  assign step_allowed = cur_valid && ((group_count > COUNT_W'(SSM_DELAY)) || (last_count != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid   <= 1'b0;
+      group_count <= '0;
+      last_count  <= '0;
+      core_stall  <= 1'b0;
+    end else begin
+      if (fifo_pop) cur_valid <= 1'b1;
+      else if (step_done) cur_valid <= 1'b0;
+      group_count <= group_count + COUNT_W'(elem_valid) - COUNT_W'(step_done);
+      last_count  <= last_count + COUNT_W'(elem_valid && elem_line_last)
+                   - COUNT_W'(step_done && cur.line_last);
+      core_stall <= (group_count + COUNT_W'(elem_valid)) >= COUNT_W'(STALL_LEVEL);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) cur <= head_entry;
+  end
+
+  // REQUESTS OF THE CURRENT GROUP
+  logic [NUM_SUBSTREAMS-1:0][    FILL_W-1:0] fill;
+  logic [NUM_SUBSTREAMS-1:0][           1:0] requests;
+  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] lmax;
+  logic [        ITEM_W-1:0]                 item_total;
+  logic [        ITEM_W-1:0]                 first_item_1;
+  logic [        ITEM_W-1:0]                 first_item_2;
+
+  assign lmax = cfg_bank[cur.parity].lmax;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBSTREAMS; s++) begin
+      requests[s] = 2'(fill[s] < FILL_W'(lmax[s]))
+                  + 2'((fill[s] + FILL_W'(MUX_WORD_W)) < FILL_W'(lmax[s]));
+    end
+  end
+
+  assign first_item_1 = ITEM_W'(requests[0]);
+  assign first_item_2 = first_item_1 + ITEM_W'(requests[1]);
+  assign item_total   = first_item_2 + ITEM_W'(requests[2]);
+
+  // EMISSION
+  // A phase emits items 2p and 2p+1 of the request list. The second of two
+  // words of one substream is word 1 of its balance FIFO, since the first has
+  // not been popped yet.
+  logic [1:0] phase;
+  logic [ITEM_W-1:0] item_a;
+  logic [ITEM_W-1:0] item_b;
+  logic emit_a;
+  logic emit_b;
+  logic last_phase;
+  logic [1:0] sub_a;
+  logic [1:0] sub_b;
+  logic [NUM_SUBSTREAMS-1:0][1:0] pops;
+  logic pops_ready;
+  logic [MUX_WORD_W-1:0] word_a;
+  logic [MUX_WORD_W-1:0] word_b;
+  logic advance;
+
+  assign item_a = ITEM_W'({phase, 1'b0});
+  assign item_b = item_a + 1'b1;
+  assign emit_a = item_a < item_total;
+  assign emit_b = item_b < item_total;
+  assign last_phase = (item_b + 1'b1) >= item_total;
+  assign sub_a = (item_a < first_item_1) ? 2'd0 : (item_a < first_item_2) ? 2'd1 : 2'd2;
+  assign sub_b = (item_b < first_item_1) ? 2'd0 : (item_b < first_item_2) ? 2'd1 : 2'd2;
+
+  always_comb begin
+    pops_ready = 1'b1;
+    for (int s = 0; s < NUM_SUBSTREAMS; s++) begin
+      pops[s] = 2'(emit_a && (sub_a == 2'(s))) + 2'(emit_b && (sub_b == 2'(s)));
+      if (pops[s] > bal_ready[s]) pops_ready = 1'b0;
+    end
+  end
+
+  assign advance = step_allowed && pops_ready && word_ready;
+  assign step_done = advance && last_phase;
+  assign bal_pop = advance ? pops : '0;
+  assign bal_line_done = step_done && cur.line_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+      fill  <= '0;
+    end else begin
+      if (advance) phase <= last_phase ? 2'd0 : phase + 1'b1;
+      if (step_done) begin
+        for (int s = 0; s < NUM_SUBSTREAMS; s++) begin
+          fill[s] <= cur.line_last ? '0
+                   : fill[s] + FILL_W'(requests[s]) * FILL_W'(MUX_WORD_W) - FILL_W'(cur.len[s]);
+        end
+      end
+    end
+  end
+
+  // Substream 2 is the default arm, so no select can reach past the three FIFOs.
+  always_comb begin
+    case (sub_a)
+      2'd0: word_a = bal_data[0][0];
+      2'd1: word_a = bal_data[1][0];
+      default: word_a = bal_data[2][0];
+    endcase
+    case ({
+      sub_b, sub_b == sub_a
+    })
+      {2'd0, 1'b1} : word_b = bal_data[0][1];
+      {2'd0, 1'b0} : word_b = bal_data[0][0];
+      {2'd1, 1'b1} : word_b = bal_data[1][1];
+      {2'd1, 1'b0} : word_b = bal_data[1][0];
+      {2'd2, 1'b1} : word_b = bal_data[2][1];
+      default: word_b = bal_data[2][0];
+    endcase
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_count  <= '0;
+      chunk_start <= 1'b0;
+      chunk_end   <= 1'b0;
+    end else begin
+      word_count  <= advance ? 2'(emit_a) + 2'(emit_b) : 2'd0;
+      chunk_start <= advance && (phase == 2'd0) && cur.line_first;
+      chunk_end   <= step_done && cur.line_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      word_data[0]      <= word_a;
+      word_data[1]      <= word_b;
+      chunk_row_first   <= cur.row_first;
+      chunk_frame_first <= cur.frame_first;
+      chunk_parity      <= cur.parity;
+    end
+  end
+
+  logic unused_fifo;
+  assign unused_fifo = fifo_full | (|fifo_count);
+
+endmodule

@@ -1,0 +1,316 @@
+// Rate buffer: mux words gathered into 256-bit chunk beats until the packer sends them.
+module hsr_enc_ratebuf
+  import hsr_pkg::*;
+#(
+    parameter int unsigned LINES      = 256,
+    parameter int unsigned DESC_DEPTH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input hsr_cfg_t cfg_bank[2],
+    // mux words from the model
+    input logic [1:0] word_count,
+    input logic [1:0][MUX_WORD_W-1:0] word_data,
+    input logic chunk_start,
+    input logic chunk_row_first,
+    input logic chunk_frame_first,
+    input logic chunk_parity,
+    input logic chunk_end,
+    output logic word_ready,
+    // complete chunks to the packer
+    output logic chunk_valid,
+    output logic [LINE_BITS_W-1:0] chunk_bits,
+    output logic chunk_first,  // first chunk of a frame
+    output logic chunk_bank,
+    input logic beat_req,
+    output logic beat_gnt,
+    output logic beat_valid,  // the cycle after the grant
+    output logic [CHUNK_BUS_W-1:0] beat_data
+);
+
+  localparam int unsigned UNIT_W = 16;
+  localparam int unsigned LINE_UNITS = CHUNK_BUS_W / UNIT_W;
+  localparam int unsigned WORD_UNITS = MUX_WORD_W / UNIT_W;
+  localparam int unsigned IN_UNITS = 2 * WORD_UNITS;
+  localparam int unsigned POS_W = $clog2(LINE_UNITS);
+  localparam int unsigned END_W = $clog2(LINE_UNITS + IN_UNITS + 1);
+  localparam int unsigned ADDR_W = $clog2(LINES);
+  localparam int unsigned LINE_COUNT_W = $clog2(LINES + 1);
+  localparam int unsigned CHUNK_LINES_W = 8;
+  localparam int unsigned CHUNK_WORDS_W = 10;
+  localparam int unsigned ROOM_MARGIN = 4;  // lines
+  localparam int unsigned FRAC_W = 4;
+
+  typedef struct packed {
+    logic [LINE_BITS_W-1:0]   bits;
+    logic [CHUNK_LINES_W-1:0] lines;
+    logic                     first;
+    logic                     bank;
+  } desc_t;
+
+  // CHUNK BUDGET
+  // B(L) is the integer part of W x bpp_x16 / 16 plus the carry of a 4-bit
+  // fraction that is cleared at the first line of each slice row.
+  logic [       FRAC_W-1:0] fraction;
+  logic [       FRAC_W-1:0] fraction_start;
+  logic [WIDTH_W+BPP_W-1:0] width_bpp;
+  logic [         FRAC_W:0] fraction_sum;
+  logic [  LINE_BITS_W-1:0] budget;
+  logic [  LINE_BITS_W-1:0] budget_q;
+  logic                     first_q;
+  logic                     bank_q;
+
+  assign width_bpp = cfg_bank[chunk_parity].width_bpp;
+  assign fraction_start = chunk_row_first ? '0 : fraction;
+  assign fraction_sum = {1'b0, fraction_start} + {1'b0, width_bpp[FRAC_W-1:0]};
+  assign budget = LINE_BITS_W'(width_bpp >> FRAC_W) + LINE_BITS_W'(fraction_sum[FRAC_W]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fraction <= '0;
+    else if (chunk_start) fraction <= fraction_sum[FRAC_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_start) begin
+      budget_q <= budget;
+      first_q  <= chunk_frame_first;
+      bank_q   <= chunk_parity;
+    end
+  end
+
+  // GATHER
+  // Words land at 16-bit unit positions of the current beat in bus order, the
+  // first bit of the stream at bit 7 of byte lane 0.
+  logic [         LINE_UNITS-1:0][UNIT_W-1:0] acc;
+  logic [              POS_W-1:0]             pos;
+  logic [           IN_UNITS-1:0][UNIT_W-1:0] in_units;
+  logic [              END_W-1:0]             in_total;
+  logic [              END_W-1:0]             end_units;
+  logic [LINE_UNITS+IN_UNITS-1:0][UNIT_W-1:0] merged;
+  logic [         LINE_UNITS-1:0][UNIT_W-1:0] line_tail;  // units past the beat end
+  logic                                       line_full;
+  logic                                       line_partial_end;
+  logic [                    1:0]             lines_out;
+  logic [      CHUNK_LINES_W-1:0]             chunk_lines;
+  logic [      CHUNK_WORDS_W-1:0]             chunk_words;
+
+  always_comb begin
+    for (int word = 0; word < 2; word++) begin
+      for (int unit = 0; unit < WORD_UNITS; unit++) begin
+        in_units[word*WORD_UNITS+unit] = {
+          word_data[word][MUX_WORD_W-1-UNIT_W*unit-8-:8],
+          word_data[word][MUX_WORD_W-1-UNIT_W*unit-:8]
+        };
+      end
+    end
+  end
+
+  assign in_total = (word_count == 2'd2) ? END_W'(IN_UNITS) : (word_count == 2'd1) ? END_W'(WORD_UNITS) : '0;
+  assign end_units = END_W'(pos) + in_total;
+
+  always_comb begin
+    for (int unit = 0; unit < LINE_UNITS; unit++) merged[unit] = acc[unit];
+    for (int unit = LINE_UNITS; unit < LINE_UNITS + IN_UNITS; unit++) merged[unit] = '0;
+    for (int unit = 0; unit < LINE_UNITS + IN_UNITS; unit++) begin
+      for (int in = 0; in < IN_UNITS; in++) begin
+        if ((END_W'(pos) + END_W'(in) == END_W'(unit)) && (END_W'(in) < in_total)) begin
+          merged[unit] = in_units[in];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unit = 0; unit < IN_UNITS; unit++) line_tail[unit] = merged[LINE_UNITS+unit];
+    for (int unit = IN_UNITS; unit < LINE_UNITS; unit++) line_tail[unit] = '0;
+  end
+
+  assign line_full = end_units >= END_W'(LINE_UNITS);
+  assign line_partial_end = chunk_end && (end_units != '0) && (end_units != END_W'(LINE_UNITS));
+  assign lines_out = 2'(line_full) + 2'(line_partial_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc         <= '0;
+      pos         <= '0;
+      chunk_lines <= '0;
+      chunk_words <= '0;
+    end else begin
+      if (chunk_end) begin
+        acc <= '0;
+        pos <= '0;
+      end else if (line_full) begin
+        acc <= line_tail;
+        pos <= POS_W'(end_units - END_W'(LINE_UNITS));
+      end else begin
+        acc <= merged[LINE_UNITS-1:0];
+        pos <= POS_W'(end_units);
+      end
+      if (chunk_end) begin
+        chunk_lines <= '0;
+        chunk_words <= '0;
+      end else begin
+        chunk_lines <= chunk_lines + CHUNK_LINES_W'(lines_out);
+        chunk_words <= chunk_words + CHUNK_WORDS_W'(word_count);
+      end
+    end
+  end
+
+  // WRITE QUEUE
+  // A chunk end can complete two lines in one cycle, so two lines can wait for the port.
+  logic  [       1:0][CHUNK_BUS_W-1:0] queue_data;
+  logic  [       1:0]                  queue_count;
+  logic  [       1:0]                  queue_base;
+  logic                                queue_pop;
+  logic                                produce_a;
+  logic                                produce_b;
+  logic  [ADDR_W-1:0]                  wr_line;
+  desc_t                               pending_desc;
+  logic                                pending_valid;
+  logic  [       1:0]                  pending_lines;  // lines of the ended chunk still queued
+  logic                                desc_push;
+
+  assign produce_a  = line_full || line_partial_end;
+  assign produce_b  = line_full && line_partial_end;
+  assign queue_pop  = queue_count != '0;
+  assign queue_base = queue_count - 2'(queue_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count <= '0;
+      wr_line     <= '0;
+    end else begin
+      queue_count <= queue_base + lines_out;
+      if (queue_pop) wr_line <= wr_line + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < 2; slot++) begin
+      if (queue_pop && (slot == 0)) queue_data[slot] <= queue_data[1];
+      if (produce_a && (queue_base == 2'(slot))) queue_data[slot] <= merged[LINE_UNITS-1:0];
+      if (produce_b && (queue_base + 1'b1 == 2'(slot))) begin
+        queue_data[slot] <= line_tail;
+      end
+    end
+  end
+
+  // The descriptor follows the chunk's last line into the RAM. A chunk end with
+  // no words in its cycle can find that line already written.
+  assign desc_push = pending_valid && (pending_lines == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+      pending_lines <= '0;
+    end else if (chunk_end) begin
+      pending_valid <= 1'b1;
+      pending_lines <= queue_base + lines_out;
+    end else if (desc_push) begin
+      pending_valid <= 1'b0;
+    end else if (pending_valid && queue_pop) begin
+      pending_lines <= pending_lines - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_end) begin
+      pending_desc <= '{
+          bits: budget_q,
+          lines: chunk_lines + CHUNK_LINES_W'(lines_out),
+          first: first_q,
+          bank: bank_q
+      };
+    end
+  end
+
+  // DESCRIPTORS
+  desc_t                            head_desc;
+  logic                             desc_full;
+  logic                             desc_empty;
+  logic                             desc_pop;
+  logic  [$clog2(DESC_DEPTH+1)-1:0] desc_count;
+
+  hsr_fifo #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (desc_push),
+      .push_data(pending_desc),
+      .full     (desc_full),
+      .pop      (desc_pop),
+      .pop_data (head_desc),
+      .empty    (desc_empty),
+      .count    (desc_count)
+  );
+
+  // RAM
+  logic [      ADDR_W-1:0] rd_line;
+  logic [LINE_COUNT_W-1:0] lines_used;  // in the RAM and the write queue
+  logic                    ram_read;
+  logic [ CHUNK_BUS_W-1:0] ram_rdata;
+
+  hsr_ram_sp #(
+      .DEPTH(LINES),
+      .WIDTH(CHUNK_BUS_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (queue_pop || ram_read),
+      .we   (queue_pop),
+      .addr (queue_pop ? wr_line : rd_line),
+      .wdata(queue_data[0]),
+      .rdata(ram_rdata)
+  );
+
+  // READ SIDE
+  // Beats past the chunk's data lines are the zero padding up to B(L).
+  logic [CHUNK_LINES_W-1:0] beat_index;
+  logic [CHUNK_LINES_W-1:0] beat_total;
+  logic                     beat_zero;
+
+  assign chunk_valid = !desc_empty;
+  assign chunk_bits = head_desc.bits;
+  assign chunk_first = head_desc.first;
+  assign chunk_bank = head_desc.bank;
+  assign beat_total = CHUNK_LINES_W'((32'(head_desc.bits) + CHUNK_BUS_W - 1) >> $clog2(
+      CHUNK_BUS_W
+  ));
+  assign beat_gnt = beat_req && chunk_valid && !queue_pop;
+  assign ram_read = beat_gnt && (beat_index < head_desc.lines);
+  assign desc_pop = beat_gnt && (beat_index == beat_total - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_line    <= '0;
+      beat_index <= '0;
+      beat_valid <= 1'b0;
+      beat_zero  <= 1'b0;
+      lines_used <= '0;
+    end else begin
+      if (ram_read) rd_line <= rd_line + 1'b1;
+      if (desc_pop) beat_index <= '0;
+      else if (beat_gnt) beat_index <= beat_index + 1'b1;
+      beat_valid <= beat_gnt;
+      if (beat_gnt) beat_zero <= !ram_read;
+      lines_used <= lines_used + LINE_COUNT_W'(lines_out) - LINE_COUNT_W'(ram_read);
+    end
+  end
+
+  assign beat_data = beat_zero ? '0 : ram_rdata;
+
+  // ROOM
+  // Words already on their way from the model land one cycle after word_ready.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) word_ready <= 1'b0;
+    else begin
+      word_ready <= (32'(lines_used) + 32'(lines_out) + ROOM_MARGIN <= LINES)
+                 && (32'(desc_count) + 32'(pending_valid || chunk_end) < DESC_DEPTH);
+    end
+  end
+
+  logic unused_desc;
+  assign unused_desc = desc_full;
+
+endmodule

@@ -1,0 +1,87 @@
+// Assertions of the rate buffer.
+module hsr_enc_ratebuf_chk
+  import hsr_pkg::*;
+#(
+    parameter int unsigned LINES      = 256,
+    parameter int unsigned DESC_DEPTH = 2
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [            1:0] word_count,
+    input logic                   chunk_start,
+    input logic                   chunk_end,
+    input logic [            3:0] pos,
+    input logic [            9:0] chunk_words,
+    input logic [            7:0] chunk_lines,
+    input logic [            1:0] lines_out,
+    input logic [LINE_BITS_W-1:0] budget_q,
+    input logic [            1:0] queue_base,
+    input logic                   pending_valid,
+    input logic [            8:0] lines_used,
+    input logic [            1:0] desc_count,
+    input logic                   chunk_valid,
+    input logic                   beat_req,
+    input logic                   beat_gnt
+);
+
+  logic [31:0] words_at_end;
+  logic [31:0] lines_at_end;
+
+  assign words_at_end = 32'(chunk_words) + 32'(word_count);
+  assign lines_at_end = 32'(chunk_lines) + 32'(lines_out);
+
+  // CHUNKS
+  chunk_starts_on_new_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_start |-> (pos == 0) && (chunk_words == 0) && (chunk_lines == 0));
+
+  // The words of a line never exceed B(L), so the zero padding is never negative.
+  words_fit_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_end |-> MUX_WORD_W * words_at_end <= 32'(budget_q));
+
+  data_lines_match_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_end |-> lines_at_end == (MUX_WORD_W * words_at_end + CHUNK_BUS_W - 1) / CHUNK_BUS_W);
+
+  one_chunk_end_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_end |-> !pending_valid);
+
+  // OCCUPANCY
+  write_queue_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_base) + 32'(lines_out) <= 2);
+
+  ram_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(lines_used) <= LINES);
+
+  at_most_two_chunks :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(desc_count) <= DESC_DEPTH);
+
+  // PACKER PORT
+  grant_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_gnt |-> beat_req && chunk_valid);
+
+endmodule
+
+bind hsr_enc_ratebuf hsr_enc_ratebuf_chk #(
+    .LINES     (LINES),
+    .DESC_DEPTH(DESC_DEPTH)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .word_count   (word_count),
+    .chunk_start  (chunk_start),
+    .chunk_end    (chunk_end),
+    .pos          (4'(pos)),
+    .chunk_words  (10'(chunk_words)),
+    .chunk_lines  (8'(chunk_lines)),
+    .lines_out    (lines_out),
+    .budget_q     (budget_q),
+    .queue_base   (queue_base),
+    .pending_valid(pending_valid),
+    .lines_used   (9'(lines_used)),
+    .desc_count   (2'(desc_count)),
+    .chunk_valid  (chunk_valid),
+    .beat_req     (beat_req),
+    .beat_gnt     (beat_gnt)
+);

@@ -1,0 +1,68 @@
+// Assertions of the splitter.
+module hsr_enc_splitter_chk
+  import hsr_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 8,
+    parameter int unsigned BEAT_W     = 288
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  port_enable,
+    input logic                  ctrl_enable,
+    input logic                  s_axis_tvalid,
+    input logic                  s_axis_tready,
+    input logic [    BEAT_W-1:0] s_axis_tdata,
+    input logic                  s_axis_tuser,
+    input logic                  s_axis_tlast,
+    input logic                  sof_req,
+    input logic                  sof_ack,
+    input logic                  sof_granted,
+    input logic [NUM_SLICES-1:0] beat_push
+);
+
+  // PIXEL STREAM
+  source_holds_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (s_axis_tvalid && !s_axis_tready)
+                   |=> s_axis_tvalid && $stable(
+      {s_axis_tdata, s_axis_tuser, s_axis_tlast}
+  ));
+
+  closed_in_reset :
+  assert property (@(posedge clk) (!rst_n || !port_enable || !ctrl_enable) |-> !s_axis_tready);
+
+  frame_start_waits_for_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (s_axis_tvalid && s_axis_tready && s_axis_tuser) |-> sof_granted);
+
+  // BANK HANDSHAKE
+  request_held_until_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) (sof_req && !sof_ack) |=> sof_req);
+
+  ack_only_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n) sof_ack |-> sof_req);
+
+  // ROUTING
+  one_fifo_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(beat_push));
+
+endmodule
+
+bind hsr_enc_splitter hsr_enc_splitter_chk #(
+    .NUM_SLICES(NUM_SLICES),
+    .BEAT_W    (PIXEL_W * PIXELS_PER_BEAT)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .port_enable  (port_enable),
+    .ctrl_enable  (ctrl_enable),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata (s_axis_tdata),
+    .s_axis_tuser (s_axis_tuser),
+    .s_axis_tlast (s_axis_tlast),
+    .sof_req      (sof_req),
+    .sof_ack      (sof_ack),
+    .sof_granted  (sof_granted),
+    .beat_push    (beat_push)
+);
