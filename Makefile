@@ -1,0 +1,86 @@
+BUILD_DIR ?= build
+
+# TOPS AND BUILDS
+# Each top T is read from rtl/T.f unless LIST_T names another list. Lint and elaboration run once
+# per top and build, with the build's parameters given to the top.
+TOPS ?= hsr_enc hsr_dec
+BUILDS ?= large small
+PARAMS_large :=
+PARAMS_small := NUM_SLICES=2 PIXELS_PER_BEAT=2 MAX_SLICE_WIDTH=1280
+
+list_of = $(or $(LIST_$(1)),rtl/$(1).f)
+
+MACRO_LIST := rtl/macro_models.f
+MACRO_MODELS := $(addprefix rtl/,$(shell cat $(MACRO_LIST)))
+
+# OPEN TOOLS
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt
+SLANG_LINT := $(SLANG) -F rtl/lint/slang.f
+
+include tools/tools.mk
+
+FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null))
+
+RUNS := $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(top).$(build)))
+
+.PHONY: help lint lint-verilator lint-slang lint-format elab test
+
+help:
+	@echo "Targets:"
+	@echo "  lint   Verilator -Wall and slang on every top and build, then the Verible format check"
+	@echo "  elab   elaboration check of synthesis on every top and build (latches, loops, drivers)"
+	@echo "  test   the testbench suite in dv/"
+	@echo "  help   this text"
+	@echo "Variables:"
+	@echo "  TOPS=\"$(TOPS)\"   BUILDS=\"$(BUILDS)\"   LIST_<top>=<file list>   BUILD_DIR=$(BUILD_DIR)"
+
+# LINT
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator: $(addprefix verilator.,$(RUNS))
+lint-slang: $(addprefix slang.,$(RUNS))
+
+# $(1) top, $(2) build
+define lint_rules
+.PHONY: verilator.$(1).$(2) slang.$(1).$(2) elab.$(1).$(2)
+
+verilator.$(1).$(2):
+	@mkdir -p $(BUILD_DIR)/lint
+	@$(VERILATOR_LINT) --Mdir $(BUILD_DIR)/lint/$(1).$(2) -F $(MACRO_LIST) -F $(call list_of,$(1)) \
+	  --top-module $(1) $(addprefix -G,$(PARAMS_$(2))) > $(BUILD_DIR)/lint/$(1).$(2).verilator.log 2>&1 \
+	  || { cat $(BUILD_DIR)/lint/$(1).$(2).verilator.log; echo "FAIL  verilator $(1) $(2)"; exit 1; }
+	@echo "PASS  verilator $(1) $(2)"
+
+slang.$(1).$(2):
+	@mkdir -p $(BUILD_DIR)/lint
+	@$(SLANG_LINT) -F $(MACRO_LIST) -F $(call list_of,$(1)) --top $(1) $(addprefix -G,$(PARAMS_$(2))) \
+	  > $(BUILD_DIR)/lint/$(1).$(2).slang.log 2>&1 \
+	  || { cat $(BUILD_DIR)/lint/$(1).$(2).slang.log; echo "FAIL  slang $(1) $(2)"; exit 1; }
+	@echo "PASS  slang $(1) $(2)"
+
+elab.$(1).$(2):
+	@mkdir -p $(BUILD_DIR)/elab
+	@$(call elab_check,$(1),$(call list_of,$(1)),$(PARAMS_$(2))) > $(BUILD_DIR)/elab/$(1).$(2).log 2>&1 \
+	  || { cat $(BUILD_DIR)/elab/$(1).$(2).log; echo "FAIL  elab $(1) $(2)"; exit 1; }
+	@echo "PASS  elab $(1) $(2) ($$$$(grep -c '^Warning' $(BUILD_DIR)/elab/$(1).$(2).log) warnings in $(BUILD_DIR)/elab/$(1).$(2).log)"
+endef
+
+$(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(eval $(call lint_rules,$(top),$(build)))))
+
+lint-format:
+	@test -n "$(FORMAT_FILES)" || { echo "FAIL  format: no SystemVerilog files found"; exit 1; }
+	@failed=0; for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "needs formatting: $$file"; failed=$$((failed + 1)); }; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "FAIL  format: $$failed files differ from $(VERIBLE_FORMAT)"; exit 1; fi
+	@echo "PASS  format ($(words $(FORMAT_FILES)) files)"
+
+# ELABORATION
+elab: $(addprefix elab.,$(RUNS))
+
+# TESTBENCH
+test:
+	$(MAKE) -C dv test

@@ -1,0 +1,12 @@
+`verilator_config
+
+// The package serves both blocks and every build, so each top uses only part of it.
+lint_off -rule UNUSEDPARAM -file "*/hsr_pkg.sv"
+
+// Checkers read rst_n in disable iff, which Verilator counts as a synchronous use of the
+// asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'"
+
+// The last stage of the reset synchronizer is the asynchronous reset of the block and is also
+// shifted on the clock, by design.
+lint_off -rule SYNCASYNCNET -file "*/hsr_reset_sync.sv" -match "*sync_q'"
