@@ -1,0 +1,311 @@
+// Hisar-DSC decoder top: chunk demultiplexer, slice engines, raster output and registers.
+module hsr_dec
+  import hsr_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 8,
+    parameter int unsigned PIXELS_PER_BEAT = 8,
+    parameter int unsigned MAX_SLICE_WIDTH = 960
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    // chunk stream
+    input  logic                               s_axis_tvalid,
+    output logic                               s_axis_tready,
+    input  logic [            CHUNK_BUS_W-1:0] s_axis_tdata,
+    input  logic [           CHUNK_KEEP_W-1:0] s_axis_tkeep,
+    input  logic                               s_axis_tlast,
+    input  logic                               s_axis_tuser,
+    // pixel stream
+    output logic                               m_axis_tvalid,
+    input  logic                               m_axis_tready,
+    output logic [PIXEL_W*PIXELS_PER_BEAT-1:0] m_axis_tdata,
+    output logic                               m_axis_tuser,
+    output logic                               m_axis_tlast,
+    // APB4
+    input  logic                               psel,
+    input  logic                               penable,
+    input  logic                               pwrite,
+    input  logic [             APB_ADDR_W-1:0] paddr,
+    input  logic [             APB_DATA_W-1:0] pwdata,
+    input  logic [                        3:0] pstrb,
+    input  logic [                        2:0] pprot,
+    output logic                               pready,
+    output logic [             APB_DATA_W-1:0] prdata,
+    output logic                               pslverr,
+    output logic                               irq
+);
+
+  // One line of the widest slice plus eight words, so an engine can run ahead
+  // into the next line while the raster output drains the current one.
+  localparam int unsigned OUT_DEPTH = MAX_SLICE_WIDTH / PIXELS_PER_BEAT + 8;
+  localparam int unsigned LEVEL_W = $clog2(OUT_DEPTH * PIXELS_PER_BEAT + 1);
+
+  // RESET
+  logic rst_sync_n;
+  logic port_open;  // low in reset and in the first cycle after it
+
+  hsr_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
+  );
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      port_open <= 1'b0;
+    end else begin
+      port_open <= 1'b1;
+    end
+  end
+
+  // REGISTERS
+  hsr_cfg_t cfg_bank[2];
+  logic ctrl_enable;
+  logic sof_req;
+  logic sof_ack;
+  logic sof_parity;
+  logic sof_refused;
+  logic [1:0] bank_release;
+  logic frame_done;
+  logic [5:2] status_set;
+  logic [NUM_SLICES-1:0] slice_err_set;
+
+  hsr_regs #(
+      .IS_DECODER     (1'b1),
+      .NUM_SLICES     (NUM_SLICES),
+      .PIXELS_PER_BEAT(PIXELS_PER_BEAT),
+      .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH)
+  ) u_regs (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .irq          (irq),
+      .ctrl_enable  (ctrl_enable),
+      .sof_req      (sof_req),
+      .sof_ack      (sof_ack),
+      .sof_parity   (sof_parity),
+      .sof_refused  (sof_refused),
+      .cfg_bank     (cfg_bank),
+      .bank_release (bank_release),
+      .frame_done   (frame_done),
+      .status_set   (status_set),
+      .slice_err_set(slice_err_set)
+  );
+
+  // CHUNK DEMULTIPLEXER
+  // The stream is held off while CTRL.ENABLE is clear.
+  logic                   stream_open;
+  logic                   demux_tready;
+  logic [ NUM_SLICES-1:0] rx_valid;
+  logic [ NUM_SLICES-1:0] rx_ready;
+  logic [CHUNK_BUS_W-1:0] rx_data;
+  logic                   rx_chunk_first;
+  logic [LINE_BITS_W-1:0] rx_line_bits;
+  logic                   rx_row_first;
+  logic                   rx_frame_first;
+  logic                   rx_parity;
+  logic [ NUM_SLICES-1:0] demux_slice_err;
+  logic                   sof_early;
+  logic                   stray_beat;
+
+  assign stream_open   = port_open && ctrl_enable;
+  assign s_axis_tready = demux_tready && stream_open;
+
+  hsr_chunk_demux #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_demux (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .cfg_bank      (cfg_bank),
+      .s_axis_tvalid (s_axis_tvalid && stream_open),
+      .s_axis_tready (demux_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tkeep  (s_axis_tkeep),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .sof_req       (sof_req),
+      .sof_ack       (sof_ack),
+      .sof_parity    (sof_parity),
+      .sof_refused   (sof_refused),
+      .rx_valid      (rx_valid),
+      .rx_ready      (rx_ready),
+      .rx_data       (rx_data),
+      .rx_chunk_first(rx_chunk_first),
+      .rx_line_bits  (rx_line_bits),
+      .rx_row_first  (rx_row_first),
+      .rx_frame_first(rx_frame_first),
+      .rx_parity     (rx_parity),
+      .slice_err     (demux_slice_err),
+      .sof_early     (sof_early),
+      .stray_beat    (stray_beat)
+  );
+
+  // SLICE ENGINES
+  logic         [NUM_SLICES-1:0]                      front_slice_err;
+  logic         [NUM_SLICES-1:0]                      back_slice_err;
+  logic         [NUM_SLICES-1:0]                      buf_rd_en;
+  hsr_bus_pix_t [NUM_SLICES-1:0][PIXELS_PER_BEAT-1:0] buf_rd_data;
+  logic         [NUM_SLICES-1:0]                      buf_rd_avail;
+  logic         [NUM_SLICES-1:0][        LEVEL_W-1:0] buf_level;
+  logic         [NUM_SLICES-1:0]                      buf_line_valid;
+  logic         [NUM_SLICES-1:0]                      buf_line_frame_first;
+  logic         [NUM_SLICES-1:0]                      buf_line_parity;
+  logic         [NUM_SLICES-1:0]                      buf_line_pop;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_engine
+    logic                           chunk_valid;
+    logic         [LINE_BITS_W-1:0] chunk_line_bits;
+    logic                           chunk_row_first;
+    logic                           chunk_frame_first;
+    logic                           chunk_parity;
+    logic         [LINE_BITS_W-1:0] chunk_bits_arrived;
+    logic                           chunk_done;
+    logic                           beat_avail;
+    logic                           beat_req;
+    logic                           beat_valid;
+    logic         [CHUNK_BUS_W-1:0] beat_data;
+    logic                           grp_valid;
+    hsr_group_t                     grp;
+    logic                           grp_ready;
+    logic                           out_valid;
+    hsr_bus_pix_t                   out_pix;
+    logic                           out_line_first;
+    logic                           out_frame_first;
+    logic                           out_parity;
+
+    hsr_dec_rxbuf u_rxbuf (
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .wr_valid          (rx_valid[s]),
+        .wr_ready          (rx_ready[s]),
+        .wr_data           (rx_data),
+        .wr_chunk_first    (rx_chunk_first),
+        .wr_line_bits      (rx_line_bits),
+        .wr_row_first      (rx_row_first),
+        .wr_frame_first    (rx_frame_first),
+        .wr_parity         (rx_parity),
+        .chunk_valid       (chunk_valid),
+        .chunk_line_bits   (chunk_line_bits),
+        .chunk_row_first   (chunk_row_first),
+        .chunk_frame_first (chunk_frame_first),
+        .chunk_parity      (chunk_parity),
+        .chunk_bits_arrived(chunk_bits_arrived),
+        .chunk_done        (chunk_done),
+        .beat_avail        (beat_avail),
+        .beat_req          (beat_req),
+        .beat_valid        (beat_valid),
+        .beat_data         (beat_data)
+    );
+
+    hsr_dec_front u_front (
+        .clk               (clk),
+        .rst_n             (rst_sync_n),
+        .cfg_bank          (cfg_bank),
+        .chunk_valid       (chunk_valid),
+        .chunk_line_bits   (chunk_line_bits),
+        .chunk_row_first   (chunk_row_first),
+        .chunk_frame_first (chunk_frame_first),
+        .chunk_parity      (chunk_parity),
+        .chunk_bits_arrived(chunk_bits_arrived),
+        .chunk_done        (chunk_done),
+        .beat_avail        (beat_avail),
+        .beat_req          (beat_req),
+        .beat_valid        (beat_valid),
+        .beat_data         (beat_data),
+        .grp_valid         (grp_valid),
+        .grp               (grp),
+        .grp_ready         (grp_ready),
+        .slice_err         (front_slice_err[s])
+    );
+
+    hsr_dec_back #(
+        .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH),
+        .PIXELS_PER_BEAT(PIXELS_PER_BEAT),
+        .OUT_DEPTH      (OUT_DEPTH)
+    ) u_back (
+        .clk            (clk),
+        .rst_n          (rst_sync_n),
+        .cfg_bank       (cfg_bank),
+        .grp_valid      (grp_valid),
+        .grp            (grp),
+        .grp_ready      (grp_ready),
+        .out_valid      (out_valid),
+        .out_pix        (out_pix),
+        .out_line_first (out_line_first),
+        .out_frame_first(out_frame_first),
+        .out_parity     (out_parity),
+        .out_release    (buf_rd_en[s]),
+        .slice_err      (back_slice_err[s])
+    );
+
+    hsr_dec_outbuf #(
+        .PIXELS_PER_BEAT(PIXELS_PER_BEAT),
+        .DEPTH          (OUT_DEPTH),
+        .LEVEL_W        (LEVEL_W)
+    ) u_outbuf (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .wr_en           (out_valid),
+        .wr_pix          (out_pix),
+        .wr_line_first   (out_line_first),
+        .wr_frame_first  (out_frame_first),
+        .wr_parity       (out_parity),
+        .rd_en           (buf_rd_en[s]),
+        .rd_data         (buf_rd_data[s]),
+        .rd_avail        (buf_rd_avail[s]),
+        .level           (buf_level[s]),
+        .line_valid      (buf_line_valid[s]),
+        .line_frame_first(buf_line_frame_first[s]),
+        .line_parity     (buf_line_parity[s]),
+        .line_pop        (buf_line_pop[s])
+    );
+  end
+
+  // RASTER OUTPUT
+  logic raster_tvalid;
+
+  hsr_raster_out #(
+      .NUM_SLICES     (NUM_SLICES),
+      .PIXELS_PER_BEAT(PIXELS_PER_BEAT),
+      .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH),
+      .LEVEL_W        (LEVEL_W)
+  ) u_raster_out (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .cfg_bank            (cfg_bank),
+      .buf_rd_en           (buf_rd_en),
+      .buf_rd_data         (buf_rd_data),
+      .buf_rd_avail        (buf_rd_avail),
+      .buf_level           (buf_level),
+      .buf_line_valid      (buf_line_valid),
+      .buf_line_frame_first(buf_line_frame_first),
+      .buf_line_parity     (buf_line_parity),
+      .buf_line_pop        (buf_line_pop),
+      .m_axis_tvalid       (raster_tvalid),
+      .m_axis_tready       (m_axis_tready && port_open),
+      .m_axis_tdata        (m_axis_tdata),
+      .m_axis_tuser        (m_axis_tuser),
+      .m_axis_tlast        (m_axis_tlast),
+      .bank_release        (bank_release),
+      .frame_done          (frame_done)
+  );
+
+  assign m_axis_tvalid = raster_tvalid && port_open;
+
+  // STATUS EVENTS
+  assign slice_err_set = demux_slice_err | front_slice_err | back_slice_err;
+  assign status_set[2] = |slice_err_set;
+  assign status_set[3] = sof_early;
+  assign status_set[4] = stray_beat;
+  assign status_set[5] = 1'b0;
+
+endmodule

@@ -1,0 +1,118 @@
+// Assertions on the decoder back end: group handshake, line framing, credit and pipeline counts.
+module hsr_dec_back_chk
+  import hsr_pkg::*;
+#(
+    parameter int unsigned CREDIT_MAX = 1024,
+    parameter int unsigned CREDIT_W = 11,
+    parameter int unsigned PIXELS_PER_BEAT = 8
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      grp_valid,
+    input hsr_group_t                grp,
+    input logic                      grp_ready,
+    input logic                      grp_line_first,
+    input logic                      grp_line_last,
+    input logic                      line_open,
+    input logic                      group_start,
+    input logic                      group_done,
+    input logic                      issue,
+    input logic                      pad,
+    input logic                      lb_rd_valid,
+    input logic       [ WIDTH_W-1:0] x_q,
+    input logic       [ WIDTH_W-1:0] width_q,
+    input logic       [CREDIT_W-1:0] credit,
+    input logic                      out_release,
+    input logic       [         3:0] inflight,
+    input logic                      valid_s2,
+    input logic                      pad_s2,
+    input logic                      out_valid
+);
+
+  // GROUP HANDSHAKE
+  a_grp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grp_valid && !grp_ready |=> grp_valid && $stable(
+      grp
+  ))
+  else $error("hsr_dec_back: group record changed or dropped before it was taken");
+
+  a_grp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(grp_valid))
+  else $error("hsr_dec_back: grp_valid unknown");
+
+  // LINE FRAMING
+  a_line_first :
+  assert property (@(posedge clk) disable iff (!rst_n) line_open |-> grp_line_first)
+  else $error("hsr_dec_back: a line starts with a group that is not group 0");
+
+  a_no_early_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   group_start && (x_q != '0) |-> !grp_line_first)
+  else $error("hsr_dec_back: group 0 of a line inside a line");
+
+  // The last group ends on W - 1 or on one of its two padding pixels.
+  a_line_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   group_done && grp_line_last |->
+                   (x_q + 1'b1 >= width_q) && (x_q < width_q + WIDTH_W'(2)))
+  else $error("hsr_dec_back: line of %0d pixels for a width of %0d", x_q + 1, width_q);
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> x_q < width_q + WIDTH_W'(2))
+  else $error("hsr_dec_back: pixel past the last group of the line");
+
+  a_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && !pad |-> lb_rd_valid)
+  else $error("hsr_dec_back: line buffer read without data");
+
+  // OUTPUT CREDIT
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit <= CREDIT_W'(CREDIT_MAX))
+  else $error("hsr_dec_back: output credit %0d above the buffer size", credit);
+
+  a_credit_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_release |->
+                   credit <= CREDIT_W'(CREDIT_MAX - PIXELS_PER_BEAT) + CREDIT_W'(issue && !pad))
+  else $error("hsr_dec_back: more output words released than written");
+
+  a_credit_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> credit != '0)
+  else $error("hsr_dec_back: pixel issued without output room");
+
+  // PIXELS IN FLIGHT
+  a_inflight_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (4'(valid_s2 && pad_s2) + 4'(out_valid)) <= inflight)
+  else $error("hsr_dec_back: pixel count in flight underflows");
+
+endmodule
+
+bind hsr_dec_back hsr_dec_back_chk #(
+    .CREDIT_MAX     (CREDIT_MAX),
+    .CREDIT_W       (CREDIT_W),
+    .PIXELS_PER_BEAT(PIXELS_PER_BEAT)
+) u_hsr_dec_back_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .grp_valid     (grp_valid),
+    .grp           (grp),
+    .grp_ready     (grp_ready),
+    .grp_line_first(grp_q.line_first),
+    .grp_line_last (grp_q.line_last),
+    .line_open     (line_open),
+    .group_start   (group_start),
+    .group_done    (group_done),
+    .issue         (issue),
+    .pad           (pad),
+    .lb_rd_valid   (lb_rd_valid),
+    .x_q           (x_q),
+    .width_q       (width_q),
+    .credit        (credit),
+    .out_release   (out_release),
+    .inflight      (inflight),
+    .valid_s2      (valid_s2),
+    .pad_s2        (pad_s2),
+    .out_valid     (out_valid)
+);

@@ -1,0 +1,125 @@
+// Indexed colour history with move-to-front updates held two groups behind the lookups.
+module hsr_ich
+  import hsr_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,        // slice row start, before its first group
+    input  logic                        group_start,  // a group reads entry_pix this cycle
+    input  logic                        push_en,      // reconstructed pixel, in order
+    input  hsr_cpix_t                   push_pix,
+    output hsr_cpix_t [ICH_ENTRIES-1:0] entry_pix,    // history after group n-3
+    output logic      [ICH_ENTRIES-1:0] entry_valid
+);
+
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_CNT_W = QUEUE_PTR_W + 1;
+
+  // PENDING PIXELS
+  // Reconstructed pixels wait here until the group two places later starts, so
+  // the addressed state depends only on the group count and never on idle time.
+  hsr_cpix_t [QUEUE_DEPTH-1:0] queue_pix;
+  logic [QUEUE_PTR_W-1:0] queue_wr_ptr;
+  logic [QUEUE_PTR_W-1:0] queue_rd_ptr;
+  logic [QUEUE_CNT_W-1:0] queue_count;
+  hsr_cpix_t queue_head;
+
+  logic [1:0] groups_seen;  // groups since clear, saturating at 2
+  logic [1:0] apply_left;  // released pixels not yet applied
+  logic group_release;
+  logic apply_en;
+
+  assign queue_head = queue_pix[queue_rd_ptr];
+  assign group_release = group_start && (groups_seen == 2'd2);
+  assign apply_en = group_release || (apply_left != 2'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_ptr <= '0;
+      queue_rd_ptr <= '0;
+      queue_count  <= '0;
+    end else if (clear) begin
+      queue_wr_ptr <= '0;
+      queue_rd_ptr <= '0;
+      queue_count  <= '0;
+    end else begin
+      if (push_en) begin
+        queue_wr_ptr <= queue_wr_ptr + 1'b1;
+      end
+      if (apply_en) begin
+        queue_rd_ptr <= queue_rd_ptr + 1'b1;
+      end
+      queue_count <= queue_count + QUEUE_CNT_W'(push_en) - QUEUE_CNT_W'(apply_en);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_en) begin
+      queue_pix[queue_wr_ptr] <= push_pix;
+    end
+  end
+
+  // RELEASE COUNT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      groups_seen <= '0;
+      apply_left  <= '0;
+    end else if (clear) begin
+      groups_seen <= '0;
+      apply_left  <= '0;
+    end else begin
+      if (group_start && (groups_seen != 2'd2)) begin
+        groups_seen <= groups_seen + 1'b1;
+      end
+      if (group_release) begin
+        apply_left <= 2'(GROUP_PIXELS - 1);
+      end else if (apply_en) begin
+        apply_left <= apply_left - 1'b1;
+      end
+    end
+  end
+
+  // MOVE TO FRONT
+  logic [ICH_ENTRIES-1:0] entry_match;
+  logic [ICH_ENTRIES-1:0] entry_shift;
+  logic                   match_any;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ICH_ENTRIES; j++) begin
+      entry_match[j] = entry_valid[j] && (entry_pix[j] == queue_head);
+    end
+    match_any = |entry_match;
+    entry_shift[0] = 1'b1;
+    for (int unsigned j = 1; j < ICH_ENTRIES; j++) begin
+      entry_shift[j] = !match_any || (|(entry_match >> j));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= '0;
+    end else if (clear) begin
+      entry_valid <= '0;
+    end else if (apply_en) begin
+      entry_valid[0] <= 1'b1;
+      for (int unsigned j = 1; j < ICH_ENTRIES; j++) begin
+        if (entry_shift[j]) begin
+          entry_valid[j] <= entry_valid[j-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apply_en) begin
+      entry_pix[0] <= queue_head;
+      for (int unsigned j = 1; j < ICH_ENTRIES; j++) begin
+        if (entry_shift[j]) begin
+          entry_pix[j] <= entry_pix[j-1];
+        end
+      end
+    end
+  end
+
+endmodule

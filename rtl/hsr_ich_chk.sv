@@ -1,0 +1,80 @@
+// Assertions on the indexed colour history.
+module hsr_ich_chk
+  import hsr_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        clear,
+    input logic                        group_start,
+    input logic                        push_en,
+    input logic                        apply_en,
+    input logic                        group_release,
+    input logic      [            1:0] apply_left,
+    input logic      [            3:0] queue_count,
+    input hsr_cpix_t [ICH_ENTRIES-1:0] entry_pix,
+    input logic      [ICH_ENTRIES-1:0] entry_valid
+);
+
+  // DISTINCT ENTRIES
+  logic entries_distinct;
+
+  always_comb begin
+    entries_distinct = 1'b1;
+    for (int unsigned i = 0; i < ICH_ENTRIES; i++) begin
+      for (int unsigned j = i + 1; j < ICH_ENTRIES; j++) begin
+        if (entry_valid[i] && entry_valid[j] && (entry_pix[i] == entry_pix[j])) begin
+          entries_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) entries_distinct)
+  else $error("hsr_ich: two valid entries are equal");
+
+  // Valid entries fill from entry 0 upwards.
+  a_valid_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) ((entry_valid & (entry_valid + 1'b1)) == '0))
+  else $error("hsr_ich: valid entries are not a prefix");
+
+  // PENDING QUEUE
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !clear && push_en && !apply_en |-> queue_count < 4'd8)
+  else $error("hsr_ich: pending queue overflow");
+
+  a_queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear && apply_en |-> queue_count != '0)
+  else $error("hsr_ich: a released pixel has not been pushed");
+
+  // A released group must be complete when the group two places later starts.
+  a_release_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !clear && group_release |-> queue_count >= 4'(GROUP_PIXELS))
+  else $error("hsr_ich: group n-2 incomplete at the start of group n");
+
+  // The previous group's updates are finished before the next lookup.
+  a_caught_up :
+  assert property (@(posedge clk) disable iff (!rst_n) group_start |-> apply_left == '0)
+  else $error("hsr_ich: groups started closer than three cycles apart");
+
+  a_no_clear_with_group :
+  assert property (@(posedge clk) disable iff (!rst_n) !(clear && group_start))
+  else $error("hsr_ich: clear and group start in one cycle");
+
+endmodule
+
+bind hsr_ich hsr_ich_chk u_hsr_ich_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .clear        (clear),
+    .group_start  (group_start),
+    .push_en      (push_en),
+    .apply_en     (apply_en),
+    .group_release(group_release),
+    .apply_left   (apply_left),
+    .queue_count  (queue_count),
+    .entry_pix    (entry_pix),
+    .entry_valid  (entry_valid)
+);

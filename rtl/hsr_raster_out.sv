@@ -1,0 +1,255 @@
+// Raster reassembly: reads the slices of each line in order and drives the pixel stream.
+module hsr_raster_out
+  import hsr_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 8,
+    parameter int unsigned PIXELS_PER_BEAT = 8,
+    parameter int unsigned MAX_SLICE_WIDTH = 960,
+    parameter int unsigned LEVEL_W = 11  // output buffer level, pixels
+) (
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  hsr_cfg_t                                                        cfg_bank            [2],
+    // output buffers
+    output logic         [             NUM_SLICES-1:0]                      buf_rd_en,
+    input  hsr_bus_pix_t [             NUM_SLICES-1:0][PIXELS_PER_BEAT-1:0] buf_rd_data,
+    input  logic         [             NUM_SLICES-1:0]                      buf_rd_avail,
+    input  logic         [             NUM_SLICES-1:0][        LEVEL_W-1:0] buf_level,
+    input  logic         [             NUM_SLICES-1:0]                      buf_line_valid,
+    input  logic         [             NUM_SLICES-1:0]                      buf_line_frame_first,
+    input  logic         [             NUM_SLICES-1:0]                      buf_line_parity,
+    output logic         [             NUM_SLICES-1:0]                      buf_line_pop,
+    // pixel stream
+    output logic                                                            m_axis_tvalid,
+    input  logic                                                            m_axis_tready,
+    output logic         [PIXEL_W*PIXELS_PER_BEAT-1:0]                      m_axis_tdata,
+    output logic                                                            m_axis_tuser,
+    output logic                                                            m_axis_tlast,
+    // frame end
+    output logic         [                        1:0]                      bank_release,
+    output logic                                                            frame_done
+);
+
+  localparam int unsigned BEAT_SHIFT = $clog2(PIXELS_PER_BEAT);
+  localparam int unsigned BEAT_W = $clog2(MAX_SLICE_WIDTH / PIXELS_PER_BEAT + 1);
+  localparam int unsigned SLICE_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+  localparam int unsigned START_W = WIDTH_W + 2;
+  // A pixel waits for the rest of its word, the word write and the read.
+  localparam int unsigned WRITE_READ_LATENCY = PIXELS_PER_BEAT + 1;
+  localparam int unsigned START_MARGIN = 4;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned DATA_W = PIXEL_W * PIXELS_PER_BEAT;
+  localparam int unsigned ENTRY_W = DATA_W + 4;
+
+  typedef enum logic [2:0] {
+    RASTER_IDLE,    // waiting for the next line start in slice 0
+    RASTER_CONFIG,  // bank of the line latched
+    RASTER_THRESH,  // start thresholds formed
+    RASTER_WAIT,    // start rule
+    RASTER_SEND
+  } raster_state_e;
+
+  raster_state_e raster_state;
+
+  // LINE CONFIGURATION
+  logic parity_q;
+  logic frame_first_q;
+  logic [SLICE_CNT_W-1:0] slices_q;
+  logic [WIDTH_W-1:0] width_q;
+  logic [BEAT_W-1:0] slice_beats_q;
+  logic [HEIGHT_W-1:0] frame_height_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_q <= 1'b0;
+      frame_first_q <= 1'b0;
+      slices_q <= '0;
+      width_q <= '0;
+      slice_beats_q <= '0;
+      frame_height_q <= '0;
+    end else begin
+      if (raster_state == RASTER_IDLE && buf_line_valid[0]) begin
+        parity_q <= buf_line_parity[0];
+        frame_first_q <= buf_line_frame_first[0];
+      end
+      if (raster_state == RASTER_CONFIG) begin
+        slices_q <= cfg_bank[parity_q].slices;
+        width_q <= cfg_bank[parity_q].slice_width;
+        slice_beats_q <= BEAT_W'(cfg_bank[parity_q].slice_width >> BEAT_SHIFT);
+        frame_height_q <= cfg_bank[parity_q].frame_height;
+      end
+    end
+  end
+
+  // START RULE
+  // Slice s must hold W - (s + 1) x W / PIXELS_PER_BEAT + 1 pixels of the line,
+  // plus the write-to-read latency and a margin, before the line starts.
+  logic [NUM_SLICES-1:0][START_W-1:0] start_thr_q;
+  logic [NUM_SLICES-1:0] slice_active;
+  logic [NUM_SLICES-1:0] slice_ready;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_start_rule
+    logic signed [START_W:0] lead;
+    assign lead = signed'({2'b0, width_q}) - signed'((START_W + 1)'((s + 1) * slice_beats_q));
+
+    always_ff @(posedge clk) begin
+      if (raster_state == RASTER_THRESH) begin
+        start_thr_q[s] <= ((lead < 0) ? '0 : START_W'(lead))
+            + START_W'(1 + WRITE_READ_LATENCY + START_MARGIN);
+      end
+    end
+
+    assign slice_active[s] = (SLICE_CNT_W'(s) < slices_q);
+    assign slice_ready[s] = !slice_active[s]
+        || (buf_line_valid[s] && (START_W'(buf_level[s]) >= start_thr_q[s]));
+  end
+
+  // BEAT ISSUE
+  logic [SLICE_W-1:0] slice_q;
+  logic [BEAT_W-1:0] beat_q;
+  logic [HEIGHT_W-1:0] line_q;
+  logic frame_open_q;
+  logic open_parity_q;
+  logic issue;
+  logic beat_first_q;
+  logic slice_last_beat;
+  logic line_last_beat;
+  logic frame_last_line;
+  logic [FIFO_CNT_W-1:0] fifo_count;
+  logic read_pending_q;
+  logic line_go;
+
+  assign slice_last_beat = (beat_q == slice_beats_q - 1'b1);
+  assign line_last_beat = slice_last_beat && (SLICE_CNT_W'(slice_q) == slices_q - 1'b1);
+  assign frame_last_line = (line_q == frame_height_q - 1'b1);
+  assign line_go = (raster_state == RASTER_WAIT) && (&slice_ready);
+  assign issue = (raster_state == RASTER_SEND) && buf_rd_avail[slice_q]
+      && ((fifo_count + FIFO_CNT_W'(read_pending_q)) < FIFO_CNT_W'(FIFO_DEPTH));
+
+  always_comb begin
+    buf_rd_en = '0;
+    buf_rd_en[slice_q] = issue;
+    buf_line_pop = line_go ? slice_active : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raster_state <= RASTER_IDLE;
+      slice_q <= '0;
+      beat_q <= '0;
+      line_q <= '0;
+      frame_open_q <= 1'b0;
+      open_parity_q <= 1'b0;
+      beat_first_q <= 1'b0;
+    end else begin
+      case (raster_state)
+        RASTER_IDLE: begin
+          if (buf_line_valid[0]) begin
+            raster_state <= RASTER_CONFIG;
+          end
+        end
+        RASTER_CONFIG: raster_state <= RASTER_THRESH;
+        RASTER_THRESH: raster_state <= RASTER_WAIT;
+        RASTER_WAIT: begin
+          if (line_go) begin
+            raster_state <= RASTER_SEND;
+            slice_q <= '0;
+            beat_q <= '0;
+            beat_first_q <= frame_first_q;
+            if (frame_first_q) begin
+              line_q <= '0;
+              frame_open_q <= 1'b1;
+              open_parity_q <= parity_q;
+            end
+          end
+        end
+        default: begin
+          if (issue) begin
+            beat_first_q <= 1'b0;
+            if (slice_last_beat) begin
+              beat_q  <= '0;
+              slice_q <= slice_q + 1'b1;
+            end else begin
+              beat_q <= beat_q + 1'b1;
+            end
+            if (line_last_beat) begin
+              raster_state <= RASTER_IDLE;
+              line_q <= line_q + 1'b1;
+              if (frame_last_line) begin
+                frame_open_q <= 1'b0;
+              end
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // READ DATA AND OUTPUT FIFO
+  logic [SLICE_W-1:0] read_slice_q;
+  logic [3:0] read_flags_q;  // frame end, parity, tlast, tuser
+  logic fifo_full;
+  logic fifo_empty;
+  logic fifo_pop;
+  logic [ENTRY_W-1:0] fifo_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      read_slice_q <= slice_q;
+      read_flags_q <= {line_last_beat && frame_last_line, parity_q, line_last_beat, beat_first_q};
+    end
+  end
+
+  hsr_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_pending_q),
+      .push_data({read_flags_q, buf_rd_data[read_slice_q]}),
+      .full     (fifo_full),
+      .pop      (fifo_pop),
+      .pop_data (fifo_head),
+      .empty    (fifo_empty),
+      .count    (fifo_count)
+  );
+
+  assign m_axis_tvalid = !fifo_empty;
+  assign m_axis_tdata = fifo_head[DATA_W-1:0];
+  assign m_axis_tuser = fifo_head[DATA_W];
+  assign m_axis_tlast = fifo_head[DATA_W+1];
+  assign fifo_pop = m_axis_tvalid && m_axis_tready;
+
+  // FRAME END
+  // A frame start that finds a frame still open abandons it and releases its bank.
+  logic abandon;
+
+  assign abandon = line_go && frame_first_q && frame_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_done   <= 1'b0;
+      bank_release <= '0;
+    end else begin
+      frame_done   <= fifo_pop && fifo_head[DATA_W+3];
+      bank_release <= '0;
+      if (fifo_pop && fifo_head[DATA_W+3]) begin
+        bank_release[fifo_head[DATA_W+2]] <= 1'b1;
+      end
+      if (abandon) begin
+        bank_release[open_parity_q] <= 1'b1;
+      end
+    end
+  end
+
+endmodule

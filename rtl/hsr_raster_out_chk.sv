@@ -1,0 +1,92 @@
+// Assertions on the raster output: pixel stream handshake, read order and the start rule.
+module hsr_raster_out_chk #(
+    parameter int unsigned NUM_SLICES = 8,
+    parameter int unsigned DATA_W = 288
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  m_axis_tvalid,
+    input logic                  m_axis_tready,
+    input logic [    DATA_W-1:0] m_axis_tdata,
+    input logic                  m_axis_tuser,
+    input logic                  m_axis_tlast,
+    input logic [NUM_SLICES-1:0] buf_rd_en,
+    input logic [NUM_SLICES-1:0] buf_rd_avail,
+    input logic                  slice_starved,         // sending, next word not yet written
+    input logic                  fifo_full,
+    input logic                  read_pending_q,
+    input logic                  line_go,
+    input logic [NUM_SLICES-1:0] slice_active,
+    input logic [NUM_SLICES-1:0] buf_line_frame_first,
+    input logic [NUM_SLICES-1:0] buf_line_parity,
+    input logic [           1:0] bank_release
+);
+
+  // PIXEL STREAM
+  a_axis_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid
+                   && $stable(
+      {m_axis_tdata, m_axis_tuser, m_axis_tlast}
+  ))
+  else $error("hsr_raster_out: beat changed or dropped before it was taken");
+
+  a_axis_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_axis_tvalid))
+  else $error("hsr_raster_out: tvalid unknown");
+
+  // BUFFER READS
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(buf_rd_en))
+  else $error("hsr_raster_out: two slices read in one cycle");
+
+  a_written_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (buf_rd_en & ~buf_rd_avail) == '0)
+  else $error("hsr_raster_out: read of an unwritten word");
+
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |-> !fifo_full)
+  else $error("hsr_raster_out: read data arrived with the output FIFO full");
+
+  // A line that has started must not wait on an engine. This is a warning
+  // because the output stays correct, only with a gap.
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) !slice_starved)
+  else $warning("hsr_raster_out: start rule did not hold, the line has a gap");
+
+  // LINE STARTS
+  a_line_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_go |-> ((buf_line_frame_first ^ {NUM_SLICES{buf_line_frame_first[0]}})
+                   & slice_active) == '0 && ((buf_line_parity ^ {NUM_SLICES{buf_line_parity[0]}})
+                   & slice_active) == '0)
+  else $error("hsr_raster_out: slices disagree on the frame of a line");
+
+  a_release_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(bank_release))
+  else $error("hsr_raster_out: bank_release unknown");
+
+endmodule
+
+bind hsr_raster_out hsr_raster_out_chk #(
+    .NUM_SLICES(NUM_SLICES),
+    .DATA_W    (DATA_W)
+) u_hsr_raster_out_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_axis_tvalid       (m_axis_tvalid),
+    .m_axis_tready       (m_axis_tready),
+    .m_axis_tdata        (m_axis_tdata),
+    .m_axis_tuser        (m_axis_tuser),
+    .m_axis_tlast        (m_axis_tlast),
+    .buf_rd_en           (buf_rd_en),
+    .buf_rd_avail        (buf_rd_avail),
+    .slice_starved       ((raster_state == RASTER_SEND) && !buf_rd_avail[slice_q]),
+    .fifo_full           (fifo_full),
+    .read_pending_q      (read_pending_q),
+    .line_go             (line_go),
+    .slice_active        (slice_active),
+    .buf_line_frame_first(buf_line_frame_first),
+    .buf_line_parity     (buf_line_parity),
+    .bank_release        (bank_release)
+);
