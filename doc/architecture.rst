@@ -34,7 +34,7 @@ the large build, and the small build overrides the three parameters at the
 top.
 
 Each block has one clock ``clk`` and one active-low asynchronous reset
-``rst_n``, which is released through ``hsr_sync``. The APB4 port runs on
+``rst_n``, which is released through ``hsr_reset_sync``. The APB4 port runs on
 ``clk``. There is no clock crossing inside either block.
 
 Encoder

@@ -12,6 +12,7 @@ module hsr_ram_sp #(
 );
 
   localparam int unsigned FLOP_BITS_MAX = 4096;
+  localparam int unsigned MACRO_OVERHEAD_BITS = 8192;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
 
   // MACRO SHAPES
@@ -50,15 +51,16 @@ module hsr_ram_sp #(
     return rows * cols;
   endfunction
 
-  // Least macro bits for the array, then fewest macros.
+  // Least macro bits for the array, each macro counted as 8,192 extra bits for its ring and
+  // pins, so a few large macros beat many small ones of the same capacity.
   function automatic int unsigned best_shape();
     int unsigned best;
     int unsigned best_bits;
     int unsigned bits;
     best = 0;
-    best_bits = shape_tiles(0) * shape_depth(0) * shape_width(0);
+    best_bits = shape_tiles(0) * (shape_depth(0) * shape_width(0) + MACRO_OVERHEAD_BITS);
     for (int unsigned shape = 1; shape < NUM_SHAPES; shape++) begin
-      bits = shape_tiles(shape) * shape_depth(shape) * shape_width(shape);
+      bits = shape_tiles(shape) * (shape_depth(shape) * shape_width(shape) + MACRO_OVERHEAD_BITS);
       if (bits < best_bits || (bits == best_bits && shape_tiles(shape) < shape_tiles(best))) begin
         best = shape;
         best_bits = bits;
