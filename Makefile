@@ -21,6 +21,7 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt
 SLANG_LINT := $(SLANG) -F rtl/lint/slang.f
 
 include tools/tools.mk
+include tools/synth.mk
 
 FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null))
 
