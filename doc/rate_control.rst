@@ -209,7 +209,8 @@ Indexed colour history threshold
 The encoder may choose an entry for a pixel only when every component is
 within ``thr_k = (1 << q_k) >> ICH_SHIFT`` of the source, with ``q_k`` the
 shifts of the group's QP. ``ICH_SHIFT`` runs from 0 to 3, so the threshold
-never exceeds the step, and at QP 0 only exact matches qualify.
+never exceeds the step. At QP 0 only exact matches qualify unless
+``ICH_SHIFT`` is 0, where a difference of one is allowed.
 
 Encoder mode decision
 ---------------------

@@ -22,22 +22,62 @@ module hsr_enc_core
   logic           head_valid;
   enc_src_group_t head;
   logic           next_valid;
-  logic           next_flat;
+  enc_src_group_t next;
   logic           head_pop;
+  logic           lb_rd_line_start;
+  logic           lb_rd_next;
+  hsr_cpix_t      lb_rd_pix;
+  logic           lb_rd_valid;
 
   hsr_enc_lookahead u_lookahead (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cfg_bank  (cfg_bank),
-      .stall     (stall),
-      .in_valid  (in_valid),
-      .in_pix    (in_pix),
-      .in_ready  (in_ready),
-      .head_valid(head_valid),
-      .head      (head),
-      .next_valid(next_valid),
-      .next_flat (next_flat),
-      .head_pop  (head_pop)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_bank        (cfg_bank),
+      .stall           (stall),
+      .in_valid        (in_valid),
+      .in_pix          (in_pix),
+      .in_ready        (in_ready),
+      .lb_rd_line_start(lb_rd_line_start),
+      .lb_rd_next      (lb_rd_next),
+      .lb_rd_pix       (lb_rd_pix),
+      .head_valid      (head_valid),
+      .head            (head),
+      .next_valid      (next_valid),
+      .next            (next),
+      .head_pop        (head_pop)
+  );
+
+  // COLOUR HISTORY MATCH
+  logic                                          match_ready;
+  logic                                          match_found;
+  logic      [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] match_index;
+  hsr_cpix_t [GROUP_PIXELS-1:0]                  match_pix;
+  logic                                          decide_row_start;
+  logic                                          ich_push_en;
+  hsr_cpix_t                                     ich_push_pix;
+  logic                                          ich_push_last;
+  logic      [        QP_W-1:0]                  rc_decide_qp;
+  logic                                          rc_decide_en;
+
+  hsr_enc_ich_match u_ich_match (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_bank        (cfg_bank),
+      .stall           (stall),
+      .head_valid      (head_valid),
+      .head            (head),
+      .next_valid      (next_valid),
+      .next            (next),
+      .decide_fire     (rc_decide_en),
+      .decide_row_start(decide_row_start),
+      .decide_qp       (rc_decide_qp),
+      .match_ready     (match_ready),
+      .match_found     (match_found),
+      .match_index     (match_index),
+      .match_pix       (match_pix),
+      .push_en         (ich_push_en),
+      .push_pix        (ich_push_pix),
+      .push_last       (ich_push_last)
   );
 
   // DECISION AND RATE MODEL
@@ -45,10 +85,9 @@ module hsr_enc_core
   logic                          rc_line_start;
   logic                          rc_row_start;
   logic                          rc_decide_ready;
-  logic                          rc_decide_en;
   logic                          rc_decide_flat;
-  logic       [        QP_W-1:0] rc_decide_qp;
   logic                          rc_decide_coarse;
+  logic       [        QP_W-1:0] rc_prev_qp;
   logic                          rc_report_en;
   logic       [GROUP_BITS_W-1:0] rc_report_con;
   logic       [     STUFF_W-1:0] rc_report_stuff;
@@ -64,7 +103,7 @@ module hsr_enc_core
       .head_valid      (head_valid),
       .head            (head),
       .next_valid      (next_valid),
-      .next_flat       (next_flat),
+      .next_flat       (next.flat),
       .head_pop        (head_pop),
       .rc_parity       (rc_parity),
       .rc_line_start   (rc_line_start),
@@ -74,13 +113,17 @@ module hsr_enc_core
       .rc_decide_flat  (rc_decide_flat),
       .rc_decide_qp    (rc_decide_qp),
       .rc_decide_coarse(rc_decide_coarse),
+      .rc_prev_qp      (rc_prev_qp),
+      .match_ready     (match_ready),
+      .match_found     (match_found),
+      .match_index     (match_index),
+      .match_pix       (match_pix),
+      .decide_row_start(decide_row_start),
       .loop_free       (loop_free),
       .group_valid     (group_valid),
       .group           (group)
   );
 
-  // The previous QP feeds only the mode estimates, which are idle while every free group is DPCM.
-  /* verilator lint_off PINCONNECTEMPTY */
   hsr_rate_ctrl u_rate_ctrl (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -92,18 +135,14 @@ module hsr_enc_core
       .decide_flat  (rc_decide_flat),
       .decide_qp    (rc_decide_qp),
       .decide_coarse(rc_decide_coarse),
-      .prev_qp      (),
+      .prev_qp      (rc_prev_qp),
       .report_en    (rc_report_en),
       .report_con   (rc_report_con),
       .report_stuff (rc_report_stuff)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // PREDICTION LOOP
-  logic                                    lb_line_start;
-  logic                                    lb_rd_next;
-  hsr_cpix_t                               lb_rd_pix;
-  logic                                    lb_rd_valid;
+  logic                                    lb_wr_line_start;
   logic                                    lb_wr_en;
   hsr_cpix_t                               lb_wr_pix;
   logic                                    loop_valid;
@@ -112,34 +151,37 @@ module hsr_enc_core
   enc_group_t                              loop_group;
 
   hsr_enc_loop u_loop (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .stall        (stall),
-      .group_valid  (group_valid),
-      .group        (group),
-      .loop_free    (loop_free),
-      .lb_line_start(lb_line_start),
-      .lb_rd_next   (lb_rd_next),
-      .lb_rd_pix    (lb_rd_pix),
-      .lb_wr_en     (lb_wr_en),
-      .lb_wr_pix    (lb_wr_pix),
-      .out_valid    (loop_valid),
-      .out_slot     (loop_slot),
-      .out_residual (loop_residual),
-      .out_group    (loop_group)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stall           (stall),
+      .group_valid     (group_valid),
+      .group           (group),
+      .loop_free       (loop_free),
+      .lb_wr_line_start(lb_wr_line_start),
+      .lb_wr_en        (lb_wr_en),
+      .lb_wr_pix       (lb_wr_pix),
+      .ich_push_en     (ich_push_en),
+      .ich_push_pix    (ich_push_pix),
+      .ich_push_last   (ich_push_last),
+      .out_valid       (loop_valid),
+      .out_slot        (loop_slot),
+      .out_residual    (loop_residual),
+      .out_group       (loop_group)
   );
 
   hsr_linebuf #(
       .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH)
   ) u_linebuf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .line_start(lb_line_start),
-      .rd_next   (lb_rd_next),
-      .rd_pix    (lb_rd_pix),
-      .rd_valid  (lb_rd_valid),
-      .wr_en     (lb_wr_en),
-      .wr_pix    (lb_wr_pix)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .line_start   (1'b0),
+      .rd_line_start(lb_rd_line_start),
+      .wr_line_start(lb_wr_line_start),
+      .rd_next      (lb_rd_next),
+      .rd_pix       (lb_rd_pix),
+      .rd_valid     (lb_rd_valid),
+      .wr_en        (lb_wr_en),
+      .wr_pix       (lb_wr_pix)
   );
 
   // SIZES AND RECORD

@@ -1,4 +1,4 @@
-// Assertions on the encoder core: output hold under stall, decision cadence, group assembly.
+// Assertions on the encoder core: output hold under stall, decision cadence, modes, group assembly.
 module hsr_enc_core_chk
   import hsr_pkg::*;
 (
@@ -17,7 +17,12 @@ module hsr_enc_core_chk
     input logic             rc_line_active,
     input logic             asm_accept,
     input logic             asm_line_first,
-    input logic       [1:0] asm_count
+    input logic       [1:0] asm_count,
+    input hsr_mode_e        decide_mode,
+    input logic       [3:0] decide_bp_offset,
+    input logic             decide_row_early,
+    input logic             match_ready,
+    input logic             match_found
 );
 
   a_output_hold :
@@ -41,6 +46,19 @@ module hsr_enc_core_chk
   a_previous_line :
   assert property (@(posedge clk) disable iff (!rst_n) lb_rd_next |-> lb_rd_valid);
 
+  // MODE DECISION
+  a_match_before_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_valid && !decide_row_early |-> match_ready);
+
+  a_ich_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_valid && decide_mode == MODE_ICH |-> match_found && !decide_row_early);
+
+  a_bp_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_valid && decide_mode == MODE_BP |-> decide_bp_offset >= 4'd1 && decide_bp_offset <= 4'd9);
+
   a_group_at_line_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     asm_accept && asm_line_first |-> asm_count == '0);
@@ -48,20 +66,25 @@ module hsr_enc_core_chk
 endmodule
 
 bind hsr_enc_core hsr_enc_core_chk u_hsr_enc_core_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .stall          (stall),
-    .grp_valid      (grp_valid),
-    .grp            (grp),
-    .group_valid    (group_valid),
-    .loop_free      (loop_free),
-    .lb_rd_next     (lb_rd_next),
-    .lb_rd_valid    (lb_rd_valid),
-    .rc_decide_en   (rc_decide_en),
-    .rc_decide_ready(rc_decide_ready),
-    .rc_line_start  (rc_line_start),
-    .rc_line_active (u_rate_ctrl.line_active),
-    .asm_accept     (u_lookahead.assembly_accept),
-    .asm_line_first (u_lookahead.marks_s2.line_first),
-    .asm_count      (u_lookahead.assembly_count)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .stall           (stall),
+    .grp_valid       (grp_valid),
+    .grp             (grp),
+    .group_valid     (group_valid),
+    .loop_free       (loop_free),
+    .lb_rd_next      (lb_rd_next),
+    .lb_rd_valid     (lb_rd_valid),
+    .rc_decide_en    (rc_decide_en),
+    .rc_decide_ready (rc_decide_ready),
+    .rc_line_start   (rc_line_start),
+    .rc_line_active  (u_rate_ctrl.line_active),
+    .asm_accept      (u_lookahead.assembly_accept),
+    .asm_line_first  (u_lookahead.marks_s2.line_first),
+    .asm_count       (u_lookahead.assembly_count),
+    .decide_mode     (group.mode),
+    .decide_bp_offset(group.bp_offset),
+    .decide_row_early(group.src.row_early),
+    .match_ready     (match_ready),
+    .match_found     (match_found)
 );

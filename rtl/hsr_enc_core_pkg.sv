@@ -5,14 +5,24 @@ package hsr_enc_core_pkg;
   localparam int unsigned COMP_BITS_W = 4;
   localparam int unsigned PIXEL_CNT_W = 2;
   localparam int unsigned SAMPLE_W = CHROMA_W;
+  localparam int unsigned BP_HIST = BP_OFFSET_MAX;  // src(3n - 1) .. src(3n - 9)
+  localparam int unsigned SAD_W = 16;  // nine differences of up to 13 bits
+  localparam int unsigned NEED_W = 5;  // shift that admits a history entry
 
   // Source group from the lookahead, padding included.
   typedef struct packed {
     hsr_cpix_t [GROUP_PIXELS-1:0] pix;
+    hsr_cpix_t [GROUP_PIXELS-1:0] above;  // prev(x), prev(W - 1) past the line end
+    hsr_cpix_t above_left;  // prev(3n - 1), prev(0) in group 0
+    logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][RES_W-1:0] dpcm_error;  // estimate, before quantization
+    logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][RES_W-1:0] bp_error;
+    logic [BP_OFFSET_W-1:0] bp_offset;
     logic [PIXEL_CNT_W-1:0] pixels;  // real pixels, 1 to 3
     logic flat;  // flatness against the last pixel of the previous group
     logic line_first;
     logic line_last;
+    logic row_first;  // line 0 of a slice row
+    logic row_early;  // one of the first three groups of a slice row
     logic frame_first;
     logic parity;
   } enc_src_group_t;
@@ -30,5 +40,13 @@ package hsr_enc_core_pkg;
     hsr_cpix_t [GROUP_PIXELS-1:0]             ich_pix;
     logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ich_index;
   } enc_group_t;
+
+  function automatic logic [SAMPLE_W-1:0] cpix_comp(input hsr_cpix_t pix, input int unsigned k);
+    case (k)
+      0: return SAMPLE_W'(pix.c0);
+      1: return pix.c1;
+      default: return pix.c2;
+    endcase
+  endfunction
 
 endpackage

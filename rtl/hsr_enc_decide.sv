@@ -1,4 +1,4 @@
-// One-cycle group decision: rate-control start and select, mode, shifts and the line position.
+// One-cycle group decision: rate-control start and select, mode choice from the estimates, shifts.
 module hsr_enc_decide
   import hsr_pkg::*;
   import hsr_enc_core_pkg::*;
@@ -22,62 +22,193 @@ module hsr_enc_decide
     output logic rc_decide_flat,
     input logic [QP_W-1:0] rc_decide_qp,
     input logic rc_decide_coarse,
+    input logic [QP_W-1:0] rc_prev_qp,
+    // colour history match of the head
+    input logic match_ready,
+    input logic match_found,
+    input logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] match_index,
+    input hsr_cpix_t [GROUP_PIXELS-1:0] match_pix,
+    output logic decide_row_start,
     // loop
     input logic loop_free,  // the loop takes pixel 0 of a group next cycle
     output logic group_valid,
     output enc_group_t group
 );
 
-  // LINE POSITION
-  logic                    line_open;  // rate model started on the head's line
-  logic                    line_parity;
-  logic     [HEIGHT_W-1:0] line_in_row;
-  logic     [HEIGHT_W-1:0] line_in_frame;
-  logic     [HEIGHT_W-1:0] next_in_row;
-  logic     [HEIGHT_W-1:0] next_in_frame;
-  logic                    prev_coarse;
+  localparam int unsigned COST_W = 8;  // 7 + 3 x 42 at most
+  localparam int unsigned DPCM_HEADER = 2;
+  localparam int unsigned BP_HEADER = 7;
+
+  typedef logic signed [RES_W-1:0] res_t;
+
+  function automatic logic [SIZE_W-1:0] bit_length(input logic [RES_W-1:0] value);
+    logic [SIZE_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < RES_W; b++) begin
+      if (value[b]) length = SIZE_W'(b + 1);
+    end
+    return length;
+  endfunction
+
+  // Size of quantize(e, q) without forming it. A negative e takes the size of |v| - 1, which
+  // is (|e| - 2^(q-1)) >> q, or |e| - 1 at q = 0, so both signs need one add.
+  function automatic logic [SIZE_W-1:0] estimate_size(input res_t e,
+                                                      input logic [SHIFT_W-1:0] shift);
+    res_t half;
+    res_t biased;
+    res_t level;
+    half = (shift == '0) ? '0 : res_t'(1) <<< (shift - 1'b1);
+    if (e >= 0) begin
+      biased = e + half;
+      level  = biased >>> shift;
+      return (level == '0) ? '0 : bit_length(level) + 1'b1;
+    end
+    biased = ~e + res_t'(1) - ((shift == '0) ? res_t'(1) : half);
+    if (biased < 0) return '0;
+    level = biased >>> shift;
+    return bit_length(level) + 1'b1;
+  endfunction
+
+  function automatic logic [SIZE_W-1:0] max_size(input logic [SIZE_W-1:0] a,
+                                                 input logic [SIZE_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // QP(0) of a line: F(-2) = I, no ramp because G >= 64, no flatness, activity when ACT_TH = 0.
   /* verilator lint_off UNUSEDSIGNAL */
-  hsr_cfg_t                head_cfg;
+  function automatic logic [QP_W-1:0] first_qp(input hsr_cfg_t cfg);
+    logic [$clog2(RC_REGIONS)-1:0] region;
+    logic signed [7:0] raw;
+    region = '0;
+    for (int k = 0; k < RC_REGIONS - 1; k++) begin
+      if (cfg.init_offset >= cfg.rc_th[k]) region = region + 1'b1;
+    end
+    raw = 8'(signed'({1'b0, cfg.qp_base})) + 8'(signed'(cfg.rc_ofs[region]));
+    if (cfg.act_th == '0) raw = raw + 8'(signed'({1'b0, cfg.act_delta}));
+    if (raw < 0) return '0;
+    if (raw > 8'(signed'({1'b0, cfg.qp_max}))) return cfg.qp_max;
+    return QP_W'(raw);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // LINE POSITION
+  logic     line_open;  // rate model started on the head's line
+  logic     line_parity;
+  logic     prev_coarse;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hsr_cfg_t head_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign head_cfg = cfg_bank[head.parity];
   assign rc_line_start = ~stall & head_valid & head.line_first & ~line_open;
   assign rc_parity = rc_line_start ? head.parity : line_parity;
+  assign rc_row_start = head.row_first;
 
-  always_comb begin
-    if (head.frame_first) begin
-      next_in_row   = '0;
-      next_in_frame = '0;
-    end else begin
-      next_in_row   = (line_in_row == head_cfg.slice_height - 1'b1) ? '0 : line_in_row + 1'b1;
-      next_in_frame = line_in_frame + 1'b1;
+  // ESTIMATES
+  // Stage 1 quantizes with the shifts of QP(n-1), stage 2 adds the costs. Both run on the head
+  // between the decision of group n-1 and that of group n.
+  logic [         1:0][        QP_W-1:0]             bank_first_qp;
+  logic                                              est_fill_1;
+  logic                                              est_fill_2;
+  logic                                              est_ready;
+  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][SIZE_W-1:0] est_dpcm_size;
+  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][SIZE_W-1:0] est_bp_size;
+  logic                                              est_ich_beats_dpcm;  // 18 <= DPCM cost
+  logic                                              est_bp_beats_ich;  // BP cost < 18
+  logic                                              est_bp_beats_dpcm;  // BP cost < DPCM cost
+  logic                                              decide_fire;
+
+  always_ff @(posedge clk) begin
+    bank_first_qp[0] <= first_qp(cfg_bank[0]);
+    bank_first_qp[1] <= first_qp(cfg_bank[1]);
+  end
+
+  assign est_fill_1 = ~stall & head_valid & ~est_ready & ~est_fill_2 & ~decide_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_fill_2 <= 1'b0;
+      est_ready  <= 1'b0;
+    end else if (!stall) begin
+      if (decide_fire) begin
+        est_fill_2 <= 1'b0;
+        est_ready  <= 1'b0;
+      end else begin
+        est_fill_2 <= est_fill_1;
+        est_ready  <= est_ready | est_fill_2;
+      end
     end
   end
-  assign rc_row_start = (next_in_row == '0);
+
+  always_ff @(posedge clk) begin
+    if (est_fill_1) begin
+      logic [QP_W-1:0] qp;
+      qp = head.line_first ? bank_first_qp[head.parity] : rc_prev_qp;
+      for (int k = 0; k < NUM_COMP; k++) begin
+        logic [SHIFT_W-1:0] shift;
+        shift = qp_shift(qp, comp_bits(head_cfg.depth, head_cfg.ycbcr, k), k);
+        for (int i = 0; i < GROUP_PIXELS; i++) begin
+          est_dpcm_size[k][i] <= estimate_size(res_t'(head.dpcm_error[k][i]), shift);
+          est_bp_size[k][i]   <= estimate_size(res_t'(head.bp_error[k][i]), shift);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!stall && est_fill_2) begin
+      logic [COST_W-1:0] dpcm_sum;
+      logic [COST_W-1:0] bp_sum;
+      logic [COST_W-1:0] dpcm_cost;
+      logic [COST_W-1:0] bp_cost;
+      dpcm_sum = '0;
+      bp_sum   = '0;
+      for (int k = 0; k < NUM_COMP; k++) begin
+        dpcm_sum = dpcm_sum + COST_W
+            '(max_size(est_dpcm_size[k][0], max_size(est_dpcm_size[k][1], est_dpcm_size[k][2])));
+        bp_sum = bp_sum +
+            COST_W'(max_size(est_bp_size[k][0], max_size(est_bp_size[k][1], est_bp_size[k][2])));
+      end
+      dpcm_cost = COST_W'(DPCM_HEADER) + dpcm_sum + {dpcm_sum[COST_W-2:0], 1'b0};
+      bp_cost   = COST_W'(BP_HEADER) + bp_sum + {bp_sum[COST_W-2:0], 1'b0};
+      est_ich_beats_dpcm <= (dpcm_cost >= COST_W'(COARSE_COST));
+      est_bp_beats_ich   <= (bp_cost < COST_W'(COARSE_COST));
+      est_bp_beats_dpcm  <= (bp_cost < dpcm_cost);
+    end
+  end
 
   // DECISION
-  logic decide_fire;
+  logic      ich_ok;
+  hsr_mode_e free_mode;
 
   assign decide_fire = ~stall & head_valid & (head.line_last | next_valid) & line_open &
-      rc_decide_ready & loop_free;
+      rc_decide_ready & loop_free & est_ready & (head.row_early | match_ready);
   assign head_pop = decide_fire;
   assign rc_decide_en = decide_fire;
   assign rc_decide_flat = head.flat & ~head.line_first & ~prev_coarse;
   assign group_valid = decide_fire;
+  assign decide_row_start = head.line_first & head.row_first;
+
+  // The first groups of a slice row address an empty history.
+  assign ich_ok = head_cfg.ich_en & ~head.row_early & match_found;
+
+  always_comb begin
+    if (ich_ok && est_ich_beats_dpcm) begin
+      free_mode = (head_cfg.bp_en && est_bp_beats_ich) ? MODE_BP : MODE_ICH;
+    end else begin
+      free_mode = (head_cfg.bp_en && est_bp_beats_dpcm) ? MODE_BP : MODE_DPCM;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_open     <= 1'b0;
-      line_parity   <= 1'b0;
-      line_in_row   <= '0;
-      line_in_frame <= '0;
-      prev_coarse   <= 1'b0;
+      line_open   <= 1'b0;
+      line_parity <= 1'b0;
+      prev_coarse <= 1'b0;
     end else begin
       if (rc_line_start) begin
-        line_open     <= 1'b1;
-        line_parity   <= head.parity;
-        line_in_row   <= next_in_row;
-        line_in_frame <= next_in_frame;
+        line_open   <= 1'b1;
+        line_parity <= head.parity;
       end else if (decide_fire && head.line_last) begin
         line_open <= 1'b0;
       end
@@ -90,11 +221,13 @@ module hsr_enc_decide
   always_comb begin
     group           = '0;
     group.src       = head;
-    group.mode      = rc_decide_coarse ? MODE_COARSE : MODE_DPCM;
+    group.mode      = rc_decide_coarse ? MODE_COARSE : free_mode;
     group.qp        = rc_decide_qp;
     group.flat_next = ~head.line_last & ~rc_decide_coarse & next_flat;
-    group.row_first = (line_in_row == '0);
-    group.bp_offset = BP_OFFSET_W'(1);
+    group.row_first = head.row_first;
+    group.bp_offset = head.bp_offset;
+    group.ich_index = match_index;
+    group.ich_pix   = match_pix;
     for (int k = 0; k < NUM_COMP; k++) begin
       group.bits[k] = comp_bits(head_cfg.depth, head_cfg.ycbcr, k);
       group.shift[k] = rc_decide_coarse ? SHIFT_W'(group.bits[k] - 1'b1) :

@@ -1,25 +1,64 @@
-// Source pixels to groups: bank latch, colour transform, group assembly with padding, flatness.
+// Source pixels to groups: colour transform, group assembly, flatness and the source-pixel estimates.
 module hsr_enc_lookahead
   import hsr_pkg::*;
   import hsr_enc_core_pkg::*;
 (
     input  logic           clk,
     input  logic           rst_n,
-    input  hsr_cfg_t       cfg_bank  [2],
+    input  hsr_cfg_t       cfg_bank        [2],
     input  logic           stall,
     // source pixels
     input  logic           in_valid,
     input  hsr_in_pix_t    in_pix,
     output logic           in_ready,
+    // previous line, read once here and carried with the group
+    output logic           lb_rd_line_start,
+    output logic           lb_rd_next,
+    input  hsr_cpix_t      lb_rd_pix,
     // groups to the decision
     output logic           head_valid,
     output enc_src_group_t head,
     output logic           next_valid,
-    output logic           next_flat,
+    output enc_src_group_t next,
     input  logic           head_pop
 );
 
   localparam int unsigned QUEUE_DEPTH = 3;
+
+  typedef logic signed [RES_W-1:0] res_t;
+
+  function automatic res_t map_predict(input res_t left, input res_t above, input res_t above_left);
+    res_t low;
+    res_t high;
+    low  = (left < above) ? left : above;
+    high = (left < above) ? above : left;
+    if (above_left >= high) return low;
+    if (above_left <= low) return high;
+    return left + above - above_left;
+  endfunction
+
+  // bpsrc_o(x) for x > 0: a pixel of the group itself or of the history.
+  function automatic hsr_cpix_t bp_source(input hsr_cpix_t [GROUP_PIXELS-1:0] pix,
+                                          input hsr_cpix_t [BP_HIST-1:0] hist,
+                                          input int unsigned offset, input int unsigned i);
+    if (offset <= i) return pix[i-offset];
+    return hist[offset-i-1];
+  endfunction
+
+  // Prediction of x = 0, common to DPCM and BP: the midpoint on line 0, else prev(0).
+  function automatic logic [NUM_COMP-1:0][SAMPLE_W-1:0] edge_prediction(
+      input logic parity, input logic row_first, input hsr_cpix_t above);
+    /* verilator lint_off UNUSEDSIGNAL */
+    hsr_cfg_t cfg;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [NUM_COMP-1:0][SAMPLE_W-1:0] result;
+    cfg = cfg_bank[parity];
+    for (int k = 0; k < NUM_COMP; k++) begin
+      if (row_first) result[k] = SAMPLE_W'(1) << (comp_bits(cfg.depth, cfg.ycbcr, k) - 1'b1);
+      else result[k] = cpix_comp(above, k);
+    end
+    return result;
+  endfunction
 
   typedef struct packed {
     logic frame_first;
@@ -88,65 +127,131 @@ module hsr_enc_lookahead
   );
 
   // GROUP ASSEMBLY
-  // The last group of a line repeats its last source pixel up to three pixels.
+  // The last group of a line repeats its last source pixel, and its prev(x), up to three pixels.
   logic           [PIXEL_CNT_W-1:0] assembly_count;
   hsr_cpix_t      [            1:0] assembly_pix;
+  hsr_cpix_t      [            1:0] assembly_above;
   logic                             assembly_line_first;
   logic                             assembly_frame_first;
   logic                             assembly_parity;
+  logic                             assembly_row_first;
+  logic                             assembly_row_early;
   hsr_cpix_t                        assembly_prev_last;  // last pixel of the previous group
+  hsr_cpix_t                        assembly_above_last;  // its prev(x)
+  hsr_cpix_t      [    BP_HIST-1:0] assembly_hist;  // src(3n - 1) onwards
+  hsr_cpix_t      [    BP_HIST-1:0] assembly_hist_next;
   logic                             assembly_complete;
+  logic                             assembly_take;
   enc_src_group_t                   assembly_group;
   logic                             flat_free;
 
+  // line position
+  logic           [   HEIGHT_W-1:0] row_line;  // line of the slice row being assembled
+  logic           [   HEIGHT_W-1:0] row_line_next;
+  logic           [            1:0] line_group_next;  // index of the next group, saturating
+  logic           [            1:0] line_group_now;
+  logic                             row_first_now;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hsr_cfg_t                         s2_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign assembly_complete = (assembly_count == PIXEL_CNT_W'(2)) | marks_s2.line_last;
-  assign assembly_accept   = pix_valid_s2 & (~assembly_complete | flat_free);
+  assign assembly_accept = pix_valid_s2 & (~assembly_complete | flat_free);
+  assign assembly_take = ~stall & assembly_accept;
+
+  assign lb_rd_line_start = assembly_take & marks_s2.line_first;
+  assign lb_rd_next = assembly_take;
+
+  assign s2_cfg = cfg_bank[marks_s2.parity];
+
+  always_comb begin
+    if (marks_s2.frame_first) row_line_next = '0;
+    else if (row_line == s2_cfg.slice_height - 1'b1) row_line_next = '0;
+    else row_line_next = row_line + 1'b1;
+    row_first_now  = marks_s2.line_first ? (row_line_next == '0) : (row_line == '0);
+    line_group_now = marks_s2.line_first ? 2'd0 : line_group_next;
+  end
 
   always_comb begin
     assembly_group = '0;
     assembly_group.pix[0] = (assembly_count == '0) ? cpix_s2 : assembly_pix[0];
     assembly_group.pix[1] = (assembly_count == PIXEL_CNT_W'(2)) ? assembly_pix[1] : cpix_s2;
     assembly_group.pix[2] = cpix_s2;
+    assembly_group.above[0] = (assembly_count == '0) ? lb_rd_pix : assembly_above[0];
+    assembly_group.above[1] = (assembly_count == PIXEL_CNT_W'(2)) ? assembly_above[1] : lb_rd_pix;
+    assembly_group.above[2] = lb_rd_pix;
     assembly_group.pixels = assembly_count + 1'b1;
     assembly_group.line_first = (assembly_count == '0) ? marks_s2.line_first : assembly_line_first;
     assembly_group.frame_first = (assembly_count == '0) ? marks_s2.frame_first : assembly_frame_first;
     assembly_group.parity = (assembly_count == '0) ? marks_s2.parity : assembly_parity;
+    assembly_group.row_first = (assembly_count == '0) ? row_first_now : assembly_row_first;
+    assembly_group.row_early = (assembly_count == '0) ? (row_first_now & (line_group_now != 2'd3)) :
+        assembly_row_early;
     assembly_group.line_last = marks_s2.line_last;
+    assembly_group.above_left = assembly_group.line_first ? assembly_group.above[0] :
+        assembly_above_last;
+  end
+
+  // Offsets that reach before x = 0 read src(0), so group 0 fills the history with it.
+  always_comb begin
+    assembly_hist_next[0] = assembly_group.pix[2];
+    assembly_hist_next[1] = assembly_group.pix[1];
+    assembly_hist_next[2] = assembly_group.pix[0];
+    for (int j = 3; j < BP_HIST; j++) begin
+      assembly_hist_next[j] = assembly_group.line_first ? assembly_group.pix[0] :
+          assembly_hist[j-3];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      assembly_count <= '0;
-    end else if (!stall && assembly_accept) begin
+      assembly_count  <= '0;
+      row_line        <= '0;
+      line_group_next <= '0;
+    end else if (assembly_take) begin
       assembly_count <= assembly_complete ? '0 : assembly_count + 1'b1;
+      if (marks_s2.line_first) begin
+        row_line <= row_line_next;
+      end
+      if (assembly_count == '0) begin
+        line_group_next <= (line_group_now == 2'd3) ? 2'd3 : line_group_now + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!stall && assembly_accept) begin
+    if (assembly_take) begin
       if (assembly_complete) begin
-        assembly_prev_last <= cpix_s2;
+        assembly_prev_last  <= cpix_s2;
+        assembly_above_last <= lb_rd_pix;
+        assembly_hist       <= assembly_hist_next;
       end else begin
-        assembly_pix[assembly_count[0]] <= cpix_s2;
+        assembly_pix[assembly_count[0]]   <= cpix_s2;
+        assembly_above[assembly_count[0]] <= lb_rd_pix;
       end
       if (assembly_count == '0) begin
         assembly_line_first  <= marks_s2.line_first;
         assembly_frame_first <= marks_s2.frame_first;
         assembly_parity      <= marks_s2.parity;
+        assembly_row_first   <= row_first_now;
+        assembly_row_early   <= row_first_now & (line_group_now != 2'd3);
       end
     end
   end
 
-  // FLATNESS
-  logic           flat_valid;
-  enc_src_group_t flat_group;
-  hsr_cpix_t      flat_prev;
-  logic           flat_move;
-  logic           queue_room;
-  logic           flat_result;
+  // FLATNESS AND SOURCE PREDICTIONS
+  logic                                                            flat_valid;
+  enc_src_group_t                                                  flat_group;
+  hsr_cpix_t                                                       flat_prev;
+  hsr_cpix_t      [      BP_HIST-1:0]                              flat_hist;
+  logic                                                            flat_move;
+  logic                                                            flat_result;
+  logic           [     NUM_COMP-1:0][GROUP_PIXELS-1:0][RES_W-1:0] flat_dpcm_error;
+  logic           [BP_OFFSET_MAX-1:0][       SAD_W-1:0]            flat_sad;  // offset o at o - 1
+  logic                                                            offset_free;
 
   assign flat_free = ~flat_valid | flat_move;
-  assign flat_move = flat_valid & queue_room;
+  assign flat_move = flat_valid & offset_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,9 +263,10 @@ module hsr_enc_lookahead
   end
 
   always_ff @(posedge clk) begin
-    if (!stall && assembly_accept && assembly_complete) begin
+    if (assembly_take && assembly_complete) begin
       flat_group <= assembly_group;
       flat_prev  <= assembly_prev_last;
+      flat_hist  <= assembly_hist;
     end
   end
 
@@ -189,19 +295,11 @@ module hsr_enc_lookahead
     flat_result = ~flat_group.line_first;
     for (int k = 0; k < NUM_COMP; k++) begin
       for (int i = 0; i < GROUP_PIXELS; i++) begin
-        case (k)
-          0: sample[i] = SAMPLE_W'(flat_group.pix[i].c0);
-          1: sample[i] = flat_group.pix[i].c1;
-          default: sample[i] = flat_group.pix[i].c2;
-        endcase
+        sample[i] = cpix_comp(flat_group.pix[i], k);
       end
-      case (k)
-        0: sample[3] = SAMPLE_W'(flat_prev.c0);
-        1: sample[3] = flat_prev.c1;
-        default: sample[3] = flat_prev.c2;
-      endcase
+      sample[3] = cpix_comp(flat_prev, k);
       high = sample[0];
-      low  = sample[0];
+      low = sample[0];
       for (int i = 1; i < 4; i++) begin
         if (sample[i] > high) high = sample[i];
         if (sample[i] < low) low = sample[i];
@@ -210,26 +308,138 @@ module hsr_enc_lookahead
     end
   end
 
+  // DPCM with source pixels on the left, and the sums of absolute differences of every offset
+  always_comb begin
+    hsr_cpix_t [BP_HIST-1:0] hist;
+    logic [NUM_COMP-1:0][SAMPLE_W-1:0] edge_pred;
+
+    edge_pred = edge_prediction(flat_group.parity, flat_group.row_first, flat_group.above[0]);
+    for (int j = 0; j < BP_HIST; j++) begin
+      hist[j] = flat_group.line_first ? flat_group.pix[0] : flat_hist[j];
+    end
+
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      for (int k = 0; k < NUM_COMP; k++) begin
+        res_t src;
+        res_t left;
+        res_t above;
+        res_t above_left;
+        res_t pred;
+        src = res_t'(cpix_comp(flat_group.pix[i], k));
+        left = res_t'(cpix_comp((i == 0) ? flat_prev : flat_group.pix[(i+2)%3], k));
+        above = res_t'(cpix_comp(flat_group.above[i], k));
+        above_left =
+            res_t'(cpix_comp((i == 0) ? flat_group.above_left : flat_group.above[(i+2)%3], k));
+        if (flat_group.line_first && i == 0) pred = res_t'(edge_pred[k]);
+        else if (flat_group.row_first) pred = left;
+        else pred = map_predict(left, above, above_left);
+        flat_dpcm_error[k][i] = src - pred;
+      end
+    end
+
+    for (int o = 1; o <= BP_OFFSET_MAX; o++) begin
+      logic [SAD_W-1:0] sum;
+      sum = '0;
+      for (int i = 0; i < GROUP_PIXELS; i++) begin
+        for (int k = 0; k < NUM_COMP; k++) begin
+          logic [SAMPLE_W-1:0] src;
+          logic [SAMPLE_W-1:0] pred;
+          logic [SAMPLE_W-1:0] diff;
+          src = cpix_comp(flat_group.pix[i], k);
+          if (flat_group.line_first && i == 0) pred = edge_pred[k];
+          else pred = cpix_comp(bp_source(flat_group.pix, hist, o, i), k);
+          diff = (src > pred) ? src - pred : pred - src;
+          sum  = sum + SAD_W'(diff);
+        end
+      end
+      flat_sad[o-1] = sum;
+    end
+  end
+
+  // BP OFFSET
+  // Least sum first, the smallest offset on a tie. The residuals of the chosen offset follow.
+  logic                                          offset_valid;
+  enc_src_group_t                                offset_group;
+  hsr_cpix_t      [      BP_HIST-1:0]            offset_hist;
+  logic           [BP_OFFSET_MAX-1:0][SAD_W-1:0] offset_sad;
+  logic           [BP_OFFSET_MAX-1:0]            offset_best;  // one-hot
+  logic                                          offset_move;
+  logic                                          queue_room;
+  enc_src_group_t                                offset_out;
+
+  assign offset_free = ~offset_valid | offset_move;
+  assign offset_move = offset_valid & queue_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_valid <= 1'b0;
+    end else if (!stall) begin
+      if (flat_move) offset_valid <= 1'b1;
+      else if (offset_move) offset_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!stall && flat_move) begin
+      offset_group            <= flat_group;
+      offset_group.flat       <= flat_result;
+      offset_group.dpcm_error <= flat_dpcm_error;
+      offset_hist             <= flat_hist;
+      offset_sad              <= flat_sad;
+    end
+  end
+
+  always_comb begin
+    hsr_cpix_t [BP_HIST-1:0] hist;
+    logic [NUM_COMP-1:0][SAMPLE_W-1:0] edge_pred;
+
+    for (int o = 0; o < BP_OFFSET_MAX; o++) begin
+      offset_best[o] = 1'b1;
+      for (int other = 0; other < BP_OFFSET_MAX; other++) begin
+        if (other < o && offset_sad[other] <= offset_sad[o]) offset_best[o] = 1'b0;
+        if (other > o && offset_sad[other] < offset_sad[o]) offset_best[o] = 1'b0;
+      end
+    end
+
+    edge_pred = edge_prediction(offset_group.parity, offset_group.row_first, offset_group.above[0]);
+    for (int j = 0; j < BP_HIST; j++) begin
+      hist[j] = offset_group.line_first ? offset_group.pix[0] : offset_hist[j];
+    end
+
+    offset_out = offset_group;
+    offset_out.bp_offset = '0;
+    for (int o = 1; o <= BP_OFFSET_MAX; o++) begin
+      if (offset_best[o-1]) offset_out.bp_offset = offset_out.bp_offset | BP_OFFSET_W'(o);
+    end
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      hsr_cpix_t source;
+      source = '0;
+      for (int o = 1; o <= BP_OFFSET_MAX; o++) begin
+        if (offset_best[o-1]) source = source | bp_source(offset_group.pix, hist, o, i);
+      end
+      for (int k = 0; k < NUM_COMP; k++) begin
+        logic [SAMPLE_W-1:0] pred;
+        if (offset_group.line_first && i == 0) pred = edge_pred[k];
+        else pred = cpix_comp(source, k);
+        offset_out.bp_error[k][i] = res_t'(cpix_comp(offset_group.pix[i], k)) - res_t'(pred);
+      end
+    end
+  end
+
   // GROUP QUEUE
   enc_src_group_t queue_entry[QUEUE_DEPTH];
   logic [QUEUE_DEPTH-1:0] queue_valid;
-  enc_src_group_t flat_out;
   logic queue_pop;
 
   assign queue_pop  = head_pop & ~stall;
   assign queue_room = ~queue_valid[QUEUE_DEPTH-1] | queue_pop;
-
-  always_comb begin
-    flat_out      = flat_group;
-    flat_out.flat = flat_result;
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_valid <= '0;
     end else if (!stall) begin
       case ({
-        flat_move, queue_pop
+        offset_move, queue_pop
       })
         2'b10:   queue_valid <= {queue_valid[QUEUE_DEPTH-2:0], 1'b1};
         2'b01:   queue_valid <= {1'b0, queue_valid[QUEUE_DEPTH-1:1]};
@@ -243,13 +453,13 @@ module hsr_enc_lookahead
     if (!stall) begin
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
         if (queue_pop) begin
-          if (flat_move && (i == QUEUE_DEPTH - 1 ? 1'b1 : !queue_valid[i+1]) && queue_valid[i]) begin
-            queue_entry[i] <= flat_out;
+          if (offset_move && (i == QUEUE_DEPTH - 1 ? 1'b1 : !queue_valid[i+1]) && queue_valid[i]) begin
+            queue_entry[i] <= offset_out;
           end else if (i < QUEUE_DEPTH - 1) begin
             queue_entry[i] <= queue_entry[(i+1)%QUEUE_DEPTH];
           end
-        end else if (flat_move && !queue_valid[i] && (i == 0 || queue_valid[(i+QUEUE_DEPTH-1)%QUEUE_DEPTH])) begin
-          queue_entry[i] <= flat_out;
+        end else if (offset_move && !queue_valid[i] && (i == 0 || queue_valid[(i+QUEUE_DEPTH-1)%QUEUE_DEPTH])) begin
+          queue_entry[i] <= offset_out;
         end
       end
     end
@@ -258,6 +468,6 @@ module hsr_enc_lookahead
   assign head_valid = queue_valid[0];
   assign head       = queue_entry[0];
   assign next_valid = queue_valid[1];
-  assign next_flat  = queue_entry[1].flat;
+  assign next       = queue_entry[1];
 
 endmodule

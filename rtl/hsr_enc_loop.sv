@@ -10,12 +10,14 @@ module hsr_enc_loop
     input logic group_valid,
     input enc_group_t group,
     output logic loop_free,
-    // previous line
-    output logic lb_line_start,
-    output logic lb_rd_next,
-    input hsr_cpix_t lb_rd_pix,
+    // previous line, written here and read by the lookahead
+    output logic lb_wr_line_start,
     output logic lb_wr_en,
     output hsr_cpix_t lb_wr_pix,
+    // colour history, every pixel of every group
+    output logic ich_push_en,
+    output hsr_cpix_t ich_push_pix,
+    output logic ich_push_last,
     // quantized residuals, one pixel a cycle
     output logic out_valid,
     output logic [PIXEL_CNT_W-1:0] out_slot,
@@ -133,7 +135,6 @@ module hsr_enc_loop
   hsr_cpix_t                    load_above;
   hsr_cpix_t                    load_above_left;
   hsr_cpix_t                    load_mid;
-  hsr_cpix_t                    above_last;  // prev(x) of the last loaded pixel
 
   assign load_valid = group_valid | (load_pending != '0);
   assign load_group = group_valid ? group : loop_group;
@@ -146,16 +147,16 @@ module hsr_enc_loop
     load_mid.c1 = CHROMA_W'(1) << (load_group.bits[1] - 1'b1);
     load_mid.c2 = CHROMA_W'(1) << (load_group.bits[2] - 1'b1);
     if (load_x0) begin
-      load_above      = load_group.row_first ? load_mid : lb_rd_pix;
+      load_above      = load_group.row_first ? load_mid : load_group.src.above[0];
       load_above_left = load_above;
     end else begin
-      load_above      = load_real ? lb_rd_pix : above_last;
-      load_above_left = above_last;
+      load_above = slot_pixel(load_group.src.above, load_slot);
+      load_above_left = (load_slot == '0) ? load_group.src.above_left :
+          slot_pixel(load_group.src.above, load_slot - 1'b1);
     end
   end
 
-  assign lb_line_start = ~stall & group_valid & group.src.line_first;
-  assign lb_rd_next    = ~stall & load_valid & load_real;
+  assign lb_wr_line_start = ~stall & group_valid & group.src.line_first;
 
   logic                        pix_valid_s0;
   logic      [PIXEL_CNT_W-1:0] pix_slot_s0;
@@ -182,7 +183,6 @@ module hsr_enc_loop
       pix_above_s0      <= load_above;
       pix_above_left_s0 <= load_above_left;
       pix_x0_s0         <= load_x0;
-      above_last        <= load_above;
       if (load_group.mode == MODE_ICH) pix_pred_s0 <= PRED_ICH;
       else if (load_x0) pix_pred_s0 <= PRED_ABOVE;
       else if (load_group.mode == MODE_BP) begin
@@ -296,8 +296,11 @@ module hsr_enc_loop
     end
   end
 
-  assign lb_wr_en  = ~stall & pix_valid_s0 & pix_real_s0;
-  assign lb_wr_pix = rec_out;
+  assign lb_wr_en      = ~stall & pix_valid_s0 & pix_real_s0;
+  assign lb_wr_pix     = rec_out;
+  assign ich_push_en   = ~stall & pix_valid_s0;
+  assign ich_push_pix  = rec_out;
+  assign ich_push_last = ich_push_en & (pix_slot_s0 == PIXEL_CNT_W'(2));
 
   always_ff @(posedge clk) begin
     if (!stall && pix_valid_s0) begin

@@ -184,6 +184,9 @@ module hsr_enc_sizes
         if (in_group.mode == MODE_COARSE) begin
           rec_group.size[k]      <= SIZE_W'(COARSE_SIZE);
           rec_group.pred_size[k] <= '0;
+        end else if (in_group.mode == MODE_ICH) begin
+          rec_group.size[k]      <= '0;
+          rec_group.pred_size[k] <= '0;
         end else begin
           rec_group.size[k]      <= size_final[k];
           rec_group.pred_size[k] <= pred_size[k];

@@ -9,8 +9,12 @@ module hsr_linebuf
     // A read in the line_start cycle already returns prev(0) of the new line, while a write in
     // that cycle is still the last pixel of the old line.
     input  logic      line_start,
+    // Restarts of one side only, for a user that reads a line ahead of its writes. A read
+    // restart must follow the last read of the old line, a write restart its last write.
+    input  logic      rd_line_start = 1'b0,
+    input  logic      wr_line_start = 1'b0,
     // read stream: prev(x) in order
-    input  logic      rd_next,     // consume rd_pix (needs rd_valid)
+    input  logic      rd_next,               // consume rd_pix (needs rd_valid)
     output hsr_cpix_t rd_pix,
     output logic      rd_valid,
     // write stream: rec(x) in order
@@ -44,16 +48,21 @@ module hsr_linebuf
   logic  [ADDR_W-1:0] ram_rd_addr;
   word_t              ram_rdata;
   word_t              head_word;  // word 0 of the last written line
+  logic               rd_restart;
+  logic               wr_restart;
 
-  assign rd_valid = rd_started | line_start;
-  assign rd_pix = line_start ? head_word[0] : rd_word_s0[rd_idx_s0];
-  assign rd_switch = rd_next & ~line_start & (rd_idx_s0 == IDX_W'(WORD_PIXELS - 1));
+  assign rd_restart = line_start | rd_line_start;
+  assign wr_restart = line_start | wr_line_start;
+
+  assign rd_valid = rd_started | rd_restart;
+  assign rd_pix = rd_restart ? head_word[0] : rd_word_s0[rd_idx_s0];
+  assign rd_switch = rd_next & ~rd_restart & (rd_idx_s0 == IDX_W'(WORD_PIXELS - 1));
 
   // Word 0 comes from head_word, so the first pixel of a line needs no RAM latency and only
   // word 1 is fetched at the line start.
   always_comb begin
-    ram_rd_en   = line_start | (rd_switch & (rd_fetch_addr != (ADDR_W + 1)'(DEPTH)));
-    ram_rd_addr = line_start ? ADDR_W'(1) : rd_fetch_addr[ADDR_W-1:0];
+    ram_rd_en   = rd_restart | (rd_switch & (rd_fetch_addr != (ADDR_W + 1)'(DEPTH)));
+    ram_rd_addr = rd_restart ? ADDR_W'(1) : rd_fetch_addr[ADDR_W-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -62,7 +71,7 @@ module hsr_linebuf
       rd_idx_s0     <= '0;
       rd_fetch_addr <= '0;
       rd_line_tag   <= 1'b0;
-    end else if (line_start) begin
+    end else if (rd_restart) begin
       rd_started    <= 1'b1;
       rd_idx_s0     <= rd_next ? IDX_W'(1) : '0;
       rd_fetch_addr <= (ADDR_W + 1)'(2);
@@ -76,7 +85,7 @@ module hsr_linebuf
   end
 
   always_ff @(posedge clk) begin
-    if (line_start) begin
+    if (rd_restart) begin
       rd_word_s0 <= head_word;
     end else if (rd_switch) begin
       rd_word_s0 <= ram_rdata;
@@ -105,7 +114,7 @@ module hsr_linebuf
   end
 
   assign wr_full = wr_en & (wr_idx == IDX_W'(WORD_PIXELS - 1));
-  assign wr_flush = line_start & ~wr_full & ((wr_idx != '0) | wr_en);
+  assign wr_flush = wr_restart & ~wr_full & ((wr_idx != '0) | wr_en);
   assign queue_push = (wr_full | wr_flush) & (wr_addr != '0);
   assign queue_push_entry = '{addr: wr_addr, line_tag: wr_line_tag, data: wr_word};
 
@@ -114,7 +123,7 @@ module hsr_linebuf
       wr_idx      <= '0;
       wr_addr     <= '0;
       wr_line_tag <= 1'b0;
-    end else if (line_start) begin
+    end else if (wr_restart) begin
       wr_idx      <= '0;
       wr_addr     <= '0;
       wr_line_tag <= ~wr_line_tag;

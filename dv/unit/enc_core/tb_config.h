@@ -6,6 +6,9 @@ struct Config {
     int bd = 8;
     int ycbcr = 0;
     int pq_en = 0;
+    int bp_en = 0;
+    int ich_en = 0;
+    int ich_shift = 1;
     int width = 192;
     int slice_height = 2;
     int frame_height = 4;
@@ -69,8 +72,8 @@ void load_config(const Config& c, Write write) {
     write(0, c.bd == 8 ? 0 : c.bd == 10 ? 1 : 2);
     write(1, c.ycbcr);
     write(2, c.pq_en);
-    write(3, 0);
-    write(4, 0);
+    write(3, c.bp_en);
+    write(4, c.ich_en);
     write(5, 1);
     write(6, c.width);
     write(7, c.slice_height);
@@ -82,7 +85,7 @@ void load_config(const Config& c, Write write) {
     write(13, c.flat_delta);
     write(14, c.act_delta);
     write(15, c.act_th);
-    write(16, 1);
+    write(16, c.ich_shift);
     write(17, c.flat_th);
     write(18, c.ramp_step);
     write(19, 0);

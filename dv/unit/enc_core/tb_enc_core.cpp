@@ -19,7 +19,9 @@
 namespace {
 
 struct Record {
-    int mode = 0;  // 0 DPCM, 3 coarse
+    int mode = 0;  // 0 DPCM, 1 BP, 2 ICH, 3 coarse
+    int bp_offset = 0;
+    int ich_index[3] = {};
     int flat_next = 0;
     int qp = 0;
     int shift[3] = {};
@@ -66,16 +68,48 @@ int map_pred(int a, int b, int c) {
     return a + b - c;
 }
 
+// Colour history with move-to-front updates. Group n sees it after group n - 3.
+struct History {
+    std::vector<Pixel> entry;  // entry 0 first, valid entries only
+    std::deque<std::array<Pixel, 3>> pending;
+
+    void clear() {
+        entry.clear();
+        pending.clear();
+    }
+    void apply(const Pixel& p) {
+        auto it = std::find(entry.begin(), entry.end(), p);
+        if (it != entry.end()) entry.erase(it);
+        else if (entry.size() == 32) entry.pop_back();
+        entry.insert(entry.begin(), p);
+    }
+    void before_group() {
+        while (pending.size() > 2) {
+            for (const Pixel& p : pending.front()) apply(p);
+            pending.pop_front();
+        }
+    }
+};
+
+int model_shift(const Config& cfg, int qp, int k) {
+    if (k == 0) return std::min(qp >> 1, cfg.bits[0] - 1);
+    return std::min((qp + 1) >> 1, cfg.bits[k] - 1);
+}
+
 // MODEL OF ONE FRAME
 // Follows the text of the bitstream and rate-control notes group by group.
 void model_frame(const Config& cfg, int parity, const std::vector<std::vector<Pixel>>& bus_lines,
                  std::deque<Record>& out) {
     const int W = cfg.width, G = cfg.groups;
     std::vector<Pixel> prev_line(W);
+    History history;
     int fraction = 0;
     for (int line = 0; line < cfg.frame_height; line++) {
         int l = line % cfg.slice_height;
-        if (l == 0) fraction = 0;
+        if (l == 0) {
+            fraction = 0;
+            history.clear();
+        }
         std::vector<Pixel> src(3 * G);
         for (int x = 0; x < 3 * G; x++) src[x] = color_forward(cfg, bus_lines[line][std::min(x, W - 1)]);
         auto prev = [&](int x) { return prev_line[std::min(x, W - 1)]; };
@@ -100,7 +134,7 @@ void model_frame(const Config& cfg, int parity, const std::vector<std::vector<Pi
             flat_raw[n] = flat;
         }
 
-        std::vector<int> full(G), con(G), drain(G), coarse(G), flag(G);
+        std::vector<int> full(G), con(G), drain(G), coarse(G), flag(G), qps(G);
         int drain_sum = 0;
         int last_size[3] = {0, 0, 0}, last_shift[3] = {0, 0, 0};
         auto full_at = [&](int n) { return n < 0 ? cfg.init_offset : full[n]; };
@@ -131,36 +165,117 @@ void model_frame(const Config& cfg, int parity, const std::vector<std::vector<Pi
                         e + 18 * (G - 1 - n) - (budget - drain_sum) <= cfg.init_offset - cfg.flush;
             coarse[n] = !free;
 
+            qps[n] = qp;
+            history.before_group();
+
+            int mid[3], maxv[3];
+            for (int k = 0; k < 3; k++) {
+                mid[k] = 1 << (cfg.bits[k] - 1);
+                maxv[k] = (1 << cfg.bits[k]) - 1;
+            }
+            // DPCM prediction on a given current line
+            auto dpcm_pred = [&](const std::vector<Pixel>& cur, int x, int k) {
+                if (l == 0) return x == 0 ? mid[k] : cur[x - 1][k];
+                if (x == 0) return prev(0)[k];
+                return map_pred(cur[x - 1][k], prev(x)[k], prev(x - 1)[k]);
+            };
+            auto bp_pred = [&](const std::vector<Pixel>& cur, int x, int o, int k) {
+                if (x == 0) return l == 0 ? mid[k] : prev(0)[k];
+                return cur[std::max(x - o, 0)][k];
+            };
+
             Record r;
-            r.mode = coarse[n] ? 3 : 0;
             r.qp = qp;
             int shift[3];
-            for (int k = 0; k < 3; k++) {
-                if (coarse[n]) shift[k] = cfg.bits[k] - 1;
-                else if (k == 0) shift[k] = std::min(qp >> 1, cfg.bits[0] - 1);
-                else shift[k] = std::min((qp + 1) >> 1, cfg.bits[k] - 1);
-                r.shift[k] = shift[k];
+            int mode = 3;
+            int offset = 1;
+            int index[3] = {0, 0, 0};
+            if (!coarse[n]) {
+                for (int k = 0; k < 3; k++) shift[k] = model_shift(cfg, qp, k);
+                // ICH: every pixel needs an entry within the threshold in every component
+                bool ich_ok = cfg.ich_en != 0;
+                for (int i = 0; i < 3 && ich_ok; i++) {
+                    const Pixel& p = src[3 * n + i];
+                    int best = -1, best_sad = 0;
+                    for (int j = 0; j < int(history.entry.size()); j++) {
+                        bool within = true;
+                        int sad = 0;
+                        for (int k = 0; k < 3; k++) {
+                            int d = std::abs(history.entry[j][k] - p[k]);
+                            within = within && d <= ((1 << shift[k]) >> cfg.ich_shift);
+                            sad += d;
+                        }
+                        if (within && (best < 0 || sad < best_sad)) best = j, best_sad = sad;
+                    }
+                    ich_ok = best >= 0;
+                    index[i] = std::max(best, 0);
+                }
+                // estimates at QP(n - 1), QP(0) for group 0
+                int est_qp = n == 0 ? qp : qps[n - 1];
+                auto estimate = [&](int header, int o) {
+                    int cost = header;
+                    for (int k = 0; k < 3; k++) {
+                        int s = 0;
+                        for (int i = 0; i < 3; i++) {
+                            int x = 3 * n + i;
+                            int p = o == 0 ? dpcm_pred(src, x, k) : bp_pred(src, x, o, k);
+                            s = std::max(s, value_size(quantize(src[x][k] - p, model_shift(cfg, est_qp, k))));
+                        }
+                        cost += 3 * s;
+                    }
+                    return cost;
+                };
+                int best_sad = -1;
+                for (int o = 1; o <= 9; o++) {
+                    int sad = 0;
+                    for (int i = 0; i < 3; i++)
+                        for (int k = 0; k < 3; k++)
+                            sad += std::abs(src[3 * n + i][k] - bp_pred(src, 3 * n + i, o, k));
+                    if (best_sad < 0 || sad < best_sad) best_sad = sad, offset = o;
+                }
+                int dpcm_cost = estimate(2, 0), bp_cost = estimate(7, offset);
+                int best_cost = dpcm_cost;
+                mode = 0;
+                if (ich_ok && 18 <= best_cost) best_cost = 18, mode = 2;
+                if (cfg.bp_en && bp_cost < best_cost) mode = 1;
+            } else {
+                for (int k = 0; k < 3; k++) shift[k] = cfg.bits[k] - 1;
             }
+            r.mode = mode;
+            for (int k = 0; k < 3; k++) r.shift[k] = shift[k];
+            if (mode == 1) r.bp_offset = offset;
+            if (mode == 2)
+                for (int i = 0; i < 3; i++) r.ich_index[i] = index[i];
 
             // prediction loop
             for (int j = 0; j < 3; j++) {
                 int x = 3 * n + j;
+                if (mode == 2) {
+                    rec[x] = history.entry[index[j]];
+                    continue;
+                }
                 for (int k = 0; k < 3; k++) {
-                    int mid = 1 << (cfg.bits[k] - 1), maxv = (1 << cfg.bits[k]) - 1;
-                    int p;
-                    if (l == 0) p = (x == 0) ? mid : rec[x - 1][k];
-                    else p = (x == 0) ? prev(0)[k] : map_pred(rec[x - 1][k], prev(x)[k], prev(x - 1)[k]);
+                    int p = mode == 1 ? bp_pred(rec, x, offset, k) : dpcm_pred(rec, x, k);
                     int err = src[x][k] - p;
                     int v = quantize(err, shift[k]);
-                    if (coarse[n]) v = std::clamp(v, -1, 1);
-                    rec[x][k] = std::clamp(p + v * (1 << shift[k]), 0, maxv);
+                    if (mode == 3) v = std::clamp(v, -1, 1);
+                    rec[x][k] = std::clamp(p + v * (1 << shift[k]), 0, maxv[k]);
                     r.residual[k][j] = v;
                 }
             }
+            history.pending.push_back({rec[3 * n], rec[3 * n + 1], rec[3 * n + 2]});
 
             // sizes and lengths
             int content[3];
             for (int k = 0; k < 3; k++) {
+                if (mode == 3) {
+                    content[k] = 6;
+                    continue;
+                }
+                if (mode == 2) {
+                    content[k] = k == 0 ? 8 : 5;
+                    continue;
+                }
                 int s = 0;
                 for (int j = 0; j < 3; j++) s = std::max(s, value_size(r.residual[k][j]));
                 int q = shift[k];
@@ -168,17 +283,11 @@ void model_frame(const Config& cfg, int parity, const std::vector<std::vector<Pi
                 int ps = std::clamp(last_size[k] + last_shift[k] - q, 0, smax);
                 int d = s - ps;
                 int z = d >= 0 ? 2 * d : -2 * d - 1;
-                if (coarse[n]) {
-                    content[k] = 6;
-                } else {
-                    content[k] = z + 1 + 3 * s + (k == 0 ? 2 : 0);
-                    r.size[k] = s;
-                    r.pred_size[k] = ps;
-                }
-                if (!coarse[n]) {
-                    last_size[k] = s;
-                    last_shift[k] = q;
-                }
+                content[k] = z + 1 + 3 * s + (k == 0 ? (mode == 1 ? 7 : 2) : 0);
+                r.size[k] = s;
+                r.pred_size[k] = ps;
+                last_size[k] = s;
+                last_shift[k] = q;
             }
             con[n] = content[0] + content[1] + content[2];
             int pre = full_at(n - 1) + con[n] - drain[n];
@@ -213,15 +322,23 @@ std::vector<std::vector<Pixel>> make_frame(const Config& cfg, std::mt19937& rng,
     std::uniform_int_distribution<int> any(0, maxv);
     std::uniform_int_distribution<int> small(-3, 3);
     Pixel base = {any(rng), any(rng), any(rng)};
+    // A few colours with small variations, so the colour history finds near and exact matches.
+    std::vector<Pixel> palette(5);
+    for (auto& colour : palette) colour = {any(rng), any(rng), any(rng)};
+    std::uniform_int_distribution<int> pick(0, int(palette.size()) - 1);
+    std::uniform_int_distribution<int> tiny(-1, 1);
     for (int y = 0; y < cfg.frame_height; y++) {
         for (int x = 0; x < cfg.width; x++) {
             Pixel p;
-            int zone = (x / 24 + y + style) % 4;
+            int zone = (x / 24 + y + style) % 5;
+            int colour = pick(rng);
+            bool jitter = pick(rng) == 0;
             for (int k = 0; k < 3; k++) {
                 int v;
                 if (zone == 0) v = base[k];                                   // flat
                 else if (zone == 1) v = base[k] + small(rng);                  // nearly flat
                 else if (zone == 2) v = (base[k] + x * (k + 1) * 3 + y * 5);  // gradient
+                else if (zone == 3) v = palette[colour][k] + (jitter ? tiny(rng) : 0);  // text
                 else v = any(rng);                                            // noise
                 v = std::clamp(v, 0, maxv);
                 // upper bits of the field are ignored by the encoder
@@ -290,6 +407,8 @@ int sext(uint32_t v, int width) { return int(v << (32 - width)) >> (32 - width);
 Record read_record(Vtb_enc_core* top) {
     Record r;
     r.mode = top->grp_mode;
+    r.bp_offset = top->grp_bp_offset;
+    for (int i = 0; i < 3; i++) r.ich_index[i] = (top->grp_ich_index >> (5 * i)) & 31;
     r.flat_next = top->grp_flat_next;
     r.qp = top->grp_qp;
     for (int k = 0; k < 3; k++) {
@@ -319,11 +438,14 @@ bool same(const Record& e, const Record& g, std::string& what) {
         }
     };
     check("mode", e.mode, g.mode);
+    if (e.mode == 1) check("bp_offset", e.bp_offset, g.bp_offset);
+    if (e.mode == 2)
+        for (int i = 0; i < 3; i++) check("ich_index", e.ich_index[i], g.ich_index[i]);
     check("qp", e.qp, g.qp);
     check("flat_next", e.flat_next, g.flat_next);
     for (int k = 0; k < 3; k++) {
         check("shift", e.shift[k], g.shift[k]);
-        if (e.mode == 0) {
+        if (e.mode == 0 || e.mode == 1) {
             check("size", e.size[k], g.size[k]);
             check("pred_size", e.pred_size[k], g.pred_size[k]);
         }
@@ -388,6 +510,20 @@ int main(int argc, char** argv) {
     // The widest slice of the build fills the line buffer to its last word.
     cases.push_back({make_config(10, 0, max_width, 160, 0), make_config(8, 0, max_width, 128, 0)});
     cases[4].first.frame_height = cases[4].second.frame_height = 3;
+    // BP and ICH: both, one of them alone, and every ICH_SHIFT. Case 0 stays DPCM only.
+    auto modes = [](Config& c, int bp, int ich, int shift) {
+        c.bp_en = bp;
+        c.ich_en = ich;
+        c.ich_shift = shift;
+    };
+    modes(cases[1].first, 1, 1, 1);
+    modes(cases[1].second, 1, 1, 2);
+    modes(cases[2].first, 1, 0, 1);
+    modes(cases[2].second, 0, 1, 0);
+    modes(cases[3].first, 1, 1, 3);
+    modes(cases[3].second, 1, 1, 0);
+    modes(cases[4].first, 1, 1, 1);
+    modes(cases[4].second, 1, 1, 1);
 
     top.rst_n = 0;
     top.clk = 0;
@@ -398,6 +534,7 @@ int main(int argc, char** argv) {
     top.rst_n = 1;
 
     int groups_checked = 0, coarse_seen = 0, flat_seen = 0, stuff_seen = 0, full_rate_runs = 0;
+    int bp_seen = 0, ich_seen = 0;
     int frame = 0;
     for (auto& banks : cases) {
         bench.load(0, banks.first);
@@ -455,6 +592,8 @@ int main(int argc, char** argv) {
                     return 1;
                 }
                 coarse_seen += got.mode == 3;
+                bp_seen += got.mode == 1;
+                ich_seen += got.mode == 2;
                 flat_seen += got.flat_next;
                 stuff_seen += (got.stuff[0] + got.stuff[1] + got.stuff[2]) > 0;
                 expected.pop_front();
@@ -476,14 +615,14 @@ int main(int argc, char** argv) {
     }
 
     // A run that never meets the cases it is meant to exercise is not a pass.
-    if (coarse_seen == 0 || flat_seen == 0 || stuff_seen == 0) {
-        std::printf("FAIL seed %u: coverage coarse %d flat %d stuffed %d\n", seed, coarse_seen,
-                    flat_seen, stuff_seen);
+    if (coarse_seen == 0 || flat_seen == 0 || stuff_seen == 0 || bp_seen == 0 || ich_seen == 0) {
+        std::printf("FAIL seed %u: coverage coarse %d flat %d stuffed %d BP %d ICH %d\n", seed,
+                    coarse_seen, flat_seen, stuff_seen, bp_seen, ich_seen);
         return 1;
     }
     top.final();
-    std::printf("PASS seed %u: %d groups, %d coarse, %d flat headers, %d stuffed, %d full-rate runs, %llu cycles\n",
-                seed, groups_checked, coarse_seen, flat_seen, stuff_seen, full_rate_runs,
-                (unsigned long long)bench.cycles);
+    std::printf("PASS seed %u: %d groups, %d coarse, %d BP, %d ICH, %d flat headers, %d stuffed, %d full-rate runs, %llu cycles\n",
+                seed, groups_checked, coarse_seen, bp_seen, ich_seen, flat_seen, stuff_seen,
+                full_rate_runs, (unsigned long long)bench.cycles);
     return 0;
 }

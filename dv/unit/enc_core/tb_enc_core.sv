@@ -25,6 +25,8 @@ module tb_enc_core
     input logic stall,
     output logic grp_valid,
     output logic [1:0] grp_mode,
+    output logic [BP_OFFSET_W-1:0] grp_bp_offset,
+    output logic [GROUP_PIXELS*ICH_INDEX_W-1:0] grp_ich_index,
     output logic grp_flat_next,
     output logic [QP_W-1:0] grp_qp,
     output logic [NUM_COMP*SHIFT_W-1:0] grp_shift,
@@ -72,6 +74,8 @@ module tb_enc_core
   );
 
   assign grp_mode = grp.mode;
+  assign grp_bp_offset = grp.bp_offset;
+  assign grp_ich_index = grp.ich_index;
   assign grp_flat_next = grp.flat_next;
   assign grp_qp = grp.qp;
   assign grp_shift = grp.shift;

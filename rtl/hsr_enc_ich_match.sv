@@ -1,0 +1,245 @@
+// Colour history of the encoder and the match of each group against it, ready for the decision.
+module hsr_enc_ich_match
+  import hsr_pkg::*;
+  import hsr_enc_core_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input hsr_cfg_t cfg_bank[2],
+    input logic stall,
+    // groups waiting for the decision
+    input logic head_valid,
+    input enc_src_group_t head,
+    input logic next_valid,
+    input enc_src_group_t next,
+    // decision
+    input logic decide_fire,
+    input logic decide_row_start,  // decided group opens a slice row
+    input logic [QP_W-1:0] decide_qp,
+    output logic match_ready,  // the head has been matched
+    output logic match_found,  // every pixel has an entry at decide_qp
+    output logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] match_index,
+    output hsr_cpix_t [GROUP_PIXELS-1:0] match_pix,
+    // reconstructed pixels from the loop, in order
+    input logic push_en,
+    input hsr_cpix_t push_pix,
+    input logic push_last  // third pixel of a group
+);
+
+  localparam int unsigned PAIRS = ICH_ENTRIES * (ICH_ENTRIES - 1) / 2;
+  localparam int unsigned DIFF_W = CHROMA_W;
+  localparam int unsigned MATCH_SAD_W = DIFF_W + 2;
+  localparam int unsigned LAG_W = 3;
+
+  typedef logic signed [LAG_W-1:0] lag_t;
+
+  // Index of the pair (i, j), i < j, in the triangle of comparisons.
+  function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
+    return i * ICH_ENTRIES - (i * (i + 1)) / 2 + (j - i - 1);
+  endfunction
+
+  // Smallest shift q at which the difference is within (1 << q) >> ICH_SHIFT.
+  function automatic logic [NEED_W-1:0] shift_need(input logic [DIFF_W-1:0] diff,
+                                                   input logic [1:0] ich_shift);
+    logic [NEED_W-1:0] ceil_log;
+    ceil_log = '0;
+    for (int b = 0; b < DIFF_W; b++) begin
+      if (diff > (DIFF_W'(1) << b)) ceil_log = NEED_W'(b + 1);
+    end
+    if (diff == '0) return '0;
+    return ceil_log + NEED_W'(ich_shift);
+  endfunction
+
+  // HISTORY
+  logic                        ich_clear;
+  logic                        ich_start;
+  hsr_cpix_t [ICH_ENTRIES-1:0] entry_pix;
+  logic      [ICH_ENTRIES-1:0] entry_valid;
+
+  assign ich_clear = decide_fire & decide_row_start;
+
+  hsr_ich u_ich (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (ich_clear),
+      .group_start(ich_start),
+      .push_en    (push_en),
+      .push_pix   (push_pix),
+      .entry_pix  (entry_pix),
+      .entry_valid(entry_valid)
+  );
+
+  // GROUP START
+  // A group starts once the group before it is decided and group n-2 is in the history's queue.
+  // The first groups of a slice row cannot use the history, so they are decided without waiting
+  // for their start, which may then lag behind.
+  lag_t                       start_lag;  // groups started minus groups decided
+  lag_t                       start_lag_after;
+  logic           [LAG_W-1:0] start_unpushed;  // decided groups not yet pushed
+  logic           [      1:0] start_seen;  // groups started in the slice row, saturating
+  logic           [      1:0] start_busy;  // history updates still running
+  logic                       start_release;
+  logic                       start_source_ok;
+  logic                       start_release_ok;
+  logic                       start_source_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  enc_src_group_t             start_source;  // pixels, markers and bank only
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign start_lag_after = start_lag - lag_t'(decide_fire);
+  assign start_source = decide_fire ? next : head;
+  assign start_source_valid = decide_fire ? next_valid : head_valid;
+  assign start_release = (start_seen == 2'd2);
+
+  always_comb begin
+    start_source_ok = 1'b0;
+    if (start_lag_after < 0) begin
+      start_source_ok = 1'b1;
+    end else if (start_lag_after == '0) begin
+      start_source_ok = start_source_valid & ~(start_source.line_first & start_source.row_first);
+    end
+    start_release_ok = ~start_release | ((start_busy == '0) &
+        ((start_lag + lag_t'(start_unpushed)) <= lag_t'(1)));
+  end
+
+  assign ich_start = ~stall & ~ich_clear & start_source_ok & start_release_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_lag      <= '0;
+      start_unpushed <= '0;
+      start_seen     <= '0;
+      start_busy     <= '0;
+    end else begin
+      start_lag      <= start_lag_after + lag_t'(ich_start);
+      start_unpushed <= start_unpushed + LAG_W'(decide_fire) - LAG_W'(push_last);
+      if (ich_clear) start_seen <= '0;
+      else if (ich_start && !start_release) start_seen <= start_seen + 1'b1;
+      if (ich_clear) start_busy <= '0;
+      else if (ich_start && start_release) start_busy <= 2'd2;
+      else if (start_busy != '0) start_busy <= start_busy - 1'b1;
+    end
+  end
+
+  // MATCH STAGE 0
+  // Read in the start cycle only, because the updates of group n-2 begin right after.
+  logic                                                           match_age_1;
+  logic                                                           match_age_2;
+  logic                                                           match_parity;
+  hsr_cpix_t [ ICH_ENTRIES-1:0]                                   match_entry;
+  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][     NEED_W-1:0] match_need_luma;
+  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][     NEED_W-1:0] match_need_chroma;
+  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad;
+
+  always_ff @(posedge clk) begin
+    if (ich_start) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      hsr_cfg_t cfg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      cfg = cfg_bank[start_source.parity];
+      match_parity <= start_source.parity;
+      match_entry  <= entry_pix;
+      for (int i = 0; i < GROUP_PIXELS; i++) begin
+        for (int j = 0; j < ICH_ENTRIES; j++) begin
+          logic [NUM_COMP-1:0][DIFF_W-1:0] diff;
+          logic [NEED_W-1:0] need_1;
+          logic [NEED_W-1:0] need_2;
+          for (int k = 0; k < NUM_COMP; k++) begin
+            logic [SAMPLE_W-1:0] a;
+            logic [SAMPLE_W-1:0] b;
+            a = cpix_comp(start_source.pix[i], k);
+            b = cpix_comp(entry_pix[j], k);
+            diff[k] = (a > b) ? a - b : b - a;
+          end
+          need_1 = shift_need(diff[1], cfg.ich_shift);
+          need_2 = shift_need(diff[2], cfg.ich_shift);
+          match_need_luma[i][j] <= entry_valid[j] ? shift_need(diff[0], cfg.ich_shift) : '1;
+          match_need_chroma[i][j] <= (need_1 > need_2) ? need_1 : need_2;
+          match_sad[i][j] <= MATCH_SAD_W'(diff[0]) + MATCH_SAD_W'(diff[1]) + MATCH_SAD_W'(diff[2]);
+        end
+      end
+    end
+  end
+
+  // MATCH STAGE 1
+  // Order of every pair of entries by (sum, index), which the threshold does not change.
+  logic [GROUP_PIXELS-1:0][PAIRS-1:0] match_first_le;  // entry i at least as good as entry j > i
+
+  always_ff @(posedge clk) begin
+    if (match_age_1) begin
+      for (int i = 0; i < GROUP_PIXELS; i++) begin
+        for (int a = 0; a < ICH_ENTRIES; a++) begin
+          for (int b = a + 1; b < ICH_ENTRIES; b++) begin
+            match_first_le[i][pair_index(a, b)] <= (match_sad[i][a] <= match_sad[i][b]);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_age_1 <= 1'b0;
+      match_age_2 <= 1'b0;
+    end else if (ich_start) begin
+      match_age_1 <= 1'b1;
+      match_age_2 <= 1'b0;
+    end else if (decide_fire && start_lag == lag_t'(1)) begin
+      match_age_1 <= 1'b0;
+      match_age_2 <= 1'b0;
+    end else if (match_age_1) begin
+      match_age_1 <= 1'b0;
+      match_age_2 <= 1'b1;
+    end
+  end
+
+  // Only the started group that is not yet decided can be the head.
+  assign match_ready = match_age_2 & (start_lag == lag_t'(1));
+
+  // THRESHOLD IN THE DECISION CYCLE
+  // An entry qualifies when both needs are within the shifts of QP(n). The best qualifying entry
+  // is the one that no other qualifying entry precedes in the stored order.
+  logic     [SHIFT_W-1:0] decide_shift_luma;
+  logic     [SHIFT_W-1:0] decide_shift_chroma;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hsr_cfg_t               match_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign match_cfg = cfg_bank[match_parity];
+  assign decide_shift_luma = qp_shift(decide_qp, comp_bits(match_cfg.depth, match_cfg.ycbcr, 0), 0);
+  assign decide_shift_chroma = qp_shift(
+      decide_qp, comp_bits(match_cfg.depth, match_cfg.ycbcr, 1), 1
+  );
+
+  always_comb begin
+    match_found = 1'b1;
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      logic [ICH_ENTRIES-1:0] qualify;
+      logic [ICH_ENTRIES-1:0] best;
+      for (int j = 0; j < ICH_ENTRIES; j++) begin
+        qualify[j] = (match_need_luma[i][j] <= NEED_W'(decide_shift_luma)) &&
+            (match_need_chroma[i][j] <= NEED_W'(decide_shift_chroma));
+      end
+      for (int j = 0; j < ICH_ENTRIES; j++) begin
+        best[j] = qualify[j];
+        for (int other = 0; other < ICH_ENTRIES; other++) begin
+          if (other < j && qualify[other] && match_first_le[i][pair_index(other, j)])
+            best[j] = 1'b0;
+          if (other > j && qualify[other] && !match_first_le[i][pair_index(j, other)]) begin
+            best[j] = 1'b0;
+          end
+        end
+      end
+      match_index[i] = '0;
+      match_pix[i]   = '0;
+      for (int j = 0; j < ICH_ENTRIES; j++) begin
+        if (best[j]) begin
+          match_index[i] = match_index[i] | ICH_INDEX_W'(j);
+          match_pix[i]   = match_pix[i] | match_entry[j];
+        end
+      end
+      if (qualify == '0) match_found = 1'b0;
+    end
+  end
+
+endmodule
