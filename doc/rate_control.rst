@@ -168,9 +168,11 @@ A decoder engine therefore starts a line once it holds
 ``START_EXTRA`` is a register. After that its front never waits on the link
 as long as the link delivers the chunk at least as fast as the engine drains
 it. With one slice the link can be slower than the engine (a chunk takes the
-whole line time); software then sets ``START_EXTRA`` to the bits that the link
-falls behind over the line, ``max(0, B - (T / S) x (bits per cycle of the
-link))`` rounded up.
+whole line time); software then sets ``START_EXTRA`` to the bits that the
+link falls behind while the engine decodes the line, ``max(0, B(L) - W x r)``
+rounded up, where ``r`` is the link's rate in bits per cycle. With ``S``
+slices and a line time of ``T`` cycles, ``r = S x B(L) / T``, so the term is
+positive only when ``T / S`` exceeds ``W``.
 
 Default tables
 --------------

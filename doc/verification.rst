@@ -44,32 +44,43 @@ eight cycles. The tops are built with ``--x-assign unique`` and
 ``--x-initial unique`` and run with ``+verilator+rand+reset+2``, so every flop
 that reset does not reach starts at a random value. A failed RTL assertion is
 counted as a test error instead of stopping the run, so that the test still
-reports its result. A cycle watchdog ends a test that stops making progress.
+reports its result and its first data difference. A cycle watchdog ends a test
+that stops making progress.
+
+One exception is made at the first rising edge of reset. A flop cleared by an
+internal (synchronized) reset whose random start value is already low sees no
+falling edge, so it keeps its random value until that edge, and a checker that
+samples it there fails. Silicon clears such a flop by level. Assertion failures
+at that single edge are printed as a note and not counted. Every later one
+fails the test.
 
 Line timing
 ~~~~~~~~~~~
 
-Two line timings are used:
+An engine codes one pixel per clock, so a line of a slice needs at least
+``3 x G`` cycles. The line time ``T`` of a test starts from
+``max(S x W / PIXELS_PER_BEAT, 3 x G)`` cycles, and two line timings are used:
 
-* Zero blanking. The source sends the lines back to back.
-* Product timing. The line time is the active time scaled by 1389/960 on the
-  large build and by 1562/1280 on the small build. The product geometry
-  (eight slices of 960 pixels, or two of 1280) gives exactly 1389 and 1562
-  cycles.
+* Zero blanking. ``T`` is that time, so with as many slices as pixels per beat
+  the source sends its lines back to back. With fewer slices the source waits
+  for the engines.
+* Product timing. ``T`` is that time scaled by 1389/960 on the large build and
+  by 1562/1280 on the small build. The product geometry (eight slices of 960
+  pixels, or two of 1280) gives exactly 1389 and 1562 cycles.
 
-An engine codes one pixel per clock, so a line of a slice needs about
-``3 x G`` cycles. The link rate is therefore set from the line time
-``T = max(input line time, 3 x G + 64)``. With fewer slices than pixels per
-beat the source runs ahead of the engines and input ready drops, which is
-expected.
+The source starts a line every ``T`` cycles, or as soon as the previous line
+has been taken if that is later, and the link runs at the rate of one line of
+chunks per ``T``.
 
 Link model
 ~~~~~~~~~~
 
 The link carries exactly the chunk bits (``B(L)`` per chunk, no beat padding)
-at ``S x W x bpp_x16 / 16`` bits per line time. It starts 256 cycles after the
-first chunk of a frame is complete in the encoder output. A decoder beat is
-offered once the link has delivered its last bit. The test fails on:
+at ``S x W x bpp_x16 / 16`` bits per line time. It starts a fixed offset after
+the first chunk of a frame is complete in the encoder output: 256 cycles in
+most tests, and none in ``product_line``, which measures the latency the way
+the latency budget counts it. A decoder beat is offered once the link has
+delivered its last bit. The test fails on:
 
 * underflow, when a bit is due on the link before the encoder has sent it;
 * overflow, when the link holds more than ``NUM_SLICES x 64 Kbit`` (the
@@ -77,10 +88,11 @@ offered once the link has delivered its last bit. The test fails on:
 * overrun, when the decoder leaves more than 4,096 delivered bits unaccepted,
   because a real link cannot be stalled.
 
-When one chunk takes longer on the link than the engine needs to drain it,
-both blocks get ``START_EXTRA = max(0, B - W x r)`` rounded up, where ``r`` is
-the link's bits per cycle for one slice. The same value is written to the
-encoder, which ignores it.
+When one chunk takes longer on the link than the engine needs to drain it, both
+blocks get ``START_EXTRA = max(0, B - W x r)`` rounded up, where ``r`` is the
+link rate in bits per cycle. A chunk crosses the link at the full rate, so
+``W x r`` is what arrives while the engine codes the line. The same value is
+written to the encoder, which ignores it.
 
 With backpressure on, the link model is bypassed. Both outputs see a random
 ``tready`` (55 % on the encoder, 60 % on the decoder) and the chunk beats reach
@@ -140,9 +152,15 @@ test                   checks
                        row; ``W = 200`` is not a multiple of 3 or 16
 ``width_392``          a width that is not a multiple of 3 or 16, 10 bits
 ``width_max``          one slice of ``MAX_SLICE_WIDTH``
-``noise_8bpp``         white noise at 8 bpp; the model must reach fullness
-                       region 15 or the test fails as a missed cover point
-``rate_129_narrow``    129/16 bpp over a 240-line slice row at ``W = 192``
+``noise_8bpp``         white noise at 8 bpp on the widest slices; on the
+                       small build the model must reach fullness region 15
+``noise_low_th``       the same with ``RC_TH[14]`` lowered to 6912, so that
+                       region 15 is reached on both builds
+``rate_129_narrow``    129/16 bpp over a 240-line slice row at ``W = 192``,
+                       product timing
+``zero_blanking``      every slice at ``W = 192`` for 48 lines with no
+                       blanking; the decoder output lines must start no
+                       further apart than the source lines
 ``rate_fraction_3``    a fractional rate on every slice
 ``backpressure``       random stalls on both outputs, link bypassed
 ``backpressure_12b``   the same with 12-bit YCbCr
@@ -156,15 +174,15 @@ test                   checks
 ``ich_thrash_dpcm``    40 alternating colours with the colour history off
 ``testsrc2_8b`` ..     ffmpeg's testsrc2, smptehdbars and mandelbrot at 8, 10
 ``mandelbrot_12b``     and 12 bits
-``product_line``       product geometry and line timing
+``product_line``       product geometry and line timing, four lines; fails
+                       unless the targets below are met
 ``random_00`` .. 07    random slices, width, rate, depth, format, heights and
                        image, with junk above the sample depth; every third
                        test with backpressure
 =====================  =======================================================
 
-The RTL codes DPCM and coarse groups only for now, so the tests above clear
-``BP_EN`` and ``ICH_EN``. The following tests set them and are listed as known
-failures: they run and report, and they do not fail ``make test``.
+The tests above clear ``BP_EN`` and ``ICH_EN``, so that DPCM and coarse groups
+are checked on their own. The following tests set them.
 
 =====================  =======================================================
 test                   checks
@@ -176,10 +194,16 @@ test                   checks
 ``bp_ich_random_0x``   random configurations with every mode
 =====================  =======================================================
 
+A test can be marked as a known failure while the RTL lacks a mode it needs.
+Such a test runs and its result is listed, but it does not fail ``make test``.
+A known failure that passes is printed as such, so the mark can be removed. No
+test is marked at present.
+
 The ``make test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), 129/16 bpp over a
-3840-line slice row of 192 pixels, 64 lines with backpressure, sixteen larger
-random runs and the BP and ICH modes on wide frames. CI does not run it.
+3840-line slice row of 192 pixels, 64 lines of the product geometry with no
+blanking, 64 lines with backpressure, sixteen larger random runs and every mode
+on wide frames. CI does not run it.
 
 Images
 ~~~~~~
@@ -214,8 +238,11 @@ Corner cases
   predicted sizes, fullness and mux-word fills at their start values.
 * ICH thrash with 33 or more colours. ``ich_thrash`` cycles 40 colours so that
   every lookup misses and entry 31 is lost on every update.
-* Noise at 8 bpp. ``noise_8bpp`` must pin the fullness in region 15, which
-  forces coarse groups near the line end.
+* Noise at 8 bpp. The fullness must reach region 15. With the default
+  thresholds this only happens on slices wider than 960 pixels (the model
+  peaks near 7140 at ``W = 960`` against ``RC_TH[14] = 7168``), so
+  ``noise_low_th`` lowers ``RC_TH[14]`` to reach it on the large build
+  too.
 * A 1/16 bpp fraction over a long slice row. ``rate_129_narrow`` (240 lines)
   and ``rate_129_3840`` (3840 lines) use one narrow slice. Every chunk length
   and ``tkeep`` is compared, and the testbench checks independently of the
@@ -230,7 +257,9 @@ Corner cases
 Cover points
 ~~~~~~~~~~~~
 
-* Fullness region 15 reached (``noise_8bpp``, checked).
+* Fullness region 15 reached, seen as a group QP of at least ``QP_BASE +
+  RC_OFS[15]``, which no lower region can give with the default offsets
+  (``noise_8bpp`` on the small build and ``noise_low_th``, checked).
 * Coarse, DPCM, BP and ICH groups, counted from the model per frame and
   printed with every test.
 * Stuffing bits and the least chunk padding, printed per frame.
@@ -243,50 +272,67 @@ Targets and measurements
 
 Each test prints its measurements with the make target that ran it.
 
-========================  ==================================  ===============
-measurement               how                                 make target
-========================  ==================================  ===============
-input ready duty          beats accepted over cycles with     ``test``
+========================  ========================================  ===============
+measurement               how                                       make target
+========================  ========================================  ===============
+input ready duty          beats accepted over the cycles with       ``test``
                           ``tvalid`` high, during active lines
-decoder output rate       pixels of a line over the cycles    ``test``
-                          from its first to its last beat
-latency                   first input beat of a line to its   ``test``
-                          first output beat, in line times
-link buffer peak          largest number of bits sent by the  ``test``
+decoder output rate       pixels of a line over the cycles from     ``test``
+                          its first to its last beat
+latency                   first input beat of a line to its first   ``test``
+                          output beat, in line times
+link buffer peak          largest number of bits sent by the        ``test``
                           encoder and not yet by the link
-RGB PSNR                  own computation and ffmpeg's        ``quality``
-                          ``psnr`` filter on the raw source
-                          and decoded images, which must
-                          agree within 0.01 dB
-line and branch coverage  Verilator ``--coverage-line`` over  ``coverage``
-                          the ``test`` suite, merged and
-                          annotated
-========================  ==================================  ===============
+RGB PSNR                  own computation and ffmpeg's ``psnr``     ``quality``
+                          filter on the raw source and decoded
+                          images, which must agree within 0.01 dB
+line and branch coverage  Verilator ``--coverage-line`` over the    ``coverage``
+                          ``test`` suite, merged and annotated
+========================  ========================================  ===============
 
 Throughput and latency only mean something in tests without backpressure, and
-are not printed for the others. The targets are full input ready during active
-lines, ``PIXELS_PER_BEAT`` output pixels per clock within a line, and a latency
-below two line times at the product geometry and timing (``product_line``).
+are not printed for the others. The targets are checked in ``product_line``:
+
+* input ready high in every cycle of an active line, apart from the hold of the
+  first beat of a frame while its bank is loaded;
+* ``PIXELS_PER_BEAT`` decoder output pixels per clock from the first to the
+  last beat of every line;
+* a latency below two line times.
+
+Sustained throughput is checked in ``zero_blanking`` (and
+``zero_blanking_product`` in the long suite): the mean time between the starts
+of decoder output lines must not exceed the source line time, or the decoder
+falls behind the link by the difference on every line. Every test prints that
+period as ``output_line_period``.
+
+The other tests print the same figures without a limit. Their lines are short
+and their blanking is often zero, so the figures are not the product's.
 
 Running
 -------
 
-=====================================  =======================================
-command                                does
-=====================================  =======================================
-``make -C dv test``                    builds both configurations and runs the
-                                       ``test`` suite
-``make -C dv test-long``               the long suite
-``make -C dv quality``                 PSNR of every image at four rates on
-                                       product-wide frames of 16 lines
-``make -C dv coverage``                the ``test`` suite with coverage
-``make -C dv selftest``                the testbench against its stand-ins,
-                                       clean and with planted faults
-``make -C dv test FRONTEND=simulator``  the same tests through the simulator's
-                                       front end
-``make -C dv test BLOCKS=dec``         the decoder RTL with a stand-in
-                                       encoder (``BLOCKS=enc`` the reverse)
-=====================================  =======================================
+========================================  ====================================
+command                                   does
+========================================  ====================================
+``make -C dv test``                       builds both configurations and runs
+                                          the ``test`` suite
+``make -C dv test-long``                  the long suite
+``make -C dv quality``                    PSNR of every image at four rates on
+                                          product-wide frames of 16 lines,
+                                          every mode enabled
+``make -C dv coverage``                   the ``test`` suite with coverage
+``make -C dv selftest``                   the testbench against its
+                                          stand-ins, clean and with planted
+                                          faults
+``make -C dv test FRONTEND=simulator``    the same tests through the
+                                          simulator's front end
+``make -C dv test BLOCKS=dec``            the decoder RTL with a stand-in
+                                          encoder (``BLOCKS=enc`` the reverse)
+========================================  ====================================
+
+For triage, ``hsr_tb --trace`` prints the cycle of every line start, chunk
+completion and link event, and ``--first-frame N`` drops the frames of a test
+before frame ``N``.
 
 Builds go to ``build/tb``. ``JOBS`` sets how many tests run at once (2 by
 default), ``SEED`` the random-reset seed and ``CONFIGS`` the builds. A test

@@ -1,0 +1,178 @@
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+THIS := $(abspath $(lastword $(MAKEFILE_LIST)))
+BUILD ?= $(ROOT)/build/tb
+
+-include $(ROOT)/tools/tools.mk
+
+# FRONT END
+# verilator, or simulator for the project simulator's Verilator-compatible front end
+FRONTEND ?= verilator
+VERILATE_verilator := verilator
+VERILATE_simulator := $(SIM_VERILATE)
+VERILATE = $(VERILATE_$(FRONTEND))
+
+COVERAGE ?= 0
+VARIANT := $(if $(filter 1,$(COVERAGE)),coverage,$(FRONTEND))
+
+# BLOCKS = enc or dec pairs that RTL block with the bench's model-based stand-in of the other
+BLOCKS ?= enc dec
+PAIRING := $(if $(filter enc,$(BLOCKS)),$(if $(filter dec,$(BLOCKS)),,-enc-only),-dec-only)
+STANDIN_DEFINES := $(if $(filter enc,$(BLOCKS)),,-DHSR_STANDIN_ENC) $(if $(filter dec,$(BLOCKS)),,-DHSR_STANDIN_DEC)
+RUNTIME_BLOCK := $(firstword $(BLOCKS))
+OUT := $(BUILD)/$(VARIANT)$(PAIRING)
+
+CONFIGS ?= large small
+PARAMS_large := 8 8 960
+PARAMS_small := 2 2 1280
+
+# TOOLS AND FLAGS
+CXX ?= g++
+CXXFLAGS := -O2 -std=c++17 -Wall -Wno-unused-parameter
+JOBS ?= 2
+SEED ?= 7
+TEST_TIMEOUT ?= 900
+LONG_TIMEOUT ?= 86400
+RTL := $(ROOT)/rtl
+MODEL := $(ROOT)/dv/model
+TB := $(ROOT)/dv/tb
+VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+
+VFLAGS := --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+          --build-jobs 2 -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line)
+PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+MACROS := $(wildcard $(RTL)/macro_models.f)
+
+TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h
+# RTL_DEPENDS= keeps existing models while the RTL is being edited
+RTL_DEPENDS ?= $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/macro_models/*.sv)
+
+.PHONY: all build test test-long quality coverage selftest run-suite clean
+.DELETE_ON_ERROR:
+
+all: build
+
+build: $(foreach c,$(CONFIGS),$(OUT)/$(c)/hsr_tb)
+
+# SHARED OBJECTS
+$(BUILD)/common/hsr_model.o: $(MODEL)/hsr_model.cpp $(MODEL)/hsr_model.h
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS) -c -o $@ $<
+
+$(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS) -I$(MODEL) -c -o $@ $<
+
+COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/images.o $(BUILD)/common/cases.o
+
+# VERILATED TOPS
+# $(1) config, $(2) block (enc or dec)
+define verilate_block
+$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS)
+	@test -n "$(VERILATE)" || { echo "no front end command for FRONTEND=$(FRONTEND) (tools/tools.mk defines SIM_VERILATE)"; exit 1; }
+	@test -f $(RTL)/hsr_$(2).f || { echo "rtl/hsr_$(2).f is missing"; exit 1; }
+	@mkdir -p $$(@D)
+	cd $(ROOT) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module hsr_$(2) --Mdir $$(@D) \
+	  -GNUM_SLICES=$(word 1,$(PARAMS_$(1))) -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) \
+	  -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) $(addprefix -F ,$(MACROS)) -F $(RTL)/hsr_$(2).f
+	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j 2 Vhsr_$(2)__ALL.a libverilated.a OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+endef
+
+# $(1) config
+define link_bench
+$(OUT)/$(1)/main.o: $(TB)/main.cpp $(TB_HEADERS) $(foreach b,$(BLOCKS),$(OUT)/$(1)/$(b)/Vhsr_$(b)__ALL.a)
+	$(CXX) $(CXXFLAGS) -I$(MODEL) $(foreach b,$(BLOCKS),-I$(OUT)/$(1)/$(b)) $(STANDIN_DEFINES) \
+	  $$(addprefix -isystem ,$$(call runtime_includes,$(OUT)/$(1)/$(RUNTIME_BLOCK))) \
+	  -DVM_COVERAGE=$(if $(filter coverage,$(VARIANT)),1,0) \
+	  -DHSR_NUM_SLICES=$(word 1,$(PARAMS_$(1))) -DHSR_PIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) \
+	  -DHSR_MAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) -c -o $$@ $$<
+
+$(OUT)/$(1)/hsr_tb: $(OUT)/$(1)/main.o $(COMMON_OBJECTS)
+	$(CXX) -o $$@ $$^ $(foreach b,$(BLOCKS),$(OUT)/$(1)/$(b)/Vhsr_$(b)__ALL.a) \
+	  $(OUT)/$(1)/$(RUNTIME_BLOCK)/libverilated.a -lpthread
+endef
+
+# The runtime headers are those that came with the generated model, or Verilator's own.
+runtime_includes = $(or $(patsubst %/verilated.h,%,$(firstword $(wildcard $(1)/*/include/verilated.h))),$(VERILATOR_ROOT_DIR)/include) \
+                   $(or $(patsubst %/verilated.h,%/vltstd,$(firstword $(wildcard $(1)/*/include/verilated.h))),$(VERILATOR_ROOT_DIR)/include/vltstd)
+
+$(foreach c,$(CONFIGS),$(foreach b,$(BLOCKS),$(eval $(call verilate_block,$(c),$(b)))))
+$(foreach c,$(CONFIGS),$(eval $(call link_bench,$(c))))
+
+# SUITES
+test: build
+	@$(MAKE) --no-print-directory -f $(THIS) run-suite SUITE=test TARGET=test
+
+test-long: build
+	@$(MAKE) --no-print-directory -f $(THIS) run-suite SUITE=long TARGET=test-long TEST_TIMEOUT=$(LONG_TIMEOUT)
+
+quality: build
+	@$(MAKE) --no-print-directory -f $(THIS) run-suite SUITE=quality TARGET=quality
+
+coverage:
+	@$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build
+	-@$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage
+	@files=$$(ls $(BUILD)/coverage/results/test/*/*/coverage.dat 2>/dev/null); \
+	  test -n "$$files" || { echo "coverage: no coverage data was written"; exit 1; }; \
+	  verilator_coverage --write $(BUILD)/coverage/merged.dat $$files && \
+	  verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat && \
+	  verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 $(BUILD)/coverage/merged.dat \
+	    | tee $(BUILD)/coverage/summary.txt | sed 's/^/[coverage] /'
+
+# Runs every test of SUITE on every config, JOBS at a time, then prints the
+# measurements and the closing count. Known failures are listed, not counted.
+RESULTS = $(OUT)/results/$(SUITE)
+run-suite:
+	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
+	@for c in $(CONFIGS); do $(OUT)/$$c/hsr_tb --suite $(SUITE) --list | sed "s|^|$$c |" || exit 1; done > $(RESULTS)/list
+	@cut -d' ' -f1,2 $(RESULTS)/list | xargs -P $(JOBS) -n 2 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; \
+	  timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite $(SUITE) --test $$1 --workdir $(RESULTS)/$$0/$$1 \
+	    $(PLUSARGS) > $(RESULTS)/$$0/$$1/log 2>&1; echo $$? > $(RESULTS)/$$0/$$1/rc'
+	@pass=0; fail=0; known=0; \
+	while read config name flag; do \
+	  log=$(RESULTS)/$$config/$$name/log; rc=$$(cat $(RESULTS)/$$config/$$name/rc 2>/dev/null || echo none); \
+	  grep -h "^measure \|^quality " $$log 2>/dev/null | sed "s|^|[$(TARGET)] $$config/$$name |"; \
+	  if [ "$$rc" = 0 ] && grep -q "^RESULT PASS" $$log; then \
+	    if [ -n "$$flag" ]; then echo "PASS  $$config/$$name (listed as a known failure)"; \
+	    else echo "PASS  $$config/$$name"; fi; pass=$$((pass+1)); \
+	  else \
+	    reason=$$(grep -h "^RESULT FAIL" $$log | head -1 | sed 's/^RESULT FAIL [^:]*: //'); \
+	    [ -n "$$reason" ] || reason="no result line (exit status $$rc, 124 is a time-out): $$(tail -1 $$log)"; \
+	    if [ -n "$$flag" ]; then echo "KNOWN $$config/$$name: $$reason"; known=$$((known+1)); \
+	    else echo "FAIL  $$config/$$name: $$reason"; fail=$$((fail+1)); fi; \
+	  fi; \
+	done < $(RESULTS)/list; \
+	echo "$$known known failures, not counted below"; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# SELF-CHECK OF THE BENCH
+# The bench runs against behavioural stand-ins built on the model, first clean
+# and then with a planted fault that each check must catch.
+SELF := $(BUILD)/selftest
+$(SELF)/%/hsr_tb: $(TB)/main.cpp $(TB_HEADERS) $(COMMON_OBJECTS)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS) -I$(MODEL) -isystem $(VERILATOR_ROOT_DIR)/include -isystem $(VERILATOR_ROOT_DIR)/include/vltstd \
+	  -DHSR_STANDIN -DHSR_NUM_SLICES=$(word 1,$(PARAMS_$*)) -DHSR_PIXELS_PER_BEAT=$(word 2,$(PARAMS_$*)) \
+	  -DHSR_MAX_SLICE_WIDTH=$(word 3,$(PARAMS_$*)) -o $@ $< $(COMMON_OBJECTS) \
+	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp -lpthread
+
+SELF_CLEAN := basic_rgb8 first_line_group backpressure mid_frame_write three_frames upper_bits testsrc2_8b
+SELF_FAULTS := basic_rgb8:--inject-chunk:3 backpressure:--inject-chunk:0 basic_rgb8:--inject-pixel:5 \
+               mid_frame_write:--inject-pixel:40
+
+selftest: $(foreach c,$(CONFIGS),$(SELF)/$(c)/hsr_tb)
+	@pass=0; fail=0; for c in $(CONFIGS); do \
+	  for t in $(SELF_CLEAN); do \
+	    if $(SELF)/$$c/hsr_tb --test $$t --workdir $(SELF)/$$c/$$t > $(SELF)/$$c/$$t.log 2>&1; \
+	    then pass=$$((pass+1)); echo "PASS  $$c/$$t"; else fail=$$((fail+1)); echo "FAIL  $$c/$$t: $$(grep RESULT $(SELF)/$$c/$$t.log)"; fi; \
+	  done; \
+	  for f in $(SELF_FAULTS); do \
+	    t=$${f%%:*}; rest=$${f#*:}; option=$${rest%%:*}; beat=$${rest#*:}; \
+	    if $(SELF)/$$c/hsr_tb --test $$t $$option $$beat --workdir $(SELF)/$$c/$$t > $(SELF)/$$c/$$t.fault.log 2>&1; \
+	    then fail=$$((fail+1)); echo "FAIL  $$c/$$t $$option $$beat: the planted fault went unnoticed"; \
+	    else pass=$$((pass+1)); echo "PASS  $$c/$$t $$option $$beat caught: $$(grep -m1 '^ERROR' $(SELF)/$$c/$$t.fault.log | cut -c1-150)"; fi; \
+	  done; \
+	done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1040 @@
+#pragma once
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "cases.h"
+#include "hsr_model.h"
+#include "images.h"
+#include "registers.h"
+#include "signals.h"
+
+namespace tb {
+
+// Line times of the product, used to scale the blanking of other geometries.
+struct ProductTiming {
+  int line_cycles, active_cycles;
+};
+
+inline ProductTiming product_timing(const hsr::Build& build) {
+  return build.num_slices == 8 ? ProductTiming{1389, 960} : ProductTiming{1562, 1280};
+}
+
+struct FrameTiming {
+  long active_beats;  // beats of one line
+  long line_cycles;   // line time of the source, which also sets the link rate
+};
+
+// An engine codes one pixel per clock, so a line never takes less than 3 x G
+// cycles. Narrow or few slices are paced to that, and product timing scales
+// the same line time by the product's blanking.
+inline FrameTiming frame_timing(const hsr::Build& build, const hsr::Config& config, LineTiming timing) {
+  FrameTiming result;
+  result.active_beats = long(config.slices) * config.slice_width / build.pixels_per_beat;
+  const long groups = (config.slice_width + 2) / 3;
+  const long line = std::max(result.active_beats, 3 * groups);
+  if (timing == LineTiming::kProduct) {
+    const ProductTiming product = product_timing(build);
+    result.line_cycles = (line * product.line_cycles + product.active_cycles - 1) / product.active_cycles;
+  } else {
+    result.line_cycles = line;
+  }
+  return result;
+}
+
+// Extra start bits for a decoder fed by the link, when a chunk takes longer on
+// the link than the engine takes to drain it.
+inline int start_extra_bits(const hsr::Build& build, const hsr::Config& config, LineTiming timing) {
+  const FrameTiming line = frame_timing(build, config, timing);
+  const double budget = double(config.slice_width) * config.bpp_x16 / 16.0;
+  const double link_bits_per_cycle = double(config.slices) * budget / double(line.line_cycles);
+  const double behind = budget + 1 - double(config.slice_width) * link_bits_per_cycle;
+  return std::clamp(int(behind + 1), 0, 0xffff);
+}
+
+// APB4 MASTER
+template <class Top>
+class ApbMaster {
+ public:
+  struct Operation {
+    bool write = false;
+    uint32_t address = 0, data = 0;
+    bool check = false;  // reads: compare (prdata & mask) with data
+    uint32_t mask = 0xffffffff;
+    bool expect_error = false;
+    std::string what;
+    std::function<void(uint32_t)> done;
+  };
+
+  ApbMaster(Top& top, const std::string& name, std::function<void(const std::string&)> error)
+      : top_(top), name_(name), error_(std::move(error)) {}
+
+  void write(uint32_t address, uint32_t data, const std::string& what = "") {
+    Operation op;
+    op.write = true;
+    op.address = address;
+    op.data = data;
+    op.what = what;
+    queue_.push_back(op);
+  }
+
+  void expect(uint32_t address, uint32_t data, uint32_t mask, const std::string& what) {
+    Operation op;
+    op.address = address;
+    op.data = data;
+    op.mask = mask;
+    op.check = true;
+    op.what = what;
+    queue_.push_back(op);
+  }
+
+  void expect_error(uint32_t address, const std::string& what) {
+    Operation op;
+    op.address = address;
+    op.check = true;
+    op.expect_error = true;
+    op.what = what;
+    queue_.push_back(op);
+  }
+
+  void read(uint32_t address, std::function<void(uint32_t)> done) {
+    Operation op;
+    op.address = address;
+    op.done = std::move(done);
+    queue_.push_back(op);
+  }
+
+  void program(const hsr::Config& config) {
+    for (const auto& [address, value] : register_writes(config)) write(address, value);
+  }
+
+  void read_back(const hsr::Config& config) {
+    for (const auto& [address, value] : register_writes(config))
+      expect(address, value, 0xffffffff, "staging copy");
+  }
+
+  bool idle() const { return queue_.empty() && phase_ == 0; }
+
+  void drive() {
+    if (phase_ == 0 && !queue_.empty()) phase_ = 1;
+    top_.psel = phase_ != 0;
+    top_.penable = phase_ == 2;
+    top_.pprot = 0;
+    top_.pstrb = 0xf;
+    if (phase_ != 0) {
+      const Operation& op = queue_.front();
+      top_.pwrite = op.write;
+      top_.paddr = op.address;
+      top_.pwdata = op.write ? op.data : 0;
+    } else {
+      top_.pwrite = 0;
+      top_.paddr = 0;
+      top_.pwdata = 0;
+    }
+  }
+
+  // Called with the inputs settled, before the rising edge.
+  void sample() {
+    completes_ = phase_ == 2 && top_.pready;
+    if (!completes_) return;
+    const Operation& op = queue_.front();
+    if (bool(top_.pslverr) != op.expect_error)
+      error_(message(op, "pslverr " + std::to_string(int(top_.pslverr))));
+    if (!op.write && op.check && (uint32_t(top_.prdata) & op.mask) != (op.data & op.mask)) {
+      char text[96];
+      snprintf(text, sizeof text, "read 0x%08x, expected 0x%08x (mask 0x%08x)", uint32_t(top_.prdata),
+               op.data, op.mask);
+      error_(message(op, text));
+    }
+    read_data_ = uint32_t(top_.prdata);
+  }
+
+  void commit() {
+    if (completes_) {
+      Operation op = queue_.front();
+      queue_.pop_front();
+      phase_ = 0;
+      if (op.done) op.done(read_data_);
+    } else if (phase_ == 1) {
+      phase_ = 2;
+    } else if (phase_ == 2 && ++wait_cycles_ > 64) {
+      error_(message(queue_.front(), "no pready within 64 cycles"));
+      wait_cycles_ = 0;
+    }
+    if (completes_) wait_cycles_ = 0;
+  }
+
+ private:
+  std::string message(const Operation& op, const std::string& text) const {
+    char where[64];
+    snprintf(where, sizeof where, "%s APB %s 0x%03x", name_.c_str(), op.write ? "write" : "read",
+             op.address);
+    return std::string(where) + (op.what.empty() ? "" : " (" + op.what + ")") + ": " + text;
+  }
+
+  Top& top_;
+  std::string name_;
+  std::function<void(const std::string&)> error_;
+  std::deque<Operation> queue_;
+  int phase_ = 0;  // 0 idle, 1 setup, 2 access
+  bool completes_ = false;
+  uint32_t read_data_ = 0;
+  int wait_cycles_ = 0;
+};
+
+// ONE FRAME OF THE TEST
+struct FramePlan {
+  hsr::Config config;
+  hsr::Frame source;      // as driven, upper junk included
+  hsr::EncodeResult expected;
+  FrameTiming timing;
+  std::vector<ChunkBeat> beats;        // expected encoder output
+  std::vector<uint64_t> beat_link_end; // link bit position at the end of each beat
+  std::vector<int> beat_chunk;         // chunk index of each beat
+  uint64_t link_bits = 0;
+  hsr::Frame received;  // decoder output
+};
+
+struct Measurements {
+  long input_valid_cycles = 0, input_beats = 0;
+  long frame_start_hold = 0;  // cycles the first beat of a frame waited for its bank
+  double output_rate_sum = 0, output_rate_min = 1e9;
+  long output_lines = 0;
+  long output_period_sum = 0, output_periods = 0;  // cycles between output line starts within a frame
+  double latency_max = 0, latency_sum = 0;
+  long latency_lines = 0;
+  long link_buffer_peak = 0;
+};
+
+// TESTBENCH
+template <class Enc, class Dec>
+class Bench {
+ public:
+  Bench(Enc& enc, Dec& dec, const hsr::Build& build, const TestCase& test, const std::string& workdir,
+        VerilatedContext* context)
+      : enc_(enc), dec_(dec), build_(build), test_(test), workdir_(workdir), context_(context),
+        random_(test.seed * 7919u + 13),
+        enc_apb_(enc, "encoder", [this](const std::string& text) { fail(text); }),
+        dec_apb_(dec, "decoder", [this](const std::string& text) { fail(text); }) {}
+
+  bool run() {
+    plan();
+    if (!errors_.empty()) return finish();
+    reset();
+    start();
+    loop();
+    close_out();
+    return finish();
+  }
+
+  const std::vector<std::string>& errors() const { return errors_; }
+  const std::string& first_data_error() const { return first_data_error_; }
+
+  void trace() { trace_ = true; }
+
+  // A stand-in encoder sends a whole frame at once, which no link buffer holds.
+  void skip_link_bound() { check_link_bound_ = false; }
+
+ private:
+  static constexpr int kMaxErrors = 8;
+  static constexpr int kBeatPixels = 36;
+
+  // PLANNING
+  void plan() {
+    const int frames = int(test_.configs.size());
+    for (int f = 0; f < frames; ++f) {
+      FramePlan frame;
+      frame.config = test_.configs[f];
+      frame.config.start_extra = start_extra_bits(build_, frame.config, test_.timing);
+      frame.timing = frame_timing(build_, frame.config, test_.timing);
+      const int width = frame.config.slices * frame.config.slice_width;
+      try {
+        frame.source = make_image(test_.images[f], width, frame.config.frame_height,
+                                  frame.config.bit_depth, frame.config.ycbcr);
+        if (test_.upper_junk) add_upper_junk(frame.source, frame.config.bit_depth, test_.seed + f);
+        frame.expected = hsr::encode(frame.config, frame.source);
+      } catch (const std::exception& caught) {
+        fail(std::string("frame setup: ") + caught.what());
+        return;
+      }
+      build_beats(frame);
+      frame.received.width = width;
+      frame.received.height = frame.config.frame_height;
+      frame.received.pix.assign(frame.source.pix.size(), 0);
+      frames_.push_back(std::move(frame));
+    }
+    link_start_.assign(frames, -1);
+    produced_.assign(frames, 0);
+    accepted_.assign(frames, 0);
+    check_budgets();
+  }
+
+  void build_beats(FramePlan& frame) {
+    uint64_t position = 0;
+    for (size_t c = 0; c < frame.expected.chunks.size(); ++c) {
+      const hsr::Chunk& chunk = frame.expected.chunks[c];
+      const int beats = hsr::chunk_beats(chunk.bits);
+      const uint32_t bytes = (chunk.bits + 7) / 8;
+      for (int j = 0; j < beats; ++j) {
+        ChunkBeat beat;
+        for (int lane = 0; lane < 32; ++lane) {
+          const uint32_t index = 32 * j + lane;
+          if (index >= bytes) continue;
+          beat.keep |= 1u << lane;
+          beat.data[lane >> 2] |= uint32_t(chunk.bytes[index]) << (8 * (lane & 3));
+        }
+        beat.last = j == beats - 1;
+        beat.user = c == 0 && j == 0;
+        frame.beats.push_back(beat);
+        frame.beat_link_end.push_back(position + std::min<uint64_t>(256ull * (j + 1), chunk.bits));
+        frame.beat_chunk.push_back(int(c));
+      }
+      position += chunk.bits;
+    }
+    frame.link_bits = position;
+  }
+
+  // Independent of the model: the budgets of a slice row add up to the exact rate.
+  void check_budgets() {
+    for (const FramePlan& frame : frames_) {
+      const hsr::Config& config = frame.config;
+      const long long product = (long long)config.slice_width * config.bpp_x16;
+      long long sum = 0;
+      for (int l = 0; l < config.slice_height; ++l) sum += hsr::line_budget(config, l);
+      if (sum != product * config.slice_height / 16)
+        fail("line budgets of a slice row add to " + std::to_string(sum) + ", expected " +
+             std::to_string(product * config.slice_height / 16));
+      for (const hsr::Chunk& chunk : frame.expected.chunks)
+        if (chunk.bits != hsr::line_budget(config, chunk.line % config.slice_height))
+          fail("model chunk of line " + std::to_string(chunk.line) + " is not B(L) long");
+      if (test_.cover_full_region) cover_full_region(frame);
+    }
+  }
+
+  // Region 15 shows as a QP that no lower region can give.
+  void cover_full_region(const FramePlan& frame) {
+    const hsr::Config& config = frame.config;
+    const int qp = config.qp_base + config.rc_ofs[15];
+    if (config.rc_ofs[15] <= config.rc_ofs[14] + config.act_delta || qp > hsr::qp_max(config)) {
+      fail("cover point for region 15 cannot be decided from the QP with this configuration");
+      return;
+    }
+    long hits = 0;
+    for (const hsr::GroupInfo& group : frame.expected.groups) hits += group.qp >= qp;
+    printf("cover region 15: %ld groups at QP %d or above\n", hits, qp);
+    if (hits == 0) fail("cover point missed: no group reached fullness region 15");
+  }
+
+  // RESET AND SET-UP
+  void idle_inputs() {
+    enc_.s_axis_tvalid = 0;
+    enc_.s_axis_tuser = 0;
+    enc_.s_axis_tlast = 0;
+    enc_.m_axis_tready = 0;
+    dec_.s_axis_tvalid = 0;
+    dec_.s_axis_tuser = 0;
+    dec_.s_axis_tlast = 0;
+    dec_.s_axis_tkeep = 0;
+    dec_.m_axis_tready = 0;
+    enc_apb_.drive();
+    dec_apb_.drive();
+  }
+
+  void tick() {
+    set_clock(0);
+    set_clock(1);
+    ++cycle_;
+  }
+
+  void set_clock(int level) {
+    if (context_) context_->timeInc(5);
+    enc_.clk = level;
+    dec_.clk = level;
+    enc_.eval();
+    dec_.eval();
+  }
+
+  // Assertion failures in the RTL count as errors and do not stop the run, so
+  // that the test still reports its result.
+  // Only the first is reported, and the run goes on to show whether the data
+  // is still right.
+  bool simulator_error() {
+    if (!context_ || context_->errorCount() == simulator_errors_) return false;
+    if (!simulator_error_reported_)
+      fail("assertion or $error in the RTL at cycle " + std::to_string(cycle_) + " (simulator message above)");
+    simulator_errors_ = context_->errorCount();
+    simulator_error_reported_ = true;
+    return true;
+  }
+
+  // rst_n is driven high and then low before the first clock edge. The falling
+  // edge resets every flop asynchronously, so no assertion samples the random
+  // initial state at the first rising edge.
+  void reset() {
+    idle_inputs();
+    enc_.clk = 0;
+    dec_.clk = 0;
+    for (int level : {1, 0}) {
+      enc_.rst_n = level;
+      dec_.rst_n = level;
+      if (context_) context_->timeInc(1);
+      enc_.eval();
+      dec_.eval();
+    }
+    // A flop cleared by an internal reset whose random start value is already
+    // low sees no falling edge, so it keeps its random value until the first
+    // rising edge, where the checkers sample it. Silicon clears it by level.
+    // Assertions at that one edge are therefore noted and not counted.
+    tick();
+    if (context_ && context_->errorCount() > 0) {
+      printf("NOTE: %d assertion failures at the first clock edge of reset are not counted (time-zero state)\n",
+             context_->errorCount());
+      simulator_errors_ = context_->errorCount();
+    }
+    for (int i = 1; i < 8; ++i) tick();
+    enc_.rst_n = 1;
+    dec_.rst_n = 1;
+    for (int i = 0; i < 8; ++i) tick();
+    if (simulator_error()) fail("the RTL reported an error during reset");
+  }
+
+  void start() {
+    enc_apb_.expect(kId, kEncoderId, ~0u, "ID");
+    dec_apb_.expect(kId, kDecoderId, ~0u, "ID");
+    both([&](auto& apb) {
+      apb.expect(kVersion, kVersionValue, ~0u, "VERSION");
+      apb.expect(kBuild, build_register(build_), 0x07ff00ff, "BUILD");
+      apb.expect(kCtrl, 0, ~0u, "CTRL after reset");
+      apb.expect_error(0x0C0, "outside the map");
+      apb.program(frames_[0].config);
+      apb.read_back(frames_[0].config);
+      apb.write(kCtrl, 1, "ENABLE");
+    });
+    configured_ = 0;
+  }
+
+  // MAIN LOOP
+  void loop() {
+    const long budget = watchdog_cycles();
+    while (!done()) {
+      if (cycle_ > budget) {
+        fail("watchdog: " + std::to_string(budget) + " cycles passed; " + progress());
+        return;
+      }
+      if (int(errors_.size()) >= kMaxErrors) return;
+      step();
+    }
+  }
+
+  long watchdog_cycles() const {
+    long total = 20000;
+    for (const FramePlan& frame : frames_) {
+      const long lines = frame.config.frame_height + 4;
+      total += lines * std::max(frame.timing.line_cycles, frame.timing.active_beats) * (test_.backpressure ? 12 : 3);
+    }
+    return total;
+  }
+
+  std::string progress() const {
+    std::ostringstream text;
+    text << "source frame " << source_frame_ << " line " << source_line_ << " beat " << source_beat_
+         << ", encoder beats " << enc_frame_ << ":" << enc_beat_ << ", decoder output frame " << out_frame_
+         << " line " << out_line_ << " beat " << out_beat_;
+    return text.str();
+  }
+
+  bool done() const {
+    return out_frame_ >= int(frames_.size()) && enc_frame_ >= int(frames_.size()) && enc_apb_.idle() &&
+           dec_apb_.idle();
+  }
+
+  void step() {
+    enc_apb_.drive();
+    dec_apb_.drive();
+    drive_source();
+    drive_link();
+    enc_.m_axis_tready = enc_ready_;
+    dec_.m_axis_tready = dec_ready_;
+
+    set_clock(0);
+
+    enc_apb_.sample();
+    dec_apb_.sample();
+    const bool source_fire = enc_.s_axis_tvalid && enc_.s_axis_tready;
+    const bool chunk_fire = enc_.m_axis_tvalid && enc_.m_axis_tready;
+    const bool link_fire = dec_.s_axis_tvalid && dec_.s_axis_tready;
+    const bool pixel_fire = dec_.m_axis_tvalid && dec_.m_axis_tready;
+    check_stable();
+    if (enc_.s_axis_tvalid) {
+      if (source_line_ == 0 && source_beat_ == 0 && !source_fire) ++measurements_.frame_start_hold;
+      else measurements_.input_valid_cycles += source_active();
+    }
+    if (chunk_fire) take_chunk_beat();
+    if (pixel_fire) take_pixel_beat();
+
+    set_clock(1);
+    simulator_error();
+
+    enc_apb_.commit();
+    dec_apb_.commit();
+    if (source_fire) advance_source();
+    if (link_fire) advance_link();
+    update_link();
+    schedule_writes();
+    choose_ready();
+    ++cycle_;
+  }
+
+  // Output payloads must hold while stalled.
+  void check_stable() {
+    ChunkBeat chunk;
+    read_words(enc_.m_axis_tdata, chunk.data);
+    chunk.keep = uint32_t(enc_.m_axis_tkeep);
+    chunk.last = enc_.m_axis_tlast;
+    chunk.user = enc_.m_axis_tuser;
+    if (chunk_held_ && !(enc_.m_axis_tvalid && chunk == held_chunk_))
+      fail("encoder m_axis dropped or changed a stalled beat at cycle " + std::to_string(cycle_));
+    chunk_held_ = enc_.m_axis_tvalid && !enc_.m_axis_tready;
+    held_chunk_ = chunk;
+
+    std::vector<uint64_t> pixels(build_.pixels_per_beat);
+    for (int i = 0; i < build_.pixels_per_beat; ++i) pixels[i] = get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels);
+    const int flags = (dec_.m_axis_tuser ? 1 : 0) | (dec_.m_axis_tlast ? 2 : 0);
+    if (pixel_held_ && !(dec_.m_axis_tvalid && pixels == held_pixels_ && flags == held_flags_))
+      fail("decoder m_axis dropped or changed a stalled beat at cycle " + std::to_string(cycle_));
+    pixel_held_ = dec_.m_axis_tvalid && !dec_.m_axis_tready;
+    held_pixels_ = pixels;
+    held_flags_ = flags;
+  }
+
+  void choose_ready() {
+    if (test_.backpressure) {
+      enc_ready_ = chance(55);
+      dec_ready_ = chance(60);
+    } else {
+      enc_ready_ = true;
+      dec_ready_ = true;
+    }
+  }
+
+  bool chance(int percent) { return int(random_() % 100) < percent; }
+
+  // PIXEL SOURCE
+  // Frame f + 1 waits for its configuration when it differs from frame f.
+  bool source_may_start_frame() const {
+    if (source_frame_ == 0) return enc_apb_.idle() && dec_apb_.idle();
+    return configured_ >= source_frame_ && enc_apb_.idle() && dec_apb_.idle();
+  }
+
+  int source_active() const { return source_frame_ < int(frames_.size()) ? 1 : 0; }
+
+  void drive_source() {
+    enc_.s_axis_tvalid = 0;
+    enc_.s_axis_tuser = 0;
+    enc_.s_axis_tlast = 0;
+    if (source_frame_ >= int(frames_.size())) return;
+    if (cycle_ < source_line_start_) return;
+    if (source_line_ == 0 && source_beat_ == 0 && !source_may_start_frame()) {
+      source_line_start_ = cycle_ + 1;
+      return;
+    }
+    if (trace_ && source_line_ == 0 && source_beat_ == 0 && enc_.s_axis_tvalid == 0)
+      printf("trace cycle %ld source offers frame %d\n", cycle_, source_frame_);
+    const FramePlan& frame = frames_[source_frame_];
+    const int width = frame.source.width;
+    const int beat = build_.pixels_per_beat;
+    for (int i = 0; i < beat; ++i) {
+      const uint64_t pixel = frame.source.pix[size_t(source_line_) * width + source_beat_ * beat + i];
+      set_bits(enc_.s_axis_tdata, kBeatPixels * i, kBeatPixels, pixel);
+    }
+    enc_.s_axis_tvalid = 1;
+    enc_.s_axis_tuser = source_line_ == 0 && source_beat_ == 0;
+    enc_.s_axis_tlast = source_beat_ == frame.timing.active_beats - 1;
+  }
+
+  void advance_source() {
+    FramePlan& frame = frames_[source_frame_];
+    ++measurements_.input_beats;
+    if (source_beat_ == 0) line_input_cycle_[key(source_frame_, source_line_)] = cycle_;
+    if (trace_ && source_beat_ == 0)
+      printf("trace cycle %ld source line start: frame %d line %d\n", cycle_, source_frame_, source_line_);
+    if (source_beat_ == 0 && source_line_ == 0) enc_frame_started_ = source_frame_ + 1;
+    if (++source_beat_ < frame.timing.active_beats) return;
+    source_beat_ = 0;
+    const long next = line_slot_ + frame.timing.line_cycles;
+    line_slot_ = std::max(next, cycle_ + 1);
+    source_line_start_ = line_slot_;
+    if (++source_line_ < frame.config.frame_height) return;
+    source_line_ = 0;
+    ++source_frame_;
+  }
+
+  static long key(int frame, int line) { return long(frame) << 20 | line; }
+
+  // ENCODER OUTPUT
+  void take_chunk_beat() {
+    ChunkBeat got;
+    read_words(enc_.m_axis_tdata, got.data);
+    got.keep = uint32_t(enc_.m_axis_tkeep);
+    got.last = enc_.m_axis_tlast;
+    got.user = enc_.m_axis_tuser;
+    if (enc_frame_ >= int(frames_.size())) {
+      fail("encoder sent a beat after the last expected chunk");
+      return;
+    }
+    FramePlan& frame = frames_[enc_frame_];
+    const ChunkBeat& want = frame.beats[enc_beat_];
+    compare_chunk_beat(frame, want, got);
+
+    LinkBeat link;
+    link.beat = got;
+    link.frame = enc_frame_;
+    link.link_end = frame.beat_link_end[enc_beat_];
+    link_queue_.push_back(link);
+    produced_[enc_frame_] = link.link_end;
+    if (trace_ && want.last) {
+      const hsr::Chunk& chunk = frame.expected.chunks[frame.beat_chunk[enc_beat_]];
+      printf("trace cycle %ld chunk complete: frame %d line %d slice %d, %u bits, link end %llu\n", cycle_,
+             enc_frame_, chunk.line, chunk.slice, chunk.bits, (unsigned long long)link.link_end);
+    }
+    if (want.last && frame.beat_chunk[enc_beat_] == 0 && link_start_[enc_frame_] < 0)
+      link_start_[enc_frame_] = cycle_ + 1 + test_.link_offset;
+    if (++enc_beat_ == int(frame.beats.size())) {
+      enc_beat_ = 0;
+      ++enc_frame_;
+    }
+  }
+
+  void compare_chunk_beat(const FramePlan& frame, const ChunkBeat& want, const ChunkBeat& got) {
+    const int chunk_index = frame.beat_chunk[enc_beat_];
+    const hsr::Chunk& chunk = frame.expected.chunks[chunk_index];
+    int first_beat = enc_beat_;
+    while (first_beat > 0 && frame.beat_chunk[first_beat - 1] == chunk_index) --first_beat;
+    const int beat_in_chunk = enc_beat_ - first_beat;
+    char where[128];
+    snprintf(where, sizeof where, "frame %d line %d slice %d beat %d", enc_frame_, chunk.line, chunk.slice,
+             beat_in_chunk);
+
+    std::ostringstream text;
+    if (got.keep != want.keep) text << " tkeep 0x" << std::hex << got.keep << " expected 0x" << want.keep << std::dec;
+    if (got.last != want.last) text << " tlast " << got.last << " expected " << want.last;
+    if (got.user != want.user) text << " tuser " << got.user << " expected " << want.user;
+    for (int lane = 0; lane < 32; ++lane) {
+      if (!(want.keep >> lane & 1)) continue;
+      if (got.byte(lane) != want.byte(lane)) {
+        char mismatch[160];
+        snprintf(mismatch, sizeof mismatch, " first differing byte lane %d (chunk bits %d..%d): got 0x%02x expected 0x%02x",
+                 lane, 256 * beat_in_chunk + 8 * lane, 256 * beat_in_chunk + 8 * lane + 7, got.byte(lane),
+                 want.byte(lane));
+        text << mismatch;
+        break;
+      }
+    }
+    for (int lane = 0; lane < 32; ++lane)
+      if (!(got.keep >> lane & 1) && got.byte(lane) != 0) {
+        text << " nonzero data in byte lane " << lane << " with tkeep clear";
+        break;
+      }
+    if (!text.str().empty()) data_error(std::string("chunk mismatch at ") + where + ":" + text.str());
+  }
+
+  // LINK
+  struct LinkBeat {
+    ChunkBeat beat;
+    int frame = 0;
+    uint64_t link_end = 0;
+  };
+
+  uint64_t delivered(int frame) const {
+    const long start = link_start_[frame];
+    if (start < 0 || cycle_ < start) return 0;
+    const FramePlan& plan = frames_[frame];
+    const uint64_t numerator = uint64_t(plan.config.slices) * plan.config.slice_width * plan.config.bpp_x16;
+    const uint64_t denominator = 16ull * plan.timing.line_cycles;
+    return std::min<uint64_t>(plan.link_bits, uint64_t(cycle_ - start) * numerator / denominator);
+  }
+
+  void drive_link() {
+    if (!link_presenting_) {
+      if (!link_queue_.empty()) {
+        const LinkBeat& head = link_queue_.front();
+        if (test_.backpressure) link_presenting_ = chance(65);
+        else link_presenting_ = head.frame < link_frame_ || (head.frame == link_frame_ && delivered(head.frame) >= head.link_end);
+      }
+    }
+    dec_.s_axis_tvalid = link_presenting_;
+    const ChunkBeat& beat = link_presenting_ ? link_queue_.front().beat : ChunkBeat();
+    write_words(dec_.s_axis_tdata, beat.data);
+    dec_.s_axis_tkeep = beat.keep;
+    dec_.s_axis_tlast = beat.last;
+    dec_.s_axis_tuser = beat.user;
+  }
+
+  void advance_link() {
+    const LinkBeat& head = link_queue_.front();
+    accepted_[head.frame] = head.link_end;
+    if (head.beat.user) dec_frame_started_ = head.frame + 1;
+    link_queue_.pop_front();
+    link_presenting_ = false;
+  }
+
+  void update_link() {
+    if (test_.backpressure) return;
+    while (link_frame_ < int(frames_.size())) {
+      const int f = link_frame_;
+      if (link_start_[f] < 0 || cycle_ < link_start_[f]) return;
+      const uint64_t sent = delivered(f);
+      if (sent > produced_[f] && !underflow_reported_) {
+        underflow_reported_ = true;
+        fail("link underflow in frame " + std::to_string(f) + " at cycle " + std::to_string(cycle_) + ": bit " +
+             std::to_string(sent) + " is due, the encoder has sent " + std::to_string(produced_[f]));
+      }
+      if (sent > accepted_[f] + kDecoderSlack && !overrun_reported_) {
+        overrun_reported_ = true;
+        fail("decoder does not take the link data in frame " + std::to_string(f) + " at cycle " +
+             std::to_string(cycle_) + ": " + std::to_string(sent - accepted_[f]) + " bits delivered and not accepted");
+      }
+      long buffered = 0;
+      for (int g = f; g < int(frames_.size()); ++g) buffered += long(produced_[g]) - long(g == f ? sent : 0);
+      measurements_.link_buffer_peak = std::max(measurements_.link_buffer_peak, buffered);
+      if (check_link_bound_ && buffered > link_bound() && !overflow_reported_) {
+        overflow_reported_ = true;
+        fail("link buffer overflow at cycle " + std::to_string(cycle_) + ": " + std::to_string(buffered) +
+             " bits held, bound " + std::to_string(link_bound()));
+      }
+      if (sent < frames_[f].link_bits) return;
+      if (trace_) printf("trace cycle %ld link finished frame %d\n", cycle_, f);
+      ++link_frame_;
+      if (link_frame_ < int(frames_.size()) && link_start_[link_frame_] >= 0)
+        link_start_[link_frame_] = std::max(link_start_[link_frame_], cycle_ + 1);
+    }
+  }
+
+  // The encoder's own rate buffers, 8 KB for each slice.
+  long link_bound() const { return long(build_.num_slices) * 65536; }
+
+  static constexpr uint64_t kDecoderSlack = 4096;
+
+  // DECODER OUTPUT
+  void take_pixel_beat() {
+    if (out_frame_ >= int(frames_.size())) {
+      fail("decoder sent a pixel beat after the last expected frame");
+      return;
+    }
+    FramePlan& frame = frames_[out_frame_];
+    const int width = frame.received.width;
+    const int beat = build_.pixels_per_beat;
+    const int beats = width / beat;
+    const bool want_user = out_line_ == 0 && out_beat_ == 0;
+    const bool want_last = out_beat_ == beats - 1;
+    if (bool(dec_.m_axis_tuser) != want_user || bool(dec_.m_axis_tlast) != want_last) {
+      char text[160];
+      snprintf(text, sizeof text, "pixel framing at frame %d line %d beat %d: tuser %d tlast %d, expected %d %d",
+               out_frame_, out_line_, out_beat_, int(dec_.m_axis_tuser), int(dec_.m_axis_tlast), want_user,
+               want_last);
+      fail(text);
+    }
+    if (out_beat_ == 0) {
+      if (out_line_ > 0 && !test_.backpressure) {
+        measurements_.output_period_sum += cycle_ - out_line_first_;
+        ++measurements_.output_periods;
+      }
+      out_line_first_ = cycle_;
+      auto found = line_input_cycle_.find(key(out_frame_, out_line_));
+      if (found != line_input_cycle_.end() && !test_.backpressure) {
+        const double lines = double(cycle_ - found->second) / double(frame.timing.line_cycles);
+        measurements_.latency_max = std::max(measurements_.latency_max, lines);
+        measurements_.latency_sum += lines;
+        ++measurements_.latency_lines;
+      }
+    }
+    for (int i = 0; i < beat; ++i) {
+      const size_t index = size_t(out_line_) * width + out_beat_ * beat + i;
+      const uint64_t got = get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels);
+      frame.received.pix[index] = got;
+      const uint64_t want = frame.expected.decoded.pix[index];
+      if (got != want && pixel_errors_++ < 4) {
+        const int x = out_beat_ * beat + i;
+        char text[200];
+        snprintf(text, sizeof text,
+                 "sample mismatch at frame %d line %d slice %d x %d (picture x %d): got 0x%09llx expected 0x%09llx",
+                 out_frame_, out_line_, x / frame.config.slice_width, x % frame.config.slice_width, x,
+                 (unsigned long long)got, (unsigned long long)want);
+        data_error(text);
+      }
+    }
+    if (++out_beat_ < beats) return;
+    if (!test_.backpressure) {
+      const double rate = double(width) / double(cycle_ - out_line_first_ + 1);
+      measurements_.output_rate_sum += rate;
+      measurements_.output_rate_min = std::min(measurements_.output_rate_min, rate);
+      ++measurements_.output_lines;
+    }
+    out_beat_ = 0;
+    if (++out_line_ < frame.config.frame_height) return;
+    check_quantization(frame);
+    out_line_ = 0;
+    ++out_frame_;
+  }
+
+  // Every coded sample of the decoder output is within its QP's error bound.
+  void check_quantization(const FramePlan& frame) {
+    const hsr::Config& config = frame.config;
+    const int width = frame.received.width;
+    const int groups = (config.slice_width + 2) / 3;
+    std::vector<int> modes(size_t(config.frame_height) * config.slices * groups, -1);
+    for (const hsr::GroupInfo& group : frame.expected.groups) {
+      const size_t at = (size_t(group.line) * config.slices + group.slice) * groups + group.group;
+      if (group.line < config.frame_height && group.group < groups && at < modes.size())
+        modes[at] = group.coarse ? hsr::kModeCoarse : group.mode;
+    }
+    const int top = (1 << config.bit_depth) - 1;
+    long clamped = 0, violations = 0;
+    for (int y = 0; y < config.frame_height; ++y)
+      for (int x = 0; x < width; ++x) {
+        const size_t index = size_t(y) * width + x;
+        const uint64_t decoded = frame.received.pix[index];
+        const uint64_t coded = hsr::color_forward(config, decoded);
+        const uint64_t source = frame.expected.source_coded[index];
+        const int qp = frame.expected.pixel_qp[index];
+        const int slice = x / config.slice_width;
+        const int mode = modes[(size_t(y) * config.slices + slice) * groups + (x % config.slice_width) / 3];
+        for (int k = 0; k < 3; ++k) {
+          const int lsb = k == 0 ? 0 : k == 1 ? 12 : 25;
+          const int bits = k == 0 ? 12 : 13;
+          const int got = int(get_bits(coded, lsb, bits));
+          const int want = int(get_bits(source, lsb, bits));
+          const int shift = hsr::qp_shift(config, qp, k);
+          int bound = 1 << shift;  // the step
+          if (mode == hsr::kModeDpcm || mode == hsr::kModeBp) bound = shift ? 1 << (shift - 1) : 0;
+          else if (mode == hsr::kModeIch) bound = (1 << shift) >> config.ich_shift;
+          else if (mode == hsr::kModeCoarse) bound = (1 << (hsr::comp_bits(config, k) - 1)) - 1;
+          if (std::abs(got - want) <= bound) continue;
+          bool at_rail = false;
+          for (int c = 0; c < 3 && !config.ycbcr; ++c) {
+            const int sample = int(get_bits(decoded, 12 * c, 12));
+            at_rail |= sample == 0 || sample == top;
+          }
+          if (at_rail) {
+            ++clamped;
+            continue;
+          }
+          if (violations++ < 2) {
+            char text[200];
+            snprintf(text, sizeof text,
+                     "quantization error at frame %d line %d x %d component %d: coded %d, source %d, QP %d, mode %d, "
+                     "bound %d",
+                     out_frame_, y, x, k, got, want, qp, mode, bound);
+            fail(text);
+          }
+        }
+      }
+    quantization_clamped_ += clamped;
+    quantization_checked_ += long(width) * config.frame_height * 3;
+  }
+
+  // REGISTER WRITES BETWEEN FRAMES
+  // The next frame's configuration is written once both blocks have taken the
+  // current frame's start and the source is half way through it.
+  void schedule_writes() {
+    const int next = configured_ + 1;
+    if (next >= int(frames_.size())) return;
+    if (same_config(frames_[next].config, frames_[configured_].config)) {
+      configured_ = next;
+      return;
+    }
+    const bool started = enc_frame_started_ > configured_ && dec_frame_started_ > configured_;
+    const bool half = source_frame_ > configured_ ||
+                      (source_frame_ == configured_ && source_line_ >= frames_[configured_].config.frame_height / 2);
+    if (!started || !half) return;
+    write_cycle_ = cycle_;
+    write_line_ = source_frame_ == configured_ ? source_line_ : -1;
+    enc_apb_.program(frames_[next].config);
+    dec_apb_.program(frames_[next].config);
+    configured_ = next;
+  }
+
+  // CLOSING CHECKS
+  void close_out() {
+    if (!errors_.empty()) return;
+    const uint32_t frames = uint32_t(frames_.size());
+    both([&](auto& apb) {
+      apb.expect(kStatus, kFrameDone, 0x3f, "STATUS: frame done and no error");
+      apb.expect(kFrameCount, frames, ~0u, "FRAME_COUNT");
+      apb.expect(kCfgRefusal, 0, 0x7f, "CFG_REFUSAL");
+      apb.expect(kSliceErr, 0, ~0u, "SLICE_ERR");
+      apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING with no enable");
+      apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE");
+      apb.expect(kIrqPending, kFrameDone, 0x3f, "IRQ_PENDING");
+    });
+    run_until_idle();
+    if (!enc_.irq || !dec_.irq) fail("irq low with FRAME_DONE pending and enabled");
+    both([](auto& apb) {
+      apb.write(kStatus, 0x3f, "clear STATUS");
+      apb.expect(kStatus, 0, 0x3f, "STATUS after clear");
+    });
+    run_until_idle();
+    for (int i = 0; i < 4; ++i) step();
+    if (enc_.irq || dec_.irq) fail("irq high after STATUS was cleared");
+  }
+
+  template <class Action>
+  void both(Action action) {
+    action(enc_apb_);
+    action(dec_apb_);
+  }
+
+  void run_until_idle() {
+    for (int i = 0; i < 2000 && !(enc_apb_.idle() && dec_apb_.idle()); ++i) step();
+    if (!(enc_apb_.idle() && dec_apb_.idle())) fail("APB accesses did not finish");
+  }
+
+  // REPORT
+  bool finish() {
+    print_measurements();
+    if (test_.check_targets && errors_.empty()) check_targets();
+    if (test_.check_sustained && errors_.empty()) check_sustained();
+    return errors_.empty();
+  }
+
+  void check_sustained() {
+    const Measurements& m = measurements_;
+    const double period = m.output_periods ? double(m.output_period_sum) / double(m.output_periods) : 0;
+    if (m.output_periods == 0 || period > double(frames_[0].timing.line_cycles) + 0.5)
+      fail("throughput: decoder output lines start every " + std::to_string(period) + " cycles, source lines every " +
+           std::to_string(frames_[0].timing.line_cycles));
+  }
+
+  void check_targets() {
+    const Measurements& m = measurements_;
+    if (m.input_beats != m.input_valid_cycles)
+      fail("target missed: input ready low in " + std::to_string(m.input_valid_cycles - m.input_beats) +
+           " cycles of active lines");
+    if (m.output_lines == 0 || m.output_rate_min < build_.pixels_per_beat)
+      fail("target missed: decoder output below " + std::to_string(build_.pixels_per_beat) +
+           " pixels per clock within a line");
+    if (m.latency_lines == 0 || m.latency_max >= 2.0)
+      fail("target missed: latency of " + std::to_string(m.latency_max) + " line times");
+  }
+
+  void print_measurements() {
+    printf("cycles %ld\n", cycle_);
+    if (!test_.measure || frames_.empty()) return;
+    if (measurements_.input_valid_cycles)
+      printf("measure input_ready_duty %.4f (%ld beats in %ld cycles with tvalid, besides %ld cycles of frame-start "
+             "hold)\n",
+             double(measurements_.input_beats) / double(measurements_.input_valid_cycles), measurements_.input_beats,
+             measurements_.input_valid_cycles, measurements_.frame_start_hold);
+    if (measurements_.output_lines)
+      printf("measure output_pixels_per_clock mean %.3f min %.3f of %d\n",
+             measurements_.output_rate_sum / double(measurements_.output_lines), measurements_.output_rate_min,
+             build_.pixels_per_beat);
+    if (measurements_.output_periods)
+      printf("measure output_line_period %.2f cycles (source line time %ld)\n",
+             double(measurements_.output_period_sum) / double(measurements_.output_periods),
+             frames_[0].timing.line_cycles);
+    if (measurements_.latency_lines)
+      printf("measure latency_lines max %.3f mean %.3f (line time %ld cycles, of which the link offset is %.3f)\n",
+             measurements_.latency_max, measurements_.latency_sum / double(measurements_.latency_lines),
+             frames_[0].timing.line_cycles, double(test_.link_offset) / double(frames_[0].timing.line_cycles));
+    if (!test_.backpressure) printf("measure link_buffer_peak_bits %ld\n", measurements_.link_buffer_peak);
+    if (quantization_checked_)
+      printf("quantization checked %ld samples, %ld exempt at a clamped RGB rail\n", quantization_checked_,
+             quantization_clamped_);
+    if (write_cycle_ >= 0) printf("registers rewritten at cycle %ld, source line %d\n", write_cycle_, write_line_);
+    for (size_t f = 0; f < frames_.size(); ++f) {
+      const hsr::EncodeResult& expected = frames_[f].expected;
+      printf("model frame %zu modes dpcm %ld bp %ld ich %ld coarse %ld, stuffing %ld bits, peak fullness %d, least padding %d\n",
+             f, expected.mode_count[0], expected.mode_count[1], expected.mode_count[2], expected.mode_count[3],
+             expected.stuff_bits, expected.max_fullness, expected.min_padding);
+    }
+    if (test_.quality && out_frame_ >= int(frames_.size())) print_quality();
+  }
+
+  void print_quality() {
+    for (size_t f = 0; f < frames_.size(); ++f) {
+      const FramePlan& frame = frames_[f];
+      hsr::Frame source = frame.source;
+      const Psnr own = psnr(source, frame.received, frame.config.bit_depth);
+      try {
+        const Psnr other = ffmpeg_psnr(source, frame.received, frame.config.bit_depth, workdir_);
+        printf("quality %s frame %zu psnr_rgb own %.3f ffmpeg %.3f (R %.3f G %.3f B %.3f)\n", test_.name.c_str(), f,
+               own.average, other.average, own.component[0], own.component[1], own.component[2]);
+        if (std::isfinite(own.average) != std::isfinite(other.average) ||
+            (std::isfinite(own.average) && std::abs(own.average - other.average) > 0.01))
+          fail("own and ffmpeg PSNR disagree");
+      } catch (const std::exception& caught) {
+        fail(std::string("ffmpeg PSNR: ") + caught.what());
+      }
+    }
+  }
+
+  void data_error(const std::string& text) {
+    if (first_data_error_.empty()) first_data_error_ = text;
+    fail(text);
+  }
+
+  void fail(const std::string& text) {
+    if (int(errors_.size()) < kMaxErrors) printf("ERROR cycle %ld: %s\n", cycle_, text.c_str());
+    errors_.push_back(text);
+  }
+
+  Enc& enc_;
+  Dec& dec_;
+  hsr::Build build_;
+  TestCase test_;
+  std::string workdir_;
+  VerilatedContext* context_;
+  int simulator_errors_ = 0;
+  bool simulator_error_reported_ = false;
+  std::mt19937 random_;
+  ApbMaster<Enc> enc_apb_;
+  ApbMaster<Dec> dec_apb_;
+  std::vector<FramePlan> frames_;
+  std::vector<std::string> errors_;
+  std::string first_data_error_;
+  long cycle_ = 0;
+
+  int configured_ = 0;  // highest frame whose configuration has been written
+  long write_cycle_ = -1;
+  int write_line_ = -1;
+
+  int source_frame_ = 0, source_line_ = 0;
+  long source_beat_ = 0, source_line_start_ = 0, line_slot_ = 0;
+  int enc_frame_started_ = 0, dec_frame_started_ = 0;
+  std::map<long, long> line_input_cycle_;
+
+  int enc_frame_ = 0, enc_beat_ = 0;
+  bool enc_ready_ = true, dec_ready_ = true;
+  bool chunk_held_ = false, pixel_held_ = false;
+  ChunkBeat held_chunk_;
+  std::vector<uint64_t> held_pixels_;
+  int held_flags_ = 0;
+
+  std::deque<LinkBeat> link_queue_;
+  bool link_presenting_ = false;
+  int link_frame_ = 0;
+  std::vector<long> link_start_;  // -1 until the frame's first chunk is complete
+  std::vector<uint64_t> produced_, accepted_;
+  bool check_link_bound_ = true;
+  bool trace_ = false;
+  bool underflow_reported_ = false, overflow_reported_ = false, overrun_reported_ = false;
+
+  int out_frame_ = 0, out_line_ = 0, out_beat_ = 0;
+  long out_line_first_ = 0;
+  long pixel_errors_ = 0;
+  long quantization_clamped_ = 0, quantization_checked_ = 0;
+  Measurements measurements_;
+};
+
+}  // namespace tb

@@ -1,0 +1,295 @@
+#include "cases.h"
+
+#include <algorithm>
+#include <random>
+#include <stdexcept>
+
+namespace tb {
+
+namespace {
+
+hsr::Config make_config(int bit_depth, bool ycbcr, int bpp_x16, int slices, int width,
+                        int slice_height, int height) {
+  hsr::Config config = hsr::Config::defaults(bit_depth, ycbcr, bpp_x16);
+  config.bp_en = false;
+  config.ich_en = false;
+  config.slices = slices;
+  config.slice_width = width;
+  config.slice_height = slice_height;
+  config.frame_height = height;
+  return config;
+}
+
+class SuiteBuilder {
+ public:
+  explicit SuiteBuilder(const hsr::Build& build) : build_(build) {}
+
+  TestCase& add(const std::string& name, const std::string& purpose, const hsr::Config& config,
+                const std::string& image, uint32_t seed = 1) {
+    TestCase test;
+    test.name = name;
+    test.purpose = purpose;
+    test.configs = {config};
+    test.images = {{image, seed}};
+    test.seed = seed;
+    cases_.push_back(test);
+    return cases_.back();
+  }
+
+  // Narrows a slice count or width to what the build takes.
+  int slices(int wanted) const { return std::min(wanted, build_.num_slices); }
+  int width(int wanted) const {
+    const int beat = build_.pixels_per_beat;
+    return std::min(wanted, build_.max_slice_width) / beat * beat;
+  }
+
+  hsr::Config random_config(std::mt19937& random, int max_height) const {
+    const int beat = build_.pixels_per_beat;
+    const int low = (192 + beat - 1) / beat, high = build_.max_slice_width / beat;
+    const int depths[3] = {8, 10, 12};
+    for (;;) {
+      const int slices = 1 + int(random() % build_.num_slices);
+      const int width = beat * (low + int(random() % (high - low + 1)) / (random() % 3 ? 4 : 1));
+      const int bpp = 128 + int(random() % 161);
+      const int depth = depths[random() % 3];
+      const bool ycbcr = random() % 3 == 0;
+      const int slice_height = 1 + int(random() % 4);
+      const int rows = std::max(1, int(random() % (max_height / slice_height + 1)));
+      hsr::Config config = make_config(depth, ycbcr, bpp, slices, std::max(width, beat * low),
+                                       slice_height, slice_height * rows);
+      config.pq_en = random() % 4 == 0;
+      if (config.refusal(build_) == 0) return config;
+    }
+  }
+
+  std::vector<TestCase> take() {
+    for (const TestCase& test : cases_)
+      for (const hsr::Config& config : test.configs)
+        if (config.refusal(build_) != 0)
+          throw std::logic_error("test " + test.name + " has a configuration the build refuses");
+    return cases_;
+  }
+
+ private:
+  hsr::Build build_;
+  std::vector<TestCase> cases_;
+};
+
+// TEST SUITE
+void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
+  const int all = build.num_slices;
+
+  suite.add("basic_rgb8", "8-bit RGB at 8 bpp, every slice, narrow slices",
+            make_config(8, false, 128, all, suite.width(256), 4, 4), "text");
+
+  suite.add("first_line_group",
+            "one-line slice rows, so every line is a first line; W = 200 is not a multiple of 3 "
+            "or 16",
+            make_config(8, false, 160, all, suite.width(200), 1, 4), "ui", 2);
+
+  suite.add("width_392", "two slices of 392 pixels, 10-bit RGB",
+            make_config(10, false, 192, suite.slices(2), suite.width(392), 2, 4), "gradient", 3);
+
+  suite.add("width_max", "one slice of the largest width",
+            make_config(8, false, 144, 1, build.max_slice_width, 2, 2), "text", 4);
+
+  // Region 15 is out of reach at W = 960 with the default thresholds (the
+  // fullness peaks near 7140), so the large build also runs a lowered RC_TH[14].
+  TestCase& noise = suite.add("noise_8bpp", "white noise at 8 bpp on the widest slices",
+                              make_config(8, false, 128, all, build.max_slice_width, 3, 3), "noise", 5);
+  noise.cover_full_region = build.max_slice_width >= 1280;
+  hsr::Config low_threshold = make_config(8, false, 128, all, build.max_slice_width, 3, 3);
+  low_threshold.rc_th[14] = 6912;
+  suite.add("noise_low_th", "white noise at 8 bpp pins the fullness in region 15",
+            low_threshold, "noise", 5)
+      .cover_full_region = true;
+
+  suite.add("rate_129_narrow", "129/16 bpp over 240 lines of one 192-pixel slice row",
+            make_config(8, false, 129, 1, 192, 240, 240), "text", 6)
+      .timing = LineTiming::kProduct;
+
+  suite.add("zero_blanking", "every slice at 192 pixels for 48 lines with no blanking",
+            make_config(8, false, 160, all, 192, 48, 48), "ui", 28)
+      .check_sustained = true;
+
+  suite.add("rate_fraction_3",
+            "a rate whose W x bpp_x16 is not a multiple of 16 on several slices",
+            make_config(8, false, 131, all, suite.width(264), 5, 5), "ui", 7);
+
+  TestCase& stall = suite.add("backpressure", "random stalls on both outputs, link bypassed",
+                              make_config(8, false, 200, all, suite.width(264), 4, 4), "text", 8);
+  stall.backpressure = true;
+
+  TestCase& stall_12 = suite.add("backpressure_12b", "random stalls with 12-bit YCbCr",
+                                 make_config(12, true, 250, suite.slices(3), suite.width(296), 2, 4),
+                                 "ui", 9);
+  stall_12.backpressure = true;
+
+  TestCase& write = suite.add("mid_frame_write",
+                              "registers written in the middle of frame 0 act from frame 1",
+                              make_config(8, false, 128, all, 192, 2, 4), "text", 10);
+  hsr::Config second = make_config(10, false, 200, std::max(1, all - 1), suite.width(256), 3, 6);
+  second.qp_base += 1;
+  second.flat_th = 3;
+  write.configs.push_back(second);
+  write.images.push_back({"ui", 11});
+
+  TestCase& frames = suite.add("three_frames", "three frames back to back with one configuration",
+                               make_config(8, false, 150, all, 192, 2, 2), "text", 12);
+  frames.configs.assign(3, frames.configs[0]);
+  frames.images = {{"text", 12}, {"ui", 13}, {"gradient", 14}};
+
+  TestCase& junk = suite.add("upper_bits", "random bits above the sample depth are ignored",
+                             make_config(10, false, 176, suite.slices(2), 192, 2, 2), "ui", 15);
+  junk.upper_junk = true;
+
+  // formats
+  suite.add("rgb10_160", "10-bit RGB at 10 bpp",
+            make_config(10, false, 160, suite.slices(3), suite.width(256), 2, 2), "text", 16);
+  suite.add("rgb12_240", "12-bit RGB at 15 bpp",
+            make_config(12, false, 240, suite.slices(2), suite.width(320), 2, 2), "gradient", 17);
+  suite.add("ycbcr8_150", "8-bit YCbCr at a fractional rate",
+            make_config(8, true, 150, suite.slices(4), 192, 2, 2), "ui", 18);
+  suite.add("ycbcr10_200", "10-bit YCbCr at 12.5 bpp",
+            make_config(10, true, 200, suite.slices(2), suite.width(232), 1, 3), "text", 19);
+  suite.add("ycbcr12_288", "12-bit YCbCr at the top rate",
+            make_config(12, true, 288, suite.slices(2), 192, 2, 2), "noise", 20);
+
+  // content
+  hsr::Config pq10 = make_config(10, false, 160, suite.slices(2), suite.width(256), 2, 4);
+  pq10.pq_en = true;
+  suite.add("pq_text_10b", "PQ HDR text with the PQ flatness table", pq10, "pq_text", 21);
+  hsr::Config pq12 = make_config(12, false, 192, suite.slices(2), suite.width(256), 2, 4);
+  pq12.pq_en = true;
+  suite.add("pq_text_12b", "PQ HDR text at 12 bits", pq12, "pq_text", 22);
+  suite.add("ich_thrash_dpcm", "40 alternating colours with the history off",
+            make_config(8, false, 192, suite.slices(2), 192, 2, 4), "ich_thrash", 23);
+
+  // rendered
+  suite.add("testsrc2_8b", "ffmpeg testsrc2 at 8 bits",
+            make_config(8, false, 128, suite.slices(2), suite.width(320), 4, 4), "testsrc2", 24);
+  suite.add("smptehdbars_10b", "ffmpeg smptehdbars at 10 bits",
+            make_config(10, false, 170, suite.slices(2), suite.width(320), 2, 4), "smptehdbars", 25);
+  suite.add("mandelbrot_12b", "ffmpeg mandelbrot at 12 bits",
+            make_config(12, false, 220, suite.slices(2), suite.width(320), 4, 4), "mandelbrot", 26);
+
+  // product line timing
+  // The link starts as soon as the first chunk is complete, as in the latency budget.
+  TestCase& product = suite.add("product_line", "product geometry and line timing, targets checked",
+                                make_config(8, false, 128, all, build.max_slice_width, 4, 4),
+                                "text", 27);
+  product.timing = LineTiming::kProduct;
+  product.link_offset = 0;
+  product.check_targets = true;
+
+  // random
+  std::mt19937 random(2024);
+  for (int i = 0; i < 8; ++i) {
+    char name[32];
+    snprintf(name, sizeof name, "random_%02d", i);
+    const std::string kind = generated_kinds()[random() % generated_kinds().size()];
+    TestCase& test = suite.add(name, "random geometry, rate and format", suite.random_config(random, 4),
+                               kind, 100 + i);
+    test.upper_junk = true;
+    test.backpressure = i % 3 == 2;
+  }
+
+  // BP and ICH
+  auto enable = [](hsr::Config config, bool bp, bool ich) {
+    config.bp_en = bp;
+    config.ich_en = ich;
+    return config;
+  };
+  const hsr::Config base = make_config(8, false, 160, suite.slices(2), suite.width(256), 2, 4);
+  suite.add("bp_text", "block prediction on text", enable(base, true, false), "text", 40);
+  suite.add("ich_ui", "colour history on UI panels", enable(base, false, true), "ui", 41);
+  suite.add("ich_thrash", "33+ alternating colours with the history on", enable(base, true, true),
+            "ich_thrash", 42);
+  suite.add("bp_ich_pq_text", "every mode on PQ HDR text", enable(pq10, true, true), "pq_text", 43);
+  for (int i = 0; i < 2; ++i) {
+    char name[32];
+    snprintf(name, sizeof name, "bp_ich_random_%02d", i);
+    TestCase& test = suite.add(name, "random configuration with every mode",
+                               enable(suite.random_config(random, 4), true, true),
+                               generated_kinds()[random() % generated_kinds().size()], 50 + i);
+    test.backpressure = i == 1;
+  }
+}
+
+// LONG SUITE
+void add_long_suite(SuiteBuilder& suite, const hsr::Build& build) {
+  const int all = build.num_slices;
+  const int full_height = build.num_slices == 8 ? 3840 : 2560;
+
+  TestCase& full = suite.add("full_frame", "a full product frame at product line timing",
+                             make_config(8, false, 128, all, build.max_slice_width, full_height,
+                                         full_height),
+                             "text", 200);
+  full.timing = LineTiming::kProduct;
+
+  suite.add("rate_129_3840", "129/16 bpp over a 3840-line slice row of 192 pixels",
+            make_config(8, false, 129, 1, 192, 3840, 3840), "text", 201)
+      .timing = LineTiming::kProduct;
+
+  suite.add("zero_blanking_product", "product geometry for 64 lines with no blanking",
+            make_config(8, false, 128, all, build.max_slice_width, 64, 64), "text", 203)
+      .check_sustained = true;
+
+  TestCase& stall = suite.add("backpressure_long", "stalls over 64 lines of every slice",
+                              make_config(10, false, 200, all, suite.width(480), 16, 64), "ui", 202);
+  stall.backpressure = true;
+
+  std::mt19937 random(4048);
+  for (int i = 0; i < 16; ++i) {
+    char name[32];
+    snprintf(name, sizeof name, "random_long_%02d", i);
+    TestCase& test = suite.add(name, "random configuration over more lines",
+                               suite.random_config(random, 64),
+                               generated_kinds()[random() % generated_kinds().size()], 300 + i);
+    test.upper_junk = true;
+    test.backpressure = i % 4 == 3;
+    if (i % 4 == 1) test.timing = LineTiming::kProduct;
+  }
+
+  hsr::Config modes = make_config(8, false, 160, all, build.max_slice_width, 8, 32);
+  modes.bp_en = true;
+  modes.ich_en = true;
+  for (const std::string kind : {"text", "ui", "ich_thrash"})
+    suite.add("modes_" + kind, "every mode on a wide frame", modes, kind, 400);
+}
+
+// QUALITY SUITE
+void add_quality_suite(SuiteBuilder& suite, const hsr::Build& build) {
+  struct Point {
+    int depth, bpp;
+  };
+  const Point points[] = {{8, 128}, {8, 192}, {10, 160}, {12, 240}};
+  std::vector<std::string> kinds = generated_kinds();
+  kinds.insert(kinds.end(), {"testsrc2", "smptehdbars", "mandelbrot"});
+  for (const std::string& kind : kinds)
+    for (const Point& point : points) {
+      hsr::Config config = make_config(point.depth, false, point.bpp, build.num_slices,
+                                       build.max_slice_width, 16, 16);
+      config.pq_en = kind == "pq_text";
+      config.bp_en = true;
+      config.ich_en = true;
+      TestCase& test = suite.add("psnr_" + kind + "_" + std::to_string(point.depth) + "b_" +
+                                     std::to_string(point.bpp),
+                                 "RGB PSNR", config, kind, 500);
+      test.timing = LineTiming::kProduct;
+      test.quality = true;
+    }
+}
+
+}  // namespace
+
+std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
+  SuiteBuilder builder(build);
+  if (name == "test") add_test_suite(builder, build);
+  else if (name == "long") add_long_suite(builder, build);
+  else if (name == "quality") add_quality_suite(builder, build);
+  else throw std::invalid_argument("unknown suite " + name);
+  return builder.take();
+}
+
+}  // namespace tb

@@ -1,0 +1,344 @@
+#include "images.h"
+
+#include <sys/wait.h>
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <random>
+#include <sstream>
+#include <stdexcept>
+
+namespace tb {
+
+namespace {
+
+struct Rgb {
+  int r, g, b;
+};
+
+uint64_t pack(const Rgb& colour) {
+  return uint64_t(colour.r) | uint64_t(colour.g) << 12 | uint64_t(colour.b) << 24;
+}
+
+class Canvas {
+ public:
+  Canvas(int width, int height, int bit_depth)
+      : width_(width), height_(height), top_((1 << bit_depth) - 1), pixels_(size_t(width) * height) {}
+
+  // Colours are given at 8 bits and scaled to the depth.
+  Rgb scale(int r, int g, int b) const {
+    return {r * top_ / 255, g * top_ / 255, b * top_ / 255};
+  }
+
+  void set(int x, int y, const Rgb& colour) {
+    if (x < 0 || y < 0 || x >= width_ || y >= height_) return;
+    pixels_[size_t(y) * width_ + x] = colour;
+  }
+
+  void fill(int x0, int y0, int x1, int y1, const Rgb& colour) {
+    for (int y = y0; y < y1; ++y)
+      for (int x = x0; x < x1; ++x) set(x, y, colour);
+  }
+
+  void frame_box(int x0, int y0, int x1, int y1, const Rgb& colour) {
+    fill(x0, y0, x1, y0 + 1, colour);
+    fill(x0, y1 - 1, x1, y1, colour);
+    fill(x0, y0, x0 + 1, y1, colour);
+    fill(x1 - 1, y0, x1, y1, colour);
+  }
+
+  void line(int x0, int y0, int x1, int y1, int thickness, const Rgb& colour) {
+    const int steps = std::max(std::abs(x1 - x0), std::abs(y1 - y0));
+    for (int i = 0; i <= steps; ++i) {
+      const int x = steps ? x0 + (x1 - x0) * i / steps : x0;
+      const int y = steps ? y0 + (y1 - y0) * i / steps : y0;
+      fill(x, y, x + thickness, y + thickness, colour);
+    }
+  }
+
+  int width() const { return width_; }
+  int height() const { return height_; }
+  int top() const { return top_; }
+  const std::vector<Rgb>& pixels() const { return pixels_; }
+  std::vector<Rgb>& pixels() { return pixels_; }
+
+ private:
+  int width_, height_, top_;
+  std::vector<Rgb> pixels_;
+};
+
+// GLYPH STROKES
+void draw_glyphs(Canvas& canvas, std::mt19937& random, const std::vector<Rgb>& inks, int cell_w,
+                 int cell_h) {
+  std::uniform_int_distribution<int> coin(0, 99);
+  for (int top = 1; top + cell_h <= canvas.height() + cell_h / 2; top += cell_h + 2) {
+    for (int left = 2; left + cell_w <= canvas.width(); left += cell_w + 1) {
+      if (coin(random) < 12) continue;
+      const Rgb& ink = inks[random() % inks.size()];
+      const int strokes = 2 + int(random() % 3);
+      for (int s = 0; s < strokes; ++s) {
+        const int x0 = left + int(random() % cell_w), y0 = top + int(random() % cell_h);
+        switch (random() % 4) {
+          case 0: canvas.line(left, y0, left + cell_w - 2, y0, 1, ink); break;
+          case 1: canvas.line(x0, top, x0, top + cell_h - 1, 1 + int(random() % 2), ink); break;
+          case 2: canvas.line(left, top + cell_h - 1, left + cell_w - 2, top, 1, ink); break;
+          default: canvas.line(left, top, left + cell_w - 2, top + cell_h - 1, 1, ink); break;
+        }
+      }
+    }
+  }
+}
+
+void make_text(Canvas& canvas, std::mt19937& random) {
+  canvas.fill(0, 0, canvas.width(), canvas.height(), canvas.scale(250, 250, 245));
+  draw_glyphs(canvas, random, {canvas.scale(20, 20, 30)}, 6, 9);
+}
+
+void make_ui(Canvas& canvas, std::mt19937& random) {
+  canvas.fill(0, 0, canvas.width(), canvas.height(), canvas.scale(45, 48, 54));
+  const std::vector<Rgb> panels = {canvas.scale(230, 230, 230), canvas.scale(60, 120, 200),
+                                   canvas.scale(250, 250, 250), canvas.scale(36, 38, 42)};
+  int y = 0;
+  while (y < canvas.height()) {
+    const int panel_h = 6 + int(random() % 24);
+    int x = 0;
+    while (x < canvas.width()) {
+      const int panel_w = 40 + int(random() % 200);
+      const Rgb& colour = panels[random() % panels.size()];
+      canvas.fill(x + 1, y + 1, x + panel_w - 1, y + panel_h - 1, colour);
+      canvas.frame_box(x, y, x + panel_w, y + panel_h, canvas.scale(120, 120, 128));
+      // icons
+      for (int icon_x = x + 4; icon_x + 12 < x + panel_w && icon_x < x + 60; icon_x += 16) {
+        const Rgb icon = canvas.scale(int(random() % 256), int(random() % 256), int(random() % 256));
+        canvas.fill(icon_x, y + 2, icon_x + 12, y + std::min(panel_h - 2, 14), icon);
+        canvas.line(icon_x + 2, y + 3, icon_x + 9, y + std::min(panel_h - 3, 12), 1,
+                    canvas.scale(255, 255, 255));
+      }
+      x += panel_w;
+    }
+    y += panel_h;
+  }
+}
+
+// PQ code values of a dark background and of dim and bright text, at 10 bits.
+void make_pq_text(Canvas& canvas, std::mt19937& random) {
+  const int scale = canvas.top() + 1;
+  auto level = [&](int code10) { return code10 * scale / 1024; };
+  canvas.fill(0, 0, canvas.width(), canvas.height(), {level(64), level(66), level(70)});
+  for (int y = 0; y < canvas.height(); ++y)
+    for (int x = 0; x < canvas.width(); ++x)
+      if (random() % 16 == 0) canvas.set(x, y, {level(64 + int(random() % 4)), level(66), level(70)});
+  draw_glyphs(canvas, random,
+              {{level(769), level(769), level(769)}, {level(520), level(520), level(510)},
+               {level(300), level(310), level(300)}, {level(860), level(700), level(420)}},
+              7, 10);
+}
+
+void make_gradient(Canvas& canvas) {
+  const int top = canvas.top();
+  for (int y = 0; y < canvas.height(); ++y)
+    for (int x = 0; x < canvas.width(); ++x) {
+      const int along = int(int64_t(top) * x / std::max(1, canvas.width() - 1));
+      const int down = int(int64_t(top) * y / std::max(1, canvas.height() - 1));
+      canvas.set(x, y, {along, (along + down) / 2, top - along});
+    }
+}
+
+void make_noise(Canvas& canvas, std::mt19937& random) {
+  for (Rgb& pixel : canvas.pixels()) {
+    const uint32_t bits = random();
+    pixel = {int(bits & canvas.top()), int((bits >> 10) & canvas.top()),
+             int((random() >> 4) & canvas.top())};
+  }
+}
+
+// Forty colours cycled so that no colour comes back within 32 distinct ones.
+void make_ich_thrash(Canvas& canvas, std::mt19937& random) {
+  std::vector<Rgb> palette;
+  for (int i = 0; i < 40; ++i)
+    palette.push_back(canvas.scale(int(random() % 256), int(random() % 256), int(random() % 256)));
+  for (int y = 0; y < canvas.height(); ++y)
+    for (int x = 0; x < canvas.width(); ++x) canvas.set(x, y, palette[(x + 7 * y) % palette.size()]);
+}
+
+// RENDERED IMAGES
+std::vector<uint8_t> run_capture(const std::string& command, size_t expected) {
+  FILE* pipe = popen(command.c_str(), "r");
+  if (!pipe) throw std::runtime_error("cannot start: " + command);
+  std::vector<uint8_t> data(expected);
+  const size_t got = fread(data.data(), 1, expected, pipe);
+  const int status = pclose(pipe);
+  if (status != 0 || got != expected) {
+    std::ostringstream message;
+    message << "ffmpeg render failed (exit status " << status << ", " << got << " of " << expected
+            << " bytes): " << command;
+    throw std::runtime_error(message.str());
+  }
+  return data;
+}
+
+void render(Canvas& canvas, const std::string& kind, int bit_depth) {
+  const int width = canvas.width(), height = canvas.height();
+  const size_t pixels = size_t(width) * height;
+  std::ostringstream command;
+  command << "ffmpeg -nostdin -v error -f lavfi -i '" << kind << "=size=" << width << "x" << height
+          << ":rate=1' -frames:v 1 -f rawvideo -pix_fmt "
+          << (bit_depth == 8 ? "rgb24" : bit_depth == 10 ? "gbrp10le" : "gbrp12le") << " -";
+
+  if (bit_depth == 8) {
+    const std::vector<uint8_t> data = run_capture(command.str(), pixels * 3);
+    for (size_t i = 0; i < pixels; ++i)
+      canvas.pixels()[i] = {data[3 * i], data[3 * i + 1], data[3 * i + 2]};
+    return;
+  }
+
+  // planes G, B, R, little-endian 16-bit words
+  const std::vector<uint8_t> data = run_capture(command.str(), pixels * 6);
+  auto sample = [&](int plane, size_t i) {
+    const size_t at = 2 * (plane * pixels + i);
+    return int(data[at] | data[at + 1] << 8) & canvas.top();
+  };
+  for (size_t i = 0; i < pixels; ++i) canvas.pixels()[i] = {sample(2, i), sample(0, i), sample(1, i)};
+}
+
+Rgb to_ycbcr(const Rgb& rgb, int top) {
+  const int mid = (top + 1) / 2;
+  const int y = (54 * rgb.r + 183 * rgb.g + 19 * rgb.b + 128) >> 8;
+  const int cb = mid + ((-29 * rgb.r - 99 * rgb.g + 128 * rgb.b + 128 * 256) >> 8) - 128;
+  const int cr = mid + ((128 * rgb.r - 116 * rgb.g - 12 * rgb.b + 128 * 256) >> 8) - 128;
+  return {std::clamp(y, 0, top), std::clamp(cb, 0, top), std::clamp(cr, 0, top)};
+}
+
+// RAW FILES FOR FFMPEG
+void write_raw(const hsr::Frame& frame, int bit_depth, const std::string& path) {
+  std::ofstream out(path, std::ios::binary);
+  if (!out) throw std::runtime_error("cannot write " + path);
+  const int mask = (1 << bit_depth) - 1;
+  const size_t pixels = frame.pix.size();
+  auto field = [&](size_t i, int k) { return int(frame.pix[i] >> (12 * k)) & mask; };
+  if (bit_depth == 8) {
+    std::vector<uint8_t> data(pixels * 3);
+    for (size_t i = 0; i < pixels; ++i)
+      for (int k = 0; k < 3; ++k) data[3 * i + k] = uint8_t(field(i, k));
+    out.write(reinterpret_cast<const char*>(data.data()), std::streamsize(data.size()));
+  } else {
+    const int order[3] = {1, 2, 0};  // planes G, B, R
+    std::vector<uint8_t> data(pixels * 6);
+    for (int plane = 0; plane < 3; ++plane)
+      for (size_t i = 0; i < pixels; ++i) {
+        const int value = field(i, order[plane]);
+        data[2 * (plane * pixels + i)] = uint8_t(value);
+        data[2 * (plane * pixels + i) + 1] = uint8_t(value >> 8);
+      }
+    out.write(reinterpret_cast<const char*>(data.data()), std::streamsize(data.size()));
+  }
+  if (!out) throw std::runtime_error("short write to " + path);
+}
+
+double parse_value(const std::string& text, const std::string& key) {
+  const size_t at = text.find(" " + key + ":");
+  if (at == std::string::npos) throw std::runtime_error("ffmpeg psnr: no field " + key);
+  const size_t begin = at + key.size() + 2;
+  const std::string value = text.substr(begin, text.find(' ', begin) - begin);
+  if (value.rfind("inf", 0) == 0) return INFINITY;
+  return std::stod(value);
+}
+
+double to_psnr(double squared_error, double count, int top) {
+  if (squared_error == 0) return INFINITY;
+  return 10.0 * std::log10(double(top) * top * count / squared_error);
+}
+
+}  // namespace
+
+bool is_rendered(const std::string& kind) {
+  return kind == "testsrc2" || kind == "smptehdbars" || kind == "mandelbrot";
+}
+
+const std::vector<std::string>& generated_kinds() {
+  static const std::vector<std::string> kinds = {"text",     "ui",    "pq_text",
+                                                 "gradient", "noise", "ich_thrash"};
+  return kinds;
+}
+
+hsr::Frame make_image(const ImageSpec& spec, int width, int height, int bit_depth, bool ycbcr) {
+  Canvas canvas(width, height, bit_depth);
+  std::mt19937 random(spec.seed);
+  if (spec.kind == "text") make_text(canvas, random);
+  else if (spec.kind == "ui") make_ui(canvas, random);
+  else if (spec.kind == "pq_text") make_pq_text(canvas, random);
+  else if (spec.kind == "gradient") make_gradient(canvas);
+  else if (spec.kind == "noise") make_noise(canvas, random);
+  else if (spec.kind == "ich_thrash") make_ich_thrash(canvas, random);
+  else if (is_rendered(spec.kind)) render(canvas, spec.kind, bit_depth);
+  else throw std::invalid_argument("unknown image kind " + spec.kind);
+
+  hsr::Frame frame;
+  frame.width = width;
+  frame.height = height;
+  frame.pix.reserve(canvas.pixels().size());
+  for (const Rgb& pixel : canvas.pixels())
+    frame.pix.push_back(pack(ycbcr ? to_ycbcr(pixel, canvas.top()) : pixel));
+  return frame;
+}
+
+void add_upper_junk(hsr::Frame& frame, int bit_depth, uint32_t seed) {
+  if (bit_depth >= 12) return;
+  std::mt19937 random(seed);
+  uint64_t junk_mask = 0;
+  for (int k = 0; k < 3; ++k) junk_mask |= uint64_t(0xfff & ~((1 << bit_depth) - 1)) << (12 * k);
+  for (uint64_t& pixel : frame.pix) pixel |= (uint64_t(random()) << 32 | random()) & junk_mask;
+}
+
+Psnr psnr(const hsr::Frame& source, const hsr::Frame& decoded, int bit_depth) {
+  const int mask = (1 << bit_depth) - 1;
+  double squared[3] = {0, 0, 0};
+  for (size_t i = 0; i < source.pix.size(); ++i)
+    for (int k = 0; k < 3; ++k) {
+      const double error = double(int(source.pix[i] >> (12 * k)) & mask) -
+                           double(int(decoded.pix[i] >> (12 * k)) & mask);
+      squared[k] += error * error;
+    }
+  Psnr result;
+  const double count = double(source.pix.size());
+  for (int k = 0; k < 3; ++k) result.component[k] = to_psnr(squared[k], count, mask);
+  result.average = to_psnr(squared[0] + squared[1] + squared[2], 3 * count, mask);
+  return result;
+}
+
+Psnr ffmpeg_psnr(const hsr::Frame& source, const hsr::Frame& decoded, int bit_depth,
+                 const std::string& workdir) {
+  const std::string source_path = workdir + "/source.raw";
+  const std::string decoded_path = workdir + "/decoded.raw";
+  const std::string log_path = workdir + "/ffmpeg_psnr.log";
+  write_raw(source, bit_depth, source_path);
+  write_raw(decoded, bit_depth, decoded_path);
+
+  const std::string format = bit_depth == 8 ? "rgb24" : bit_depth == 10 ? "gbrp10le" : "gbrp12le";
+  std::ostringstream size;
+  size << source.width << "x" << source.height;
+  const std::string input = " -f rawvideo -pix_fmt " + format + " -s " + size.str() + " -i ";
+  const std::string command = "ffmpeg -nostdin -hide_banner -loglevel info" + input + decoded_path +
+                              input + source_path + " -lavfi psnr -f null - 2> " + log_path;
+  const int status = std::system(command.c_str());
+  if (status != 0) throw std::runtime_error("ffmpeg psnr failed: " + command);
+
+  std::ifstream log(log_path);
+  std::string text, line;
+  while (std::getline(log, line))
+    if (line.find("PSNR r:") != std::string::npos) text = line;
+  if (text.empty()) throw std::runtime_error("ffmpeg psnr: no summary line in " + log_path);
+  text += " ";
+
+  Psnr result;
+  result.component[0] = parse_value(text, "r");
+  result.component[1] = parse_value(text, "g");
+  result.component[2] = parse_value(text, "b");
+  result.average = parse_value(text, "average");
+  return result;
+}
+
+}  // namespace tb

@@ -1,0 +1,172 @@
+#include <sys/stat.h>
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+
+#include "bench.h"
+#include "cases.h"
+#include "hsr_model.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+#if defined(HSR_STANDIN)
+#define HSR_STANDIN_ENC
+#define HSR_STANDIN_DEC
+#endif
+#include "standin.h"
+#ifndef HSR_STANDIN_ENC
+#include "Vhsr_enc.h"
+#endif
+#ifndef HSR_STANDIN_DEC
+#include "Vhsr_dec.h"
+#endif
+
+#ifndef HSR_NUM_SLICES
+#error "HSR_NUM_SLICES, HSR_PIXELS_PER_BEAT and HSR_MAX_SLICE_WIDTH give the build"
+#endif
+
+namespace {
+
+constexpr hsr::Build kBuild{HSR_NUM_SLICES, HSR_PIXELS_PER_BEAT, HSR_MAX_SLICE_WIDTH};
+
+struct Arguments {
+  std::string suite = "test", test, workdir = ".";
+  bool list = false, trace = false;
+  int first_frame = 0;  // triage: drop the frames before this one
+  int link_offset = -1;
+  tb::StandInFaults faults;
+};
+
+Arguments parse(int argc, char** argv) {
+  Arguments arguments;
+  for (int i = 1; i < argc; ++i) {
+    const std::string word = argv[i];
+    auto value = [&]() -> std::string {
+      if (i + 1 >= argc) {
+        fprintf(stderr, "%s needs a value\n", word.c_str());
+        exit(2);
+      }
+      return argv[++i];
+    };
+    if (word == "--suite") arguments.suite = value();
+    else if (word == "--test") arguments.test = value();
+    else if (word == "--workdir") arguments.workdir = value();
+    else if (word == "--list") arguments.list = true;
+    else if (word == "--trace") arguments.trace = true;
+    else if (word == "--first-frame") arguments.first_frame = std::stoi(value());
+    else if (word == "--link-offset") arguments.link_offset = std::stoi(value());
+    else if (word == "--inject-chunk") arguments.faults.chunk_beat = std::stol(value());
+    else if (word == "--inject-pixel") arguments.faults.pixel_beat = std::stol(value());
+    else if (word[0] == '+') continue;  // plusargs go to Verilator
+    else {
+      fprintf(stderr, "unknown argument %s\n", word.c_str());
+      exit(2);
+    }
+  }
+  return arguments;
+}
+
+void describe(const tb::TestCase& test) {
+  printf("TEST %s: %s\n", test.name.c_str(), test.purpose.c_str());
+  for (size_t f = 0; f < test.configs.size(); ++f) {
+    const hsr::Config& c = test.configs[f];
+    printf("frame %zu: %s %d-bit, bpp_x16 %d, %d x %d slices, slice height %d, frame height %d, pq %d bp %d ich %d, "
+           "image %s seed %u%s%s\n",
+           f, c.ycbcr ? "YCbCr" : "RGB", c.bit_depth, c.bpp_x16, c.slices, c.slice_width, c.slice_height,
+           c.frame_height, c.pq_en, c.bp_en, c.ich_en, test.images[f].kind.c_str(), test.images[f].seed,
+           test.backpressure ? ", backpressure" : "",
+           test.timing == tb::LineTiming::kProduct ? ", product line timing" : ", zero blanking");
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  const Arguments arguments = parse(argc, argv);
+  std::vector<tb::TestCase> tests;
+  try {
+    tests = tb::suite(arguments.suite, kBuild);
+  } catch (const std::exception& caught) {
+    fprintf(stderr, "%s\n", caught.what());
+    return 2;
+  }
+
+  if (arguments.list) {
+    for (const tb::TestCase& test : tests)
+      printf("%s%s\n", test.name.c_str(), test.known_failure ? " known_failure" : "");
+    return 0;
+  }
+
+  tb::TestCase* chosen = nullptr;
+  for (tb::TestCase& test : tests)
+    if (test.name == arguments.test) chosen = &test;
+  if (!chosen) {
+    fprintf(stderr, "no test '%s' in suite %s\n", arguments.test.c_str(), arguments.suite.c_str());
+    return 2;
+  }
+  if (arguments.link_offset >= 0) chosen->link_offset = arguments.link_offset;
+  if (arguments.first_frame > 0) {
+    if (arguments.first_frame >= int(chosen->configs.size())) {
+      fprintf(stderr, "test %s has only %zu frames\n", chosen->name.c_str(), chosen->configs.size());
+      return 2;
+    }
+    chosen->configs.erase(chosen->configs.begin(), chosen->configs.begin() + arguments.first_frame);
+    chosen->images.erase(chosen->images.begin(), chosen->images.begin() + arguments.first_frame);
+  }
+  mkdir(arguments.workdir.c_str(), 0755);
+  describe(*chosen);
+  fflush(stdout);
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->errorLimit(1000000);
+
+  bool pass = false;
+  std::string first_error;
+  try {
+#ifdef HSR_STANDIN_ENC
+    tb::StandInEncoder<HSR_PIXELS_PER_BEAT> enc(kBuild, arguments.faults);
+#else
+    auto enc_model = std::make_unique<Vhsr_enc>(context.get(), "enc");
+    Vhsr_enc& enc = *enc_model;
+#endif
+#ifdef HSR_STANDIN_DEC
+    tb::StandInDecoder<HSR_PIXELS_PER_BEAT> dec(kBuild, arguments.faults);
+#else
+    auto dec_model = std::make_unique<Vhsr_dec>(context.get(), "dec");
+    Vhsr_dec& dec = *dec_model;
+#endif
+    tb::Bench<std::remove_reference_t<decltype(enc)>, std::remove_reference_t<decltype(dec)>> bench(
+        enc, dec, kBuild, *chosen, arguments.workdir, context.get());
+    if (arguments.trace) bench.trace();
+#ifdef HSR_STANDIN_ENC
+    bench.skip_link_bound();
+#endif
+    pass = bench.run();
+    if (!bench.errors().empty()) first_error = bench.errors().front();
+    if (!bench.first_data_error().empty() && bench.first_data_error() != first_error)
+      first_error += "; first data difference: " + bench.first_data_error();
+#ifndef HSR_STANDIN_ENC
+    enc_model->final();
+#endif
+#ifndef HSR_STANDIN_DEC
+    dec_model->final();
+#endif
+  } catch (const std::exception& caught) {
+    pass = false;
+    first_error = std::string("exception: ") + caught.what();
+  }
+
+#if VM_COVERAGE
+  context->coveragep()->write((arguments.workdir + "/coverage.dat").c_str());
+#endif
+
+  if (pass) printf("RESULT PASS %s\n", chosen->name.c_str());
+  else printf("RESULT FAIL %s: %s\n", chosen->name.c_str(), first_error.c_str());
+  return pass ? 0 : 1;
+}
