@@ -1,0 +1,28 @@
+# FORMAL
+# One SymbiYosys run per proof and task. A run passes only when sby reports PASS, so a failed,
+# undecided or timed-out proof fails the target.
+SBY ?= sby
+FORMAL_DIR ?= $(BUILD_DIR)/formal
+FORMAL_TIMEOUT ?= 420
+
+FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance ich.history ich.order fifo
+
+formal_sby = formal/hsr_$(firstword $(subst ., ,$(1))).sby
+formal_task = $(word 2,$(subst ., ,$(1)))
+
+.PHONY: formal $(addprefix formal.,$(FORMAL_RUNS))
+
+formal: $(addprefix formal.,$(FORMAL_RUNS))
+
+$(addprefix formal.,$(FORMAL_RUNS)): formal.%:
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* $(call formal_sby,$*) $(call formal_task,$*) \
+	  > $(FORMAL_DIR)/$*.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_DIR)/$*.log; then \
+	  echo "PASS  formal $* ($${seconds} s)"; \
+	else \
+	  grep -E 'summary|ERROR' $(FORMAL_DIR)/$*.log | tail -n 8; \
+	  echo "FAIL  formal $* (exit $$status, $${seconds} s, log $(FORMAL_DIR)/$*.log)"; exit 1; \
+	fi

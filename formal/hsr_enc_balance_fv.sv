@@ -1,0 +1,203 @@
+// Proof harness of the balance FIFO: occupancy within capacity, bit order and zero padding.
+module hsr_enc_balance_fv
+  import hsr_pkg::*;
+#(
+    parameter int unsigned ELEM_W = 80,
+    parameter int unsigned DEPTH  = 4,   // words
+    parameter int unsigned LEN_MAX = 73  // longest element
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  elem_valid,
+    input logic [    ELEM_W-1:0] elem_bits,
+    input logic [ELEM_LEN_W-1:0] elem_len,
+    input logic                  elem_line_last,
+    input logic [           1:0] word_pop,
+    input logic                  line_done
+);
+
+  localparam int unsigned WORD_W = MUX_WORD_W;
+  localparam int unsigned BITS_W = 16;  // bit positions and occupancy
+  localparam int unsigned PREFETCH = 3;
+
+  // RESET
+  logic fv_first = 1'b1;
+
+  always_ff @(posedge clk) fv_first <= 1'b0;
+
+  always_comb begin
+    if (fv_first) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // UNIT
+  logic [1:0] word_ready;
+  logic [1:0][WORD_W-1:0] word_data;
+
+  hsr_enc_balance #(
+      .ELEM_W(ELEM_W),
+      .DEPTH (DEPTH)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .elem_valid    (elem_valid),
+      .elem_bits     (elem_bits),
+      .elem_len      (elem_len),
+      .elem_line_last(elem_line_last),
+      .word_ready    (word_ready),
+      .word_data     (word_data),
+      .word_pop      (word_pop),
+      .line_done     (line_done)
+  );
+
+  // OCCUPANCY
+  // Bits held, counting the zero fill of a line's last word from the element that ends the line.
+  logic [BITS_W-1:0] push_offset;  // bits of the current line modulo 48
+  logic [BITS_W-1:0] push_fill;
+  logic [BITS_W-1:0] held_bits;
+  logic [BITS_W-1:0] held_next;
+  logic [BITS_W-1:0] offset_sum;
+  logic [BITS_W-1:0] offset_word;  // offset_sum modulo 48
+  logic [       1:0] data_pop;  // popped words that carry data, not zero-mode reads
+  logic [       1:0] elem_recent;  // elements in the last two cycles
+
+  assign offset_sum = push_offset + BITS_W'(elem_len);
+  assign offset_word = (offset_sum >= BITS_W'(2 * WORD_W)) ? offset_sum - BITS_W'(2 * WORD_W)
+                     : (offset_sum >= BITS_W'(WORD_W)) ? offset_sum - BITS_W'(WORD_W) : offset_sum;
+  assign push_fill = (elem_line_last && offset_word != '0) ? BITS_W'(WORD_W) - offset_word : '0;
+  assign data_pop = u_dut.zero_mode ? 2'd0 : 2'(u_dut.prefetch_pop);
+  assign held_next = held_bits + (elem_valid ? BITS_W'(elem_len) + push_fill : '0)
+                   - BITS_W'(WORD_W) * BITS_W'(data_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_offset <= '0;
+      held_bits   <= '0;
+      elem_recent <= '0;
+    end else begin
+      if (elem_valid) push_offset <= elem_line_last ? '0 : offset_word;
+      held_bits   <= held_next;
+      elem_recent <= {elem_recent[0], elem_valid};
+    end
+  end
+
+  // ENVIRONMENT
+  // The coder sends one element per group, groups are at least three cycles apart, and it keeps
+  // its bits within the capacity. The model pops only ready words and ends a line after its
+  // last word.
+  always_comb begin
+    if (!fv_first) begin
+      assume (!elem_valid || (elem_len >= 1 && elem_len <= ELEM_LEN_W'(LEN_MAX)));
+      assume (!elem_valid || elem_recent == '0);
+      assume (!elem_valid || 32'(held_bits) + 32'(elem_len) + 32'(push_fill) <= DEPTH * WORD_W);
+      assume (word_pop <= word_ready);
+      assume (!line_done || u_dut.zero_mode || u_dut.popped_last);
+    end
+  end
+
+  // Element bits below the length are zero.
+  always_comb begin
+    for (int bit_index = 0; bit_index < ELEM_W; bit_index++) begin
+      if (ELEM_W - bit_index > 32'(elem_len)) assume (!elem_valid || !elem_bits[bit_index]);
+    end
+  end
+
+  // CAPACITY PROPERTIES
+  a_ram_room :
+  assert property (@(posedge clk) !(rst_n && u_dut.wr_en) || 32'(u_dut.ram_count) < DEPTH);
+
+  a_ram_address :
+  assert property (@(posedge clk) !(rst_n && u_dut.wr_en && u_dut.rd_en) || u_dut.wr_ptr != u_dut.rd_ptr);
+
+  a_ram_count :
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.ram_count) <= DEPTH);
+
+  a_ram_not_empty :
+  assert property (@(posedge clk) !(rst_n && u_dut.rd_en) || u_dut.ram_count != '0);
+
+  a_prefetch_room :
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.count_after_pop) + 32'(u_dut.landing) <= PREFETCH);
+
+  a_accumulator_room :
+  assert property (@(posedge clk)
+      !(rst_n && elem_valid) || (32'(u_dut.bits_after_write) < WORD_W && !u_dut.flush_after_write));
+
+  a_pop_ready :
+  assert property (@(posedge clk) !rst_n || u_dut.prefetch_pop <= u_dut.prefetch_count);
+
+  // BIT ORDER
+  // The bit pushed at a chosen position of line 0 or 1 is popped at that position, and
+  // positions past the line's data read zero. Line counts stop at 2.
+  logic [BITS_W-1:0] track_pos;  // held without reset: any position and line
+  logic [       1:0] track_line;
+  logic [       1:0] push_line;
+  logic [       1:0] pop_line;
+  logic [BITS_W-1:0] push_pos;
+  logic [BITS_W-1:0] pop_pos;
+  logic              track_seen;
+  logic              track_value;
+  logic              line_pushed;  // the tracked line's last element is in
+  logic              track_hit;
+  logic [BITS_W-1:0] hit_offset;
+  logic              pop_hit0;
+  logic              pop_hit1;
+  logic              pop_bit0;
+  logic              pop_bit1;
+  logic              expect_bit;
+
+  always_ff @(posedge clk) begin
+    track_pos  <= track_pos;
+    track_line <= track_line;
+  end
+
+  always_comb assume (track_line < 2'd2);
+
+  assign track_hit = elem_valid && push_line == track_line && !line_pushed
+                   && track_pos >= push_pos && track_pos < push_pos + BITS_W'(elem_len);
+  assign hit_offset = track_pos - push_pos;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_line   <= '0;
+      push_pos    <= '0;
+      track_seen  <= 1'b0;
+      line_pushed <= 1'b0;
+    end else if (elem_valid) begin
+      push_pos <= elem_line_last ? '0 : push_pos + BITS_W'(elem_len);
+      if (elem_line_last && push_line != 2'd2) push_line <= push_line + 1'b1;
+      if (track_hit) track_seen <= 1'b1;
+      if (elem_line_last && push_line == track_line) line_pushed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_hit) track_value <= elem_bits[ELEM_W-1-hit_offset];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_line <= '0;
+      pop_pos  <= '0;
+    end else if (line_done) begin
+      if (pop_line != 2'd2) pop_line <= pop_line + 1'b1;
+      pop_pos  <= '0;
+    end else begin
+      pop_pos <= pop_pos + BITS_W'(WORD_W) * BITS_W'(word_pop);
+    end
+  end
+
+  assign pop_hit0 = word_pop != '0 && pop_line == track_line
+                  && track_pos >= pop_pos && track_pos < pop_pos + BITS_W'(WORD_W);
+  assign pop_hit1 = word_pop == 2'd2 && pop_line == track_line
+                  && track_pos >= pop_pos + BITS_W'(WORD_W) && track_pos < pop_pos + BITS_W'(2 * WORD_W);
+  assign pop_bit0 = word_data[0][WORD_W-1-(track_pos-pop_pos)];
+  assign pop_bit1 = word_data[1][2*WORD_W-1-(track_pos-pop_pos)];
+  assign expect_bit = track_seen ? track_value : 1'b0;
+
+  a_order_first :
+  assert property (@(posedge clk) !(rst_n && pop_hit0) || (track_seen || line_pushed) && pop_bit0 == expect_bit);
+
+  a_order_second :
+  assert property (@(posedge clk) !(rst_n && pop_hit1) || (track_seen || line_pushed) && pop_bit1 == expect_bit);
+
+endmodule
