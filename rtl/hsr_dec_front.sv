@@ -46,6 +46,7 @@ module hsr_dec_front
   } state_e;
 
   state_e state;
+  logic report_cycle;  // state is ST_REPORT, as a flop of its own for the stuffing path
   hsr_cfg_t cfg;
 
   // LINE STATE
@@ -72,6 +73,7 @@ module hsr_dec_front
   logic [NUM_SUBSTREAMS-1:0][FUNNEL_W-1:0] funnel_head;
   logic [NUM_SUBSTREAMS-1:0][FILL_W-1:0] funnel_fill;
   logic [NUM_SUBSTREAMS-1:0][1:0] word_need;
+  logic [NUM_SUBSTREAMS-1:0][FILL_W-1:0] funnel_rest;
   logic [NUM_SUBSTREAMS-1:0][1:0][MUX_WORD_W-1:0] funnel_words;
   logic [WORDS_OUT-1:0][MUX_WORD_W-1:0] words;
   logic [4:0] words_avail;
@@ -125,7 +127,8 @@ module hsr_dec_front
   logic rc_report_en;
   logic [GROUP_BITS_W-1:0] rc_report_con;
   logic [STUFF_W-1:0] rc_report_stuff;
-  logic [STUFF_W-1:0] stuff_third;
+  logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] stuff_share;
+  logic stuff_load;
 
   // COMMIT CONDITIONS
   logic last_group;
@@ -260,6 +263,15 @@ module hsr_dec_front
     end
   end
 
+  // ST_REPORT always follows ST_PARSE and nothing else.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_cycle <= 1'b0;
+    end else begin
+      report_cycle <= (state == ST_PARSE);
+    end
+  end
+
   function automatic logic [LINE_BITS_W-1:0] start_bits(
       input logic [FULL_W-1:0] model_size, input logic [FULL_W-1:0] init_offset,
       input logic [9:0] flush_bound, input logic [FULL_W-1:0] start_extra,
@@ -275,7 +287,7 @@ module hsr_dec_front
   assign fetch_en     = (state == ST_SETUP) || (state == ST_WAIT) || (state == ST_COMMIT) || (state == ST_PARSE) ||
       (state == ST_REPORT);
   assign funnel_clear = (state == ST_WAIT);
-  assign consume_en = (state == ST_REPORT) && !error_s1;
+  assign consume_en = report_cycle && !error_s1;
   assign refill_en = commit_next;
 
   // WORDS
@@ -329,10 +341,13 @@ module hsr_dec_front
         .lmax       (cfg.lmax[ss]),
         .consume_en (consume_en),
         .consume_len(content_len_s1[ss]),
+        .stuff_load (stuff_load),
+        .stuff_next (stuff_share[ss]),
         .refill_en  (refill_en),
         .stuff_len  (stuff_s2[ss]),
         .words      (funnel_words[ss]),
         .word_need  (word_need[ss]),
+        .rest       (funnel_rest[ss]),
         .head       (funnel_head[ss]),
         .fill       (funnel_fill[ss])
     );
@@ -344,8 +359,8 @@ module hsr_dec_front
   assign rc_decide_flat = !rc_drain && !line_first_commit && (mode_s1 != MODE_COARSE) && flat_s1;
   // A group in error is still reported, with no content, so that the rate
   // model holds no group between decision and report when the line is dropped.
-  assign rc_report_en = (state == ST_REPORT) || (rc_drain && rc_drain_report);
-  assign rc_report_con  = (error_s1 || state != ST_REPORT) ? '0 : GROUP_BITS_W'(content_len_s1[0]) +
+  assign rc_report_en = report_cycle || (rc_drain && rc_drain_report);
+  assign rc_report_con  = (error_s1 || !report_cycle) ? '0 : GROUP_BITS_W'(content_len_s1[0]) +
       GROUP_BITS_W'(content_len_s1[1]) + GROUP_BITS_W'(content_len_s1[2]);
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -392,8 +407,24 @@ module hsr_dec_front
     end
   end
 
-  // floor(u / 3) as (u x 43) >> 7, exact for u below 128.
-  assign stuff_third = STUFF_W'((13'(rc_report_stuff) * 13'd43) >> 7);
+  // STUFFING SPLIT
+  // Substreams 1 and 2 take floor(u / 3) each and substream 0 the rest, read from a table of
+  // the 64 values so that the split adds no arithmetic behind the rate model.
+  typedef logic [2**STUFF_W-1:0][NUM_SUBSTREAMS-1:0][STUFF_W-1:0] stuff_table_t;
+
+  function automatic stuff_table_t stuff_split_table();
+    for (int total = 0; total < 2 ** STUFF_W; total++) begin
+      stuff_split_table[total][0] = STUFF_W'(total - 2 * (total / 3));
+      stuff_split_table[total][1] = STUFF_W'(total / 3);
+      stuff_split_table[total][2] = STUFF_W'(total / 3);
+    end
+  endfunction
+
+  localparam stuff_table_t STUFF_SPLIT = stuff_split_table();
+
+  // The funnels take the share with the content drop, or zero at the line start.
+  assign stuff_load  = (state == ST_WAIT) || report_cycle;
+  assign stuff_share = (report_cycle && !error_s1) ? STUFF_SPLIT[rc_report_stuff] : '0;
 
   // DECISION
   always_ff @(posedge clk or negedge rst_n) begin
@@ -490,11 +521,16 @@ module hsr_dec_front
   // SUFFIXES AND STUFFING
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      stuff_s2 <= '0;
+    end else if (stuff_load) begin
+      stuff_s2 <= stuff_share;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       suffix_s2    <= '0;
       ich_index_s2 <= '0;
-      stuff_s2     <= '0;
-    end else if (state == ST_WAIT) begin
-      stuff_s2 <= '0;
     end else if (state == ST_REPORT) begin
       for (int ss = 0; ss < NUM_SUBSTREAMS; ss++) begin
         logic [5:0] start;
@@ -512,13 +548,6 @@ module hsr_dec_front
       ich_index_s2[0] <= funnel_head[0][FUNNEL_W-4-:ICH_INDEX_W];
       ich_index_s2[1] <= funnel_head[1][FUNNEL_W-1-:ICH_INDEX_W];
       ich_index_s2[2] <= funnel_head[2][FUNNEL_W-1-:ICH_INDEX_W];
-      if (error_s1) begin
-        stuff_s2 <= '0;
-      end else begin
-        stuff_s2[0] <= rc_report_stuff - STUFF_W'({stuff_third, 1'b0});
-        stuff_s2[1] <= stuff_third;
-        stuff_s2[2] <= stuff_third;
-      end
     end
   end
 

@@ -23,6 +23,11 @@ module hsr_dec_front_chk
     input logic       [NUM_SUBSTREAMS-1:0][           7:0] funnel_fill,
     input logic                                            refill_en,
     input logic       [NUM_SUBSTREAMS-1:0][   STUFF_W-1:0] stuff_len,
+    input logic       [NUM_SUBSTREAMS-1:0][           7:0] funnel_rest,
+    input logic       [NUM_SUBSTREAMS-1:0][           1:0] word_need,
+    input logic       [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] lmax,
+    input logic                                            commit_state,
+    input logic                                            report_cycle_exact,
     input logic       [               4:0]                 words_avail,
     input logic                                            word_wait,
     input logic                                            rc_line_start,
@@ -33,6 +38,32 @@ module hsr_dec_front_chk
   /* verilator lint_off SYNCASYNCNET */
 
   int unsigned word_wait_cycles;
+
+  report_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) report_cycle_exact);
+
+  // REGISTERED REQUEST MODEL
+  // Each funnel registers its fill after the stuffing and its word request; in the commit state
+  // they must equal the direct forms.
+  for (genvar ss = 0; ss < NUM_SUBSTREAMS; ss++) begin : g_request
+    logic [7:0] chk_rest;
+    logic [1:0] chk_need;
+
+    always_comb begin
+      chk_rest = funnel_fill[ss] - 8'(stuff_len[ss]);
+      chk_need = 2'd0;
+      if (chk_rest < 8'(lmax[ss])) begin
+        chk_need = 2'd1;
+        if (chk_rest + 8'(MUX_WORD_W) < 8'(lmax[ss])) chk_need = 2'd2;
+      end
+    end
+
+    rest_a :
+    assert property (@(posedge clk) disable iff (!rst_n) funnel_rest[ss] == chk_rest);
+
+    word_need_a :
+    assert property (@(posedge clk) disable iff (!rst_n) commit_state |-> word_need[ss] == chk_need);
+  end
 
   // GROUP STREAM
   grp_hold_a :
@@ -101,29 +132,34 @@ module hsr_dec_front_chk
 endmodule
 
 bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .grp_valid      (grp_valid),
-    .grp_ready      (grp_ready),
-    .grp            (grp),
-    .chunk_valid    (chunk_valid),
-    .chunk_done     (chunk_done),
-    .beat_req       (beat_req),
-    .beat_avail     (beat_avail),
-    .fifo_push      (fifo_push),
-    .fifo_full      (fifo_full),
-    .fifo_count     (fifo_count),
-    .rc_decide_en   (rc_decide_en),
-    .rc_decide_ready(rc_decide_ready),
-    .rc_report_en   (rc_report_en),
-    .parse_valid    (state == ST_PARSE),
-    .parse_error    (parse_error),
-    .parse_len      (parse_len),
-    .funnel_fill    (funnel_fill),
-    .refill_en      (refill_en),
-    .stuff_len      (stuff_s2),
-    .words_avail    (words_avail),
-    .word_wait      (word_wait),
-    .rc_line_start  (rc_line_start),
-    .rc_drain       (rc_drain)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .grp_valid         (grp_valid),
+    .grp_ready         (grp_ready),
+    .grp               (grp),
+    .chunk_valid       (chunk_valid),
+    .chunk_done        (chunk_done),
+    .beat_req          (beat_req),
+    .beat_avail        (beat_avail),
+    .fifo_push         (fifo_push),
+    .fifo_full         (fifo_full),
+    .fifo_count        (fifo_count),
+    .rc_decide_en      (rc_decide_en),
+    .rc_decide_ready   (rc_decide_ready),
+    .rc_report_en      (rc_report_en),
+    .parse_valid       (state == ST_PARSE),
+    .parse_error       (parse_error),
+    .parse_len         (parse_len),
+    .funnel_fill       (funnel_fill),
+    .refill_en         (refill_en),
+    .stuff_len         (stuff_s2),
+    .funnel_rest       (funnel_rest),
+    .word_need         (word_need),
+    .lmax              (cfg.lmax),
+    .commit_state      (state == ST_COMMIT),
+    .report_cycle_exact(report_cycle == (state == ST_REPORT)),
+    .words_avail       (words_avail),
+    .word_wait         (word_wait),
+    .rc_line_start     (rc_line_start),
+    .rc_drain          (rc_drain)
 );

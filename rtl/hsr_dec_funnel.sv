@@ -12,32 +12,66 @@ module hsr_dec_funnel
     // drop the content of the parsed element
     input  logic                                  consume_en,
     input  logic [ELEM_LEN_W-1:0]                 consume_len,
+    // stuffing share, loaded with the content drop or the line start
+    input  logic                                  stuff_load,
+    input  logic [   STUFF_W-1:0]                 stuff_next,
     // drop the stuffing share, then request words up to Lmax
     input  logic                                  refill_en,
     input  logic [   STUFF_W-1:0]                 stuff_len,
     input  logic [           1:0][MUX_WORD_W-1:0] words,        // words[0] first
     output logic [           1:0]                 word_need,
+    output logic [    FILL_W-1:0]                 rest,         // fill - stuff_len
     output logic [  FUNNEL_W-1:0]                 head,
     output logic [    FILL_W-1:0]                 fill
 );
 
-  logic [  FILL_W-1:0] rest;
-  logic [FUNNEL_W-1:0] appended;
-  logic [FUNNEL_W-1:0] refill_head;
-  logic [  FILL_W-1:0] refill_fill;
+  logic        [FUNNEL_W-1:0] appended;
+  logic        [FUNNEL_W-1:0] refill_head;
+  logic        [  FILL_W-1:0] refill_fill;
+  logic        [  FILL_W-1:0] fill_next;
+  logic        [         1:0] word_need_next;
+  logic        [ STUFF_W-1:0] stuff_after;
+  logic signed [  FILL_W+1:0] need_one_edge;  // fill_next - lmax
+  logic signed [  FILL_W+1:0] need_two_edge;  // fill_next + 48 - lmax
 
   // REQUEST MODEL
-  assign rest = fill - FILL_W'(stuff_len);
-
+  // The words that the fill after the stuffing asks for are registered with every change of fill
+  // or stuffing, so that the refill starts at flops. The stuffing share arrives late, so
+  // the request compares it alone against bounds formed from the fill: rest < lmax can only hold
+  // without a wrap (a wrapped rest is at least 193, above any lmax), which gives s <= fill and
+  // s > fill - lmax, and the second word needs s > fill + 48 - lmax as well.
   always_comb begin
-    word_need = 2'd0;
-    if (rest < FILL_W'(lmax)) begin
-      word_need = 2'd1;
-      if (rest + FILL_W'(MUX_WORD_W) < FILL_W'(lmax)) begin
-        word_need = 2'd2;
+    if (clear) begin
+      fill_next = '0;
+    end else if (consume_en) begin
+      fill_next = fill - FILL_W'(consume_len);
+    end else if (refill_en) begin
+      fill_next = refill_fill;
+    end else begin
+      fill_next = fill;
+    end
+    stuff_after = stuff_load ? stuff_next : stuff_len;
+    need_one_edge = signed'({2'b0, fill_next}) - signed'((FILL_W + 2)'(lmax));
+    need_two_edge = need_one_edge + signed'((FILL_W + 2)'(MUX_WORD_W));
+    word_need_next = 2'd0;
+    if ((FILL_W'(stuff_after) <= fill_next) &&
+        (signed'((FILL_W + 2)'(stuff_after)) > need_one_edge)) begin
+      word_need_next = 2'd1;
+      if (signed'((FILL_W + 2)'(stuff_after)) > need_two_edge) begin
+        word_need_next = 2'd2;
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_need <= '0;
+    end else begin
+      word_need <= word_need_next;
+    end
+  end
+
+  assign rest = fill - FILL_W'(stuff_len);
 
   always_comb begin
     case (word_need)
@@ -55,15 +89,15 @@ module hsr_dec_funnel
     if (!rst_n) begin
       head <= '0;
       fill <= '0;
-    end else if (clear) begin
-      head <= '0;
-      fill <= '0;
-    end else if (consume_en) begin
-      head <= head << consume_len;
-      fill <= fill - FILL_W'(consume_len);
-    end else if (refill_en) begin
-      head <= refill_head;
-      fill <= refill_fill;
+    end else begin
+      fill <= fill_next;
+      if (clear) begin
+        head <= '0;
+      end else if (consume_en) begin
+        head <= head << consume_len;
+      end else if (refill_en) begin
+        head <= refill_head;
+      end
     end
   end
 

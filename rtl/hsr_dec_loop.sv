@@ -84,7 +84,9 @@ module hsr_dec_loop
 
       left_rec = clamp_sum(sum_t'(rec_q[k]) + sum_t'(signed'(in_dq[k])), comp_max[k]);
       blend_rec = clamp_sum(sum_t'(rec_q[k]) + sum_t'(signed'(in_bc_dq[k])), comp_max[k]);
-      far_rec = clamp_sum(sum_t'(far_comp[k]) + sum_t'(signed'(in_dq[k])), comp_max[k]);
+      // Written as ~(~a - b), which equals a + b, so that synthesis keeps this add apart from
+      // the one of left_rec instead of sharing it behind in_use_far.
+      far_rec = clamp_sum(~(~sum_t'(far_comp[k]) - sum_t'(signed'(in_dq[k]))), comp_max[k]);
 
       c_ge_a = in_above_left[k] >= rec_q[k];
       c_le_a = in_above_left[k] <= rec_q[k];

@@ -26,27 +26,66 @@ module hsr_dec_ssdec
   localparam int unsigned ICH_HEADER = 3;
   localparam int unsigned COARSE_LEN = 6;
 
-  logic        [4:0] ones_dpcm;
-  logic        [4:0] ones_bp;
-  logic        [4:0] ones;
-  logic signed [5:0] delta;
-  logic signed [5:0] size_signed;
-  logic              size_bad;
-  logic              coarse_bad;
+  typedef logic [PREFIX_WIN:0][ELEM_LEN_W-1:0] len_table_t;
+  typedef logic [PREFIX_WIN:0][5:0] delta_table_t;
 
-  function automatic logic [4:0] leading_ones(input logic [PREFIX_WIN-1:0] bits);
-    logic [4:0] count;
-    logic       stop;
-    count = '0;
-    stop  = 1'b0;
-    for (int i = PREFIX_WIN - 1; i >= 0; i--) begin
-      if (!stop && bits[i]) begin
-        count = count + 1'b1;
+  // z + 3 delta(z) by prefix count, so that the element length is one add after the count
+  function automatic len_table_t prefix_len_table();
+    for (int z = 0; z <= PREFIX_WIN; z++) begin
+      if (z[0]) begin
+        prefix_len_table[z] = ELEM_LEN_W'(z - 3 * ((z + 1) >> 1));
       end else begin
-        stop = 1'b1;
+        prefix_len_table[z] = ELEM_LEN_W'(z + 3 * (z >> 1));
       end
     end
-    return count;
+  endfunction
+
+  // An odd count is a negative difference.
+  function automatic delta_table_t prefix_delta_table();
+    for (int z = 0; z <= PREFIX_WIN; z++) begin
+      prefix_delta_table[z] = z[0] ? 6'(-((z + 1) >> 1)) : 6'(z >> 1);
+    end
+  endfunction
+
+  localparam len_table_t PREFIX_LEN = prefix_len_table();
+  localparam delta_table_t PREFIX_DELTA = prefix_delta_table();
+
+  typedef struct packed {
+    logic [4:0]            ones;
+    logic [ELEM_LEN_W-1:0] len;   // z + 3 delta(z)
+  } prefix_t;
+
+  prefix_t                      prefix_dpcm;
+  prefix_t                      prefix_bp;
+  logic        [           4:0] ones;
+  logic signed [           5:0] delta;
+  logic signed [           5:0] size_signed;
+  logic                         size_bad;
+  logic                         coarse_bad;
+  logic        [ELEM_LEN_W-1:0] len_base;  // 1 + 3 pred_size
+  logic        [ELEM_LEN_W-1:0] len_dpcm;
+  logic        [ELEM_LEN_W-1:0] len_bp;
+
+  // The first zero is found by a prefix AND and encoded as an OR of constants, so neither the
+  // count nor its length term waits on a chain of increments.
+  function automatic prefix_t prefix_decode(input logic [PREFIX_WIN-1:0] bits);
+    logic [PREFIX_WIN-1:0] first_zero;
+    prefix_t result;
+    for (int i = 0; i < PREFIX_WIN; i++) begin
+      first_zero[i] = !bits[i] && (&(bits | PREFIX_WIN'((64'(1) << (i + 1)) - 1)));
+    end
+    if (&bits) begin
+      result = '{ones: 5'(PREFIX_WIN), len: PREFIX_LEN[PREFIX_WIN]};
+    end else begin
+      result = '0;
+    end
+    for (int i = 0; i < PREFIX_WIN; i++) begin
+      if (first_zero[i]) begin
+        result.ones = result.ones | 5'(PREFIX_WIN - 1 - i);
+        result.len  = result.len | PREFIX_LEN[PREFIX_WIN-1-i];
+      end
+    end
+    return result;
   endfunction
 
   // HEADER
@@ -76,16 +115,19 @@ module hsr_dec_ssdec
   end
 
   // PREFIX
-  // Both header lengths are counted in parallel and selected late.
-  assign ones_dpcm = leading_ones(head[HEAD_W-1-(HEADER?DPCM_HEADER : 0)-:PREFIX_WIN]);
-  assign ones_bp = HEADER ? leading_ones(head[HEAD_W-1-BP_HEADER-:PREFIX_WIN]) : ones_dpcm;
-  assign ones = (mode == MODE_BP) ? ones_bp : ones_dpcm;
+  // Both header lengths are decoded in parallel and selected late.
+  assign prefix_dpcm = prefix_decode(head[HEAD_W-1-(HEADER?DPCM_HEADER : 0)-:PREFIX_WIN]);
+  assign prefix_bp = HEADER ? prefix_decode(head[HEAD_W-1-BP_HEADER-:PREFIX_WIN]) : prefix_dpcm;
+  assign ones = (mode == MODE_BP) ? prefix_bp.ones : prefix_dpcm.ones;
 
-  // An odd count is a negative difference.
-  assign delta = ones[0] ? -signed'(6'((ones + 1'b1) >> 1)) : signed'(6'(ones >> 1));
+  assign delta = signed'(PREFIX_DELTA[ones]);
   assign size_signed = signed'(6'(pred_size)) + delta;
   assign size_bad = (ones == 5'(PREFIX_WIN)) || (size_signed < 0) ||
       (size_signed > signed'(6'(size_limit)));
+
+  assign len_base = ELEM_LEN_W'(1) + ELEM_LEN_W'(pred_size) * ELEM_LEN_W'(3);
+  assign len_dpcm = len_base + ELEM_LEN_W'(HEADER ? DPCM_HEADER : 0) + prefix_dpcm.len;
+  assign len_bp = len_base + ELEM_LEN_W'(BP_HEADER) + prefix_bp.len;
 
   assign coarse_bad = (head[HEAD_W-1-:2] == 2'b10) || (head[HEAD_W-3-:2] == 2'b10) ||
       (head[HEAD_W-5-:2] == 2'b10);
@@ -99,8 +141,7 @@ module hsr_dec_ssdec
       MODE_DPCM, MODE_BP: begin
         prefix_ones = ones;
         size = SIZE_W'(size_signed);
-        content_len = ELEM_LEN_W'(header_len) + ELEM_LEN_W'(ones) + 1'b1 +
-            ELEM_LEN_W'(size_signed) * ELEM_LEN_W'(3);
+        content_len = (HEADER && mode == MODE_BP) ? len_bp : len_dpcm;
         error = size_bad || (HEADER && mode == MODE_BP && bp_field >= BP_OFFSET_W'(BP_OFFSET_MAX));
       end
       MODE_ICH: begin

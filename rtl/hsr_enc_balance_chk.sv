@@ -35,6 +35,9 @@ module hsr_enc_balance_chk
   ram_read_not_written_address :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_en && wr_en) |-> rd_ptr != wr_ptr);
 
+  ram_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ram_count) <= DEPTH);
+
   prefetch_fits :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_after_pop) + 32'(landing) <= PREFETCH);
 

@@ -23,14 +23,13 @@ module hsr_ich
   logic [QUEUE_PTR_W-1:0] queue_wr_ptr;
   logic [QUEUE_PTR_W-1:0] queue_rd_ptr;
   logic [QUEUE_CNT_W-1:0] queue_count;
-  hsr_cpix_t queue_head;
+  hsr_cpix_t queue_head;  // queue_pix[queue_rd_ptr] at every apply, registered
 
   logic [1:0] groups_seen;  // groups since clear, saturating at 2
   logic [1:0] apply_left;  // released pixels not yet applied
   logic group_release;
   logic apply_en;
 
-  assign queue_head = queue_pix[queue_rd_ptr];
   assign group_release = group_start && (groups_seen == 2'd2);
   assign apply_en = group_release || (apply_left != 2'd0);
 
@@ -60,6 +59,26 @@ module hsr_ich
     end
   end
 
+  // QUEUE HEAD
+  // The head is held in its own register and read for both outcomes of apply_en, which arrives
+  // late. A pixel is applied no earlier than two group starts after its push, so a place pushed
+  // in this cycle is never the head of the next apply and the read needs no bypass of push_pix.
+  hsr_cpix_t queue_head_stay;
+  hsr_cpix_t queue_head_advance;
+
+  assign queue_head_stay = queue_pix[queue_rd_ptr];
+  assign queue_head_advance = queue_pix[queue_rd_ptr+1'b1];
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      queue_head <= queue_pix[0];
+    end else if (apply_en) begin
+      queue_head <= queue_head_advance;
+    end else begin
+      queue_head <= queue_head_stay;
+    end
+  end
+
   // RELEASE COUNT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,18 +100,46 @@ module hsr_ich
   end
 
   // MOVE TO FRONT
-  logic [ICH_ENTRIES-1:0] entry_match;
+  // The matches against the head are registered. They are formed a cycle ahead against both
+  // possible next heads: entry j keeps its place or takes that of entry j - 1, whose compare is
+  // already there, and entry 0 takes the head itself.
+  logic [ICH_ENTRIES-1:0] entry_match;  // entry_valid[j] and entry_pix[j] equal to queue_head
+  logic [ICH_ENTRIES-1:0] entry_match_next;
+  logic [ICH_ENTRIES-1:0] stay_match;  // against queue_head_stay
+  logic [ICH_ENTRIES-1:0] advance_match;  // against queue_head_advance
   logic [ICH_ENTRIES-1:0] entry_shift;
   logic                   match_any;
 
   always_comb begin
-    for (int unsigned j = 0; j < ICH_ENTRIES; j++) begin
-      entry_match[j] = entry_valid[j] && (entry_pix[j] == queue_head);
-    end
     match_any = |entry_match;
     entry_shift[0] = 1'b1;
     for (int unsigned j = 1; j < ICH_ENTRIES; j++) begin
       entry_shift[j] = !match_any || (|(entry_match >> j));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < ICH_ENTRIES; j++) begin
+      stay_match[j] = entry_valid[j] && (entry_pix[j] == queue_head_stay);
+      advance_match[j] = entry_valid[j] && (entry_pix[j] == queue_head_advance);
+    end
+    if (clear) begin
+      entry_match_next = '0;
+    end else if (apply_en) begin
+      entry_match_next[0] = (queue_head == queue_head_advance);
+      for (int unsigned j = 1; j < ICH_ENTRIES; j++) begin
+        entry_match_next[j] = entry_shift[j] ? advance_match[j-1] : advance_match[j];
+      end
+    end else begin
+      entry_match_next = stay_match;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_match <= '0;
+    end else begin
+      entry_match <= entry_match_next;
     end
   end
 

@@ -11,6 +11,10 @@ module hsr_ich_chk
     input logic                        group_release,
     input logic      [            1:0] apply_left,
     input logic      [            3:0] queue_count,
+    input hsr_cpix_t [            7:0] queue_pix,
+    input logic      [            2:0] queue_rd_ptr,
+    input hsr_cpix_t                   queue_head,
+    input logic      [ICH_ENTRIES-1:0] entry_match,
     input hsr_cpix_t [ICH_ENTRIES-1:0] entry_pix,
     input logic      [ICH_ENTRIES-1:0] entry_valid
 );
@@ -48,6 +52,24 @@ module hsr_ich_chk
   assert property (@(posedge clk) disable iff (!rst_n) !clear && apply_en |-> queue_count != '0)
   else $error("hsr_ich: a released pixel has not been pushed");
 
+  // The registered head must equal the entry that the read pointer addresses.
+  a_queue_head :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_en |-> queue_head == queue_pix[queue_rd_ptr])
+  else $error("hsr_ich: registered queue head differs from the queue");
+
+  // At every apply the registered matches must equal the compares against the head.
+  logic [ICH_ENTRIES-1:0] chk_match;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ICH_ENTRIES; j++) begin
+      chk_match[j] = entry_valid[j] && (entry_pix[j] == queue_head);
+    end
+  end
+
+  a_entry_match :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_en |-> entry_match == chk_match)
+  else $error("hsr_ich: registered matches differ from the compares");
+
   // A released group must be complete when the group two places later starts.
   a_release_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,6 +85,19 @@ module hsr_ich_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(clear && group_start))
   else $error("hsr_ich: clear and group start in one cycle");
 
+  // MOVE TO FRONT
+  // An applied pixel is entry 0 in the next cycle, and a clear empties the history.
+  a_applied_front :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !clear && apply_en |=> entry_valid[0] && (entry_pix[0] == $past(
+      queue_head
+  )))
+  else $error("hsr_ich: applied pixel is not entry 0");
+
+  a_cleared_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> entry_valid == '0)
+  else $error("hsr_ich: history not empty after clear");
+
 endmodule
 
 bind hsr_ich hsr_ich_chk u_hsr_ich_chk (
@@ -75,6 +110,10 @@ bind hsr_ich hsr_ich_chk u_hsr_ich_chk (
     .group_release(group_release),
     .apply_left   (apply_left),
     .queue_count  (queue_count),
+    .queue_pix    (queue_pix),
+    .queue_rd_ptr (queue_rd_ptr),
+    .queue_head   (queue_head),
+    .entry_match  (entry_match),
     .entry_pix    (entry_pix),
     .entry_valid  (entry_valid)
 );

@@ -31,6 +31,7 @@ module hsr_rate_ctrl
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [FULL_W-1:0] full_t;
+  typedef logic signed [SUM_W:0] wide_t;  // exact differences of two sums
 
   // Group in flight between decision and report.
   typedef struct packed {
@@ -64,6 +65,9 @@ module hsr_rate_ctrl
   sum_t                                                  cfg_ifx_q;  // I - f - X
   logic [            1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_q;  // [act][flat][region]
   logic [GROUP_IDX_W+4:0]                                cfg_cg_full;
+  logic [     NUM_TH-1:0]                                cfg_init_above_q;  // I >= RC_TH[k]
+  logic [      BPP_W+1:0]                                cfg_group_bits_q;  // 3 bpp_x16
+  logic [      BPP_W+1:0]                                cfg_last_bits_q;  // p_last x bpp_x16
 
   assign cfg_cg_full = ({cfg.groups, 4'b0} + {4'b0, cfg.groups, 1'b0});
 
@@ -73,6 +77,15 @@ module hsr_rate_ctrl
     cfg_xgf_q <= sum_t'(cfg.worst_group) + sum_t'(cfg_cg_full) - sum_t'(COARSE_COST) +
         sum_t'(cfg.flush_bound);
     cfg_ifx_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.worst_group);
+    for (int k = 0; k < NUM_TH; k++) begin
+      cfg_init_above_q[k] <= (cfg.init_offset >= cfg.rc_th[k]);
+    end
+    cfg_group_bits_q <= (BPP_W + 2)'({cfg.bpp_x16, 1'b0}) + (BPP_W + 2)'(cfg.bpp_x16);
+    case (cfg.last_group_pixels)
+      2'd1: cfg_last_bits_q <= (BPP_W + 2)'(cfg.bpp_x16);
+      2'd2: cfg_last_bits_q <= (BPP_W + 2)'({cfg.bpp_x16, 1'b0});
+      default: cfg_last_bits_q <= (BPP_W + 2)'({cfg.bpp_x16, 1'b0}) + (BPP_W + 2)'(cfg.bpp_x16);
+    endcase
   end
 
   logic [1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_d;
@@ -146,12 +159,7 @@ module hsr_rate_ctrl
 
   logic  [      BPP_W+1:0] drain_pixel_bits;  // p_n x bpp_x16
 
-  always_comb begin
-    if (!drain_last) drain_pixel_bits = cfg_bpp3;
-    else if (cfg.last_group_pixels == 2'd1) drain_pixel_bits = (BPP_W + 2)'(cfg.bpp_x16);
-    else if (cfg.last_group_pixels == 2'd2) drain_pixel_bits = (BPP_W + 2)'({cfg.bpp_x16, 1'b0});
-    else drain_pixel_bits = cfg_bpp3;
-  end
+  assign drain_pixel_bits = drain_last ? cfg_last_bits_q : cfg_group_bits_q;
   assign drain_total = drain_pixel_bits + (BPP_W + 2)'(drain_fraction);
   assign drain_group_bits = DRAIN_W'(drain_total >> FRAC_W);
 
@@ -174,22 +182,34 @@ module hsr_rate_ctrl
   sum_t  [     NUM_TH-1:0] limit_region_th;  // RC_TH[k] - ramp(n)
   logic                    limit_take;
 
-  sum_t                    bound_t1;
-  sum_t                    bound_t2;
-  sum_t                    bound_min;
+  logic                    bound_t1_low;  // T1 < T2
+  logic                    bound_t1_neg;
+  logic                    bound_t2_neg;
+  wide_t                   bound_t1_part;  // T1 - T2 + line_k2
+  sum_t  [            1:0] bound_by_t1;  // limits by T1
+  sum_t  [            1:0] bound_t2_part;  // limits by T2, less line_k2
+  sum_t  [            1:0] bound_by_t2;
   sum_t  [            1:0] bound_limit;
+  full_t                   drain_rest;
 
   // A free group needs max(0, F(n-2) + Xp - d(n-1)) <= min(T1, T2) with T1 = M - X + d(n) and
   // T2 = B + I - f - X - c (G-1-n) - D(n-1), so both bounds fold into one limit on F(n-2).
+  // All terms but line_k2 are summed in the drain stage, so the threshold stage holds one add
+  // and one compare against line_k2 ahead of the select. Neither bound can overflow SUM_W, so
+  // their order is the sign of an exact difference.
+  assign drain_rest = drain_coarse_rest + drain_sum;
+
   always_comb begin
-    bound_t1 = cfg_mx_q + sum_t'(bound_drain);
-    bound_t2 = line_k2 - sum_t'(bound_rest);
-    bound_min = (bound_t1 < bound_t2) ? bound_t1 : bound_t2;
-    bound_limit[0] = bound_min + sum_t'(bound_drain_prev) - sum_t'(cfg.worst_group);
-    bound_limit[1] = bound_min + sum_t'(bound_drain_prev) - sum_t'(COARSE_COST);
-    if (bound_min < 0) begin
-      bound_limit[0] = '1;
-      bound_limit[1] = '1;
+    bound_t1_low   = bound_t1_part < wide_t'(line_k2);
+    bound_t2_neg   = line_k2 < sum_t'(bound_rest);
+    bound_by_t2[0] = line_k2 + bound_t2_part[0];
+    bound_by_t2[1] = line_k2 + bound_t2_part[1];
+    if (bound_t1_low ? bound_t1_neg : bound_t2_neg) begin
+      bound_limit = '1;
+    end else if (bound_t1_low) begin
+      bound_limit = bound_by_t1;
+    end else begin
+      bound_limit = bound_by_t2;
     end
   end
 
@@ -241,12 +261,20 @@ module hsr_rate_ctrl
 
   always_ff @(posedge clk) begin
     if (drain_move) begin
-      bound_group      <= drain_group;
-      bound_last       <= drain_last;
-      bound_drain      <= drain_group_bits;
+      bound_group <= drain_group;
+      bound_last <= drain_last;
+      bound_drain <= drain_group_bits;
       bound_drain_prev <= drain_prev;
-      bound_rest       <= drain_coarse_rest + drain_sum;
-      bound_ramp       <= drain_ramp;
+      bound_rest <= drain_rest;
+      bound_t1_neg <= (cfg_mx_q + sum_t'(drain_group_bits)) < 0;
+      bound_t1_part <= wide_t'(drain_group_bits) + wide_t'(drain_rest) + wide_t'(cfg_mx_q);
+      bound_by_t1[0]   <= cfg_mx_q + sum_t'(drain_group_bits) + sum_t'(drain_prev) -
+          sum_t'(cfg.worst_group);
+      bound_by_t1[1]   <= cfg_mx_q + sum_t'(drain_group_bits) + sum_t'(drain_prev) -
+          sum_t'(COARSE_COST);
+      bound_t2_part[0] <= sum_t'(drain_prev) - sum_t'(drain_rest) - sum_t'(cfg.worst_group);
+      bound_t2_part[1] <= sum_t'(drain_prev) - sum_t'(drain_rest) - sum_t'(COARSE_COST);
+      bound_ramp <= drain_ramp;
     end
     if (bound_move) begin
       limit_group <= bound_group;
@@ -265,6 +293,7 @@ module hsr_rate_ctrl
   logic          reported_push;
   logic          reported_pop;
   report_t       reported_push_entry;
+  report_t       reported_head_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,6 +309,19 @@ module hsr_rate_ctrl
         default: ;
       endcase
     end
+  end
+
+  // Entry 0 after this cycle, which the region stage registers as its operand.
+  always_comb begin
+    reported_head_next = reported_entry[0];
+    case ({
+      reported_push, reported_pop
+    })
+      2'b10:   if (!reported_valid[0]) reported_head_next = reported_push_entry;
+      2'b01:   reported_head_next = reported_entry[1];
+      2'b11:   reported_head_next = reported_valid[1] ? reported_entry[1] : reported_push_entry;
+      default: ;
+    endcase
   end
 
   always_ff @(posedge clk) begin
@@ -304,42 +346,78 @@ module hsr_rate_ctrl
   end
 
   // REGION AND COARSE STAGE
-  logic  [GROUP_IDX_W-1:0]           dec_group;  // n
-  logic                              dec_prev_coarse;
-  logic  [       QP_W-1:0]           dec_last_qp;
-  logic                              result_valid;
-  logic  [            1:0][QP_W-1:0] result_qp;  // [flat]
-  logic                              result_coarse;
-  logic  [    DRAIN_W-1:0]           result_drain;
-  logic                              result_last;
-  logic                              result_feeds;
-  logic                              region_go;
-  logic                              region_first;
-  logic                              region_early;  // n < 2: state of the line start
-  full_t                             region_full;
-  logic                              region_act;
-  logic                              region_free;
-  logic  [     NUM_TH-1:0]           region_above;
-  logic  [   REGION_W-1:0]           region_index;
+  logic [GROUP_IDX_W-1:0]           dec_group;  // n
+  logic                             dec_prev_coarse;
+  logic [       QP_W-1:0]           dec_last_qp;
+  logic                             result_valid;
+  logic [            1:0][QP_W-1:0] result_qp;  // [flat]
+  logic                             result_coarse;
+  logic [    DRAIN_W-1:0]           result_drain;
+  logic                             result_last;
+  logic                             result_feeds;
+  logic                             region_go;
+  logic                             region_first;  // n = 0
+  logic                             region_early;  // n < 2: state of the line start
+  logic                             region_act;
+  logic                             region_free;
+  logic [     NUM_TH-1:0]           region_above;
+  logic [   REGION_W-1:0]           region_index;
 
-  assign region_first = (dec_group == '0);
-  assign region_early = (dec_group < GROUP_IDX_W'(2));
   assign region_go = line_active & ~line_start & ~result_valid & (region_first | limit_valid) & (region_early | reported_valid[0]);
   assign limit_take = region_go & ~region_first;
   assign reported_pop = region_go & ~region_early;
-  assign region_full = region_early ? cfg.init_offset : reported_entry[0].full;
-  assign region_act = region_early ? (cfg.act_th == '0) : reported_entry[0].act;
+
+  // The region operand is I for groups 0 and 1 and the reported fullness after that. It is
+  // registered from the next state of both, so the compares start at flops.
+  report_t region_source;
+  logic    region_early_next;
+
+  always_comb begin
+    if (line_start) begin
+      region_early_next = 1'b1;
+    end else if (decide_en) begin
+      region_early_next = (dec_group == '1) || (dec_group == '0);
+    end else begin
+      region_early_next = region_early;
+    end
+  end
+
+  // Both outcomes of decide_en, which arrives late, are prepared and selected last.
+  report_t region_source_init;
+  report_t region_source_if_decide;
+  report_t region_source_if_hold;
+
+  assign region_source_init = '{full: cfg.init_offset, act: (cfg.act_th == '0)};
+  assign region_source_if_decide = ((dec_group == '1) || (dec_group == '0)) ? region_source_init :
+      reported_head_next;
+  assign region_source_if_hold = region_early ? region_source_init : reported_head_next;
+
+  always_ff @(posedge clk) begin
+    if (line_start) begin
+      region_source <= region_source_init;
+    end else if (decide_en) begin
+      region_source <= region_source_if_decide;
+    end else begin
+      region_source <= region_source_if_hold;
+    end
+  end
+
+  assign region_act = region_source.act;
 
   // Group 0 of a line has F(-2) = I and ramp(0) = 0, because G >= 64.
   always_comb begin
     for (int k = 0; k < NUM_TH; k++) begin
-      region_above[k] = region_first ? (cfg.init_offset >= cfg.rc_th[k]) : (sum_t'(region_full) >= limit_region_th[k]);
+      if (region_first) begin
+        region_above[k] = cfg_init_above_q[k];
+      end else begin
+        region_above[k] = (sum_t'(region_source.full) >= limit_region_th[k]);
+      end
     end
     region_index = REGION_W'(count_ones(region_above));
     if (region_first) begin
       region_free = (sum_t'(line_d0) >= cfg_ixm_q) & (cfg_xgf_q <= sum_t'(line_budget));
     end else begin
-      region_free = (sum_t'(region_full) <= limit_full[dec_prev_coarse]);
+      region_free = (sum_t'(region_source.full) <= limit_full[dec_prev_coarse]);
     end
   end
 
@@ -378,17 +456,23 @@ module hsr_rate_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_group       <= '0;
+      region_first    <= 1'b1;
+      region_early    <= 1'b1;
       dec_prev_coarse <= 1'b0;
       dec_last_qp     <= '0;
       dec_line_tag    <= 1'b0;
       line_active     <= 1'b0;
     end else if (line_start) begin
       dec_group       <= '0;
+      region_first    <= 1'b1;
+      region_early    <= 1'b1;
       dec_prev_coarse <= 1'b0;
       dec_line_tag    <= ~dec_line_tag;
       line_active     <= 1'b1;
     end else if (decide_en) begin
       dec_group       <= dec_group + 1'b1;
+      region_first    <= (dec_group == '1);
+      region_early    <= region_early_next;
       dec_prev_coarse <= result_coarse;
       dec_last_qp     <= decide_qp;
       if (result_last) line_active <= 1'b0;
@@ -396,13 +480,32 @@ module hsr_rate_ctrl
   end
 
   // GROUPS IN FLIGHT
-  meta_t                  meta_entry  [META_DEPTH];
+  meta_t                  meta_entry                                        [META_DEPTH];
   logic  [META_PTR_W-1:0] meta_wr_ptr;
   logic  [META_PTR_W-1:0] meta_rd_ptr;
   logic  [  META_PTR_W:0] meta_count;
-  meta_t                  meta_head;
+  meta_t                  meta_head;  // meta_entry[meta_rd_ptr], registered
+  meta_t                  meta_new;
+  logic  [META_PTR_W-1:0] meta_rd_next;
 
-  assign meta_head = meta_entry[meta_rd_ptr];
+  assign meta_new = '{
+          drain: result_drain,
+          first: region_first,
+          last: result_last,
+          feeds: result_feeds,
+          line_tag: dec_line_tag
+      };
+  assign meta_rd_next = report_en ? meta_rd_ptr + 1'b1 : meta_rd_ptr;
+
+  // The head is held in its own register so the report starts at flops. An entry written to
+  // the next head place in this cycle is taken from the bypass.
+  always_ff @(posedge clk) begin
+    if (decide_en && (meta_wr_ptr == meta_rd_next)) begin
+      meta_head <= meta_new;
+    end else begin
+      meta_head <= meta_entry[meta_rd_next];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -424,31 +527,31 @@ module hsr_rate_ctrl
 
   always_ff @(posedge clk) begin
     if (decide_en) begin
-      meta_entry[meta_wr_ptr] <= '{
-          drain: result_drain,
-          first: region_first,
-          last: result_last,
-          feeds: result_feeds,
-          line_tag: dec_line_tag
-      };
+      meta_entry[meta_wr_ptr] <= meta_new;
     end
   end
 
   // REPORT
-  full_t rep_full;  // F(m - 1)
-  sum_t  rep_pre;
-  full_t rep_full_next;
+  // The start and drain of the head group are known before report_con arrives, so only one add
+  // follows it. The start is never negative and the drain is below 128, so a negative result
+  // shows in a narrow sum and the wide sum is needed only for the fullness.
+  localparam int unsigned NARROW_W = GROUP_BITS_W + 2;
+
+  full_t                rep_full;  // F(m - 1)
+  sum_t                 rep_base;  // F(m - 1) - d(m)
+  sum_t                 rep_pre;
+  logic  [NARROW_W-1:0] rep_narrow;
+  logic                 rep_negative;
+  full_t                rep_full_next;
 
   always_comb begin
-    rep_pre = (meta_head.first ? sum_t'(cfg.init_offset) : sum_t'(rep_full)) +
-        sum_t'(report_con) - sum_t'(meta_head.drain);
-    if (rep_pre < 0) begin
-      report_stuff  = STUFF_W'(-rep_pre);
-      rep_full_next = '0;
-    end else begin
-      report_stuff  = '0;
-      rep_full_next = full_t'(rep_pre);
-    end
+    rep_base = (meta_head.first ? sum_t'(cfg.init_offset) : sum_t'(rep_full)) -
+        sum_t'(meta_head.drain);
+    rep_pre = rep_base + sum_t'(report_con);
+    rep_narrow = NARROW_W'(rep_base) + NARROW_W'(report_con);
+    rep_negative = rep_base[SUM_W-1] & rep_narrow[NARROW_W-1];
+    report_stuff = rep_negative ? STUFF_W'(-rep_narrow) : '0;
+    rep_full_next = rep_negative ? '0 : full_t'(rep_pre);
   end
 
   // A line given up before its end leaves no fullness behind for the next line.
