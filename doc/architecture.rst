@@ -150,20 +150,28 @@ onto ASAP7 macros and have our own simulation models with the macros' port
 behaviour: ``fakeram7`` is single-port with no write mask and
 ``fakeregfile`` has one read and one write port.
 
-=================  ======  ===========================  =======================
-memory             side    logical size per engine      macros (large build)
-=================  ======  ===========================  =======================
-input FIFO         enc     960 x 36, 8 pixels a word    1R1W regfile tiles
-line buffer        both    960 x 38                     single-port, wide words
-rate buffer        both    256 x 256 (8 KB)             ``fakeram7_256x256``
-balance FIFOs      enc     3 x 9,216 bits               1R1W regfile tiles
-output buffer      dec     960 x 36, 8 pixels a word    1R1W regfile tiles
-=================  ======  ===========================  =======================
+=================  ======  ==================================  ==================
+memory             side    logical size per engine (large)     wrapper
+=================  ======  ==================================  ==================
+input FIFO         enc     120 x 288 (8 pixels a word)         ``hsr_ram_1r1w``
+line buffer        both    240 x 152 (4 pixels a word)         ``hsr_ram_sp``
+rate buffer        both    256 x 256 (8 KB)                    ``hsr_ram_sp``
+balance FIFOs      enc     3 x 192 x 49 (a word and a tag)     ``hsr_ram_1r1w``
+output buffer      dec     128 x 288 (8 pixels a word)         ``hsr_ram_1r1w``
+=================  ======  ==================================  ==================
+
+The wrappers choose the macro shape that needs the fewest bits, counting
+8,192 bits of overhead for each macro, so a few large macros win over many
+small ones of the same capacity. The small build's FIFOs and buffers hold
+1280 pixels in 2-pixel words.
 
 The line buffer needs a read and a write every cycle. It is built on a
-single-port macro with words of several pixels, read ahead and written behind
-through registers, so each port cycle alternates between one word read and
-one word written. The small build's line buffer is 1280 x 38 bits.
+single-port macro with words of four pixels, read ahead and written behind
+through registers, so each port cycle serves either one word read or one word
+written. Its read and write streams restart separately: the encoder's
+lookahead reads the previous line well before the loop writes the current
+one, and carries the pixels it read along with each group, so the old line's
+last writes can follow the new line's first reads.
 
 The ICH, the BP history, the lookahead window and the funnel shifters are
 flops.

@@ -48,15 +48,14 @@ README.
      - Every mode puts at least one bit into every substream (one index per
        substream). ``SSM_DELAY = 120`` groups and the balance FIFOs are
        sized from it.
-     - mux-word unit test; ``ich_text`` (known issue until the encoder's ICH
-       lands).
+     - mux-word unit test; ``ich_ui`` and ``ich_thrash``.
    * - R4
      - Small build, 18 bpp, costly left half of slice 1: a decoder that starts
        on the first bits of its chunk outruns the link.
      - serious
      - A decoder engine starts a line once ``M - I + f`` bits of its chunk
        have arrived, or the whole chunk.
-     - ``link_small_18bpp`` at the exact link rate.
+     - ``link_small_18bpp`` (small build) at the exact link rate.
    * - R5
      - An ICH entry within one step per coded component decodes to an RGB
        error of twice the step.
@@ -72,23 +71,24 @@ README.
      - serious
      - Budgets are bit-exact, ``B(L)`` carries the fraction across lines, and
        the link model carries chunk bits only.
-     - ``fraction_129`` (many lines at a narrow width, link at the exact
-       rate); the full 3,840-line run in ``make test-long``.
+     - ``rate_129_narrow`` (240 lines at a narrow width, link at the exact
+       rate); ``rate_129_3840`` and ``full_frame`` in ``make test-long``.
    * - R7
      - Two-line frames with the link held off: frame ``F + 2`` overwrites the
        bank that frame ``F``'s chunks still need.
      - serious
      - A bank stays busy until the last unit reading it finishes its frame. A
        frame start whose bank is busy is held.
-     - ``short_frames_backpressure``.
+     - ``short_frames_backpressure``, with the testbench's check that no
+       frame start is taken while its bank holds frame ``f - 2``.
    * - R8
      - Raster start at ``W = 960``: slice 7's last word is read in the cycle
        its last pixel is written, but it is readable only later.
      - serious
      - The raster start threshold adds the output buffer's write-to-read
        latency and a margin of four pixels.
-     - Assertion in the raster output's checker; gapless output measured on
-       eight slices.
+     - Assertion in the raster output's checker; gapless output checked on
+       eight slices in ``product_line``.
    * - R9
      - ``W = 8`` at 8 bpp gives a 64-bit budget, less than the initial words.
      - moderate
@@ -101,14 +101,14 @@ README.
      - moderate
      - At ``x = 0`` BP predicts from the above pixel, or the midpoint on the
        row's first line, and the ranking uses the same rule.
-     - Reference model self-test; ``bp_left_edge`` (known issue until the
-       encoder's BP lands).
+     - Reference model self-test; ``bp_left_edge``.
    * - R11
      - A coarse cost equal to the 8 bpp drain makes every line coarse from
        group 0.
      - serious
      - A coarse group costs 18 bits against a drain of at least 24 at 8 bpp.
-     - Quality report with the fraction of coarse groups.
+     - Mode counts printed by every test; quality report (``make -C dv
+       quality``).
    * - R12
      - A straight rate-control chain after group ``n - 2``'s last residual
        is about 6 ns, and the ICH state after ``n - 2`` exists too late for a
@@ -126,7 +126,7 @@ README.
      - Groups are counted across line ends within a slice row. The history
        holds the updates of the last two groups in a queue that advances only
        with groups.
-     - ``ich_line_start`` (known issue until the encoder's ICH lands).
+     - ``ich_line_start``.
    * - R14
      - Nothing bounded the fullness from above: the coarse check only guarded
        the line budget, so a run of worst-case groups could take ``F`` far
@@ -134,8 +134,8 @@ README.
      - serious
      - A group is also coarse unless the bound on ``F(n)`` with both groups in
        flight is at most ``M``.
-     - ``noise_18bpp_small``; ``F <= M`` assertion in the rate-control
-       checker and the model.
+     - ``noise_18bpp_small`` (small build); ``F <= M`` assertion in the
+       rate-control checker and the model.
    * - R15
      - A refused frame never released its bank, so the input hung two frames
        later.

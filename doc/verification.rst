@@ -95,27 +95,63 @@ link rate in bits per cycle. A chunk crosses the link at the full rate, so
 written to the encoder, which ignores it.
 
 With backpressure on, the link model is bypassed. Both outputs see a random
-``tready`` (55 % on the encoder, 60 % on the decoder) and the chunk beats reach
-the decoder with a random ``tvalid`` (65 %), so stalls fall in the middle of
-chunks and lines.
+``tready`` (55 % on the encoder, 60 % on the decoder by default) and the chunk
+beats reach the decoder with a random ``tvalid`` (65 %), so stalls fall in the
+middle of chunks and lines. A test can change the three figures, and can add a
+long stall of the encoder output (``tready`` low for ``N`` cycles, then ``N``
+cycles of random stalls, repeated).
+
+``one_slice_line_timing`` programs ``START_EXTRA`` exactly as the decoder
+start rule gives it, ``ceil(max(0, B - W x r))`` with the longest ``B(L)`` of
+the row, instead of the rounded-up value with a margin that the other tests
+use.
 
 Configuration between frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When frame ``f + 1`` has a different configuration, the testbench writes it
-to both blocks once both have taken the start of frame ``f`` and the source is
-half way through it. The source holds the start of frame ``f + 1`` until the
-writes are done. The model codes frame ``f`` with the old configuration, so
-any early effect of the write shows up as a chunk mismatch.
+to each block on its own. The encoder is written once it has taken the start
+of frame ``f`` and the source is half way through it, and the decoder once it
+has taken the start of frame ``f`` and half of its chunk beats. The source
+holds the start of frame ``f + 1`` until the encoder's writes are done, and the
+link holds its first chunk beat until the decoder's are. The two blocks can
+therefore be frames apart, as they are under long encoder backpressure. The
+model codes frame ``f`` with the old configuration, so any early effect of a
+write shows up as a mismatch.
+
+``update_hold`` replaces the writes around its hold frame ``h``. Half way
+through frame ``h - 1`` each block gets ``CTRL = ENABLE | UPDATE_HOLD`` and
+the first half of frame ``h + 1``'s registers. Frame ``h`` then starts, and
+must run with frame ``h - 1``'s settings. Half way through frame ``h`` the
+second half is written, ``CTRL.UPDATE_HOLD`` is read back and cleared, and
+the staging copy is read back with frame ``h + 1``'s values.
+
+Refused frames
+~~~~~~~~~~~~~~
+
+A test can contain frames whose configuration the build refuses. The source
+sends such a frame in full and the encoder must take every beat. The
+testbench expects no chunk from it, and puts a chunk frame of the refused
+geometry with random data on the decoder's input where the encoder's chunks
+would have been. The decoder must take it and send no pixel. A chunk or pixel
+of a refused frame shows up as a mismatch against the next frame.
 
 Closing checks
 ~~~~~~~~~~~~~~
 
-After the last pixel both blocks must read ``ID``, ``VERSION`` and ``BUILD``
-as specified (checked at the start), ``STATUS`` with ``FRAME_DONE`` set and no
-error bit, ``FRAME_COUNT`` equal to the frames sent, ``CFG_REFUSAL`` and
-``SLICE_ERR`` zero, and ``irq`` low. Setting ``IRQ_ENABLE.FRAME_DONE`` must
-raise ``irq``, and clearing ``STATUS`` must drop it again.
+After the last pixel the testbench waits two line times, in which neither
+block may send a beat. Both blocks must then read ``ID``, ``VERSION`` and
+``BUILD`` as specified (checked at the start), ``STATUS`` with ``FRAME_DONE``
+set when a frame was accepted, ``CFG_REFUSED`` set when one was refused and no
+other bit, ``FRAME_COUNT`` equal to the accepted frames, ``CFG_REFUSAL`` equal
+to the reasons of the last refused frame (zero without one), ``SLICE_ERR``
+zero, and ``irq`` low. Enabling the set ``STATUS`` bits must raise ``irq``,
+and clearing ``STATUS`` must drop it again.
+
+A frame start must wait while its bank holds frame ``f - 2``. In a test
+without refused frames, the encoder taking the start of frame ``f`` before
+the last chunk beat of frame ``f - 2``, or the decoder taking it before the
+last pixel beat of frame ``f - 2``, is an error.
 
 Quantization bound
 ~~~~~~~~~~~~~~~~~~
@@ -193,6 +229,54 @@ test                   checks
 ``bp_ich_pq_text``     every mode on PQ HDR text
 ``bp_ich_random_0x``   random configurations with every mode
 =====================  =======================================================
+
+The following tests cover the findings of the design review
+(``design_review.rst``). Each one fails if its cover point, taken from the
+model before the run, is missed.
+
+=============================  ===============================================
+test                           checks
+=============================  ===============================================
+``flat_18bpp``                 flat grey at 18 bpp, 8 and 12 bits, with
+                               ``I = f + 18`` so that stuffing starts at group
+                               0 (cover: stuffing in every frame)
+``noise_12bit_qp0``            12-bit RGB noise at 18 bpp with ``QP_BASE``,
+                               ``RC_OFS``, ``ACT_DELTA`` and ``FLAT_DELTA``
+                               zero (cover: every free group at QP 0)
+``link_small_18bpp``           small build: 18 bpp at ``W = 1280`` with noise
+                               over the left half of every slice, product
+                               timing, link at the exact rate from the first
+                               complete chunk; no underflow and full output
+                               rate within every line
+``short_frames_backpressure``  seven two-line frames rotating three
+                               configurations, encoder output held off for
+                               2,000 cycles at a time, random decoder stalls
+                               (cover: a frame start waited for its bank)
+``min_width``                  ``W = 192`` at 8 bpp, 8 and 12 bits
+``refused_width``              a good frame, then ``W = 184`` refused
+                               (``CFG_REFUSAL = 0x2``)
+``bp_left_edge``               text strokes in the first columns of every
+                               slice on every line, BP on (cover: BP in group
+                               0)
+``ich_line_start``             ICH on, ``ICH_SHIFT = 0``; each line ends in
+                               six colours and then six new ones, and the next
+                               line starts with both sets; zero blanking, no
+                               encoder stalls, 60 % decoder ``tready`` (cover:
+                               ICH in the first two groups of a later line)
+``noise_18bpp_small``          small build: 18 bpp noise at ``W = 1280`` with
+                               ``I = f + 82``, ``M = I + X + 64`` and
+                               ``RC_TH`` scaled by ``M / 8192``, product
+                               timing, link at the exact rate
+``refused_then_three``         ``W = 184`` refused in the first frame, then
+                               three good frames
+``update_hold``                a frame start between the two halves of an
+                               update under ``UPDATE_HOLD``, then the updated
+                               frame
+``one_slice_line_timing``      one slice of ``MAX_SLICE_WIDTH`` at product
+                               timing, exact ``START_EXTRA``, link from the
+                               first complete chunk; full output rate within
+                               every line
+=============================  ===============================================
 
 A test can be marked as a known failure while the RTL lacks a mode it needs.
 Such a test runs and its result is listed, but it does not fail ``make test``.

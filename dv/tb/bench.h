@@ -62,6 +62,17 @@ inline int start_extra_bits(const hsr::Build& build, const hsr::Config& config, 
   return std::clamp(int(behind + 1), 0, 0xffff);
 }
 
+// The decoder start rule's own value, max(0, B(L) - W x r) rounded up, with the
+// longest B(L) of the row and the link's exact rate.
+inline int start_extra_exact(const hsr::Build& build, const hsr::Config& config, LineTiming timing) {
+  const FrameTiming line = frame_timing(build, config, timing);
+  const long long width = config.slice_width;
+  const long long longest = (width * config.bpp_x16 + 15) / 16;
+  const long long scale = 16LL * line.line_cycles;
+  const long long behind = longest * scale - config.slices * width * width * config.bpp_x16;
+  return int(std::clamp<long long>((behind + scale - 1) / scale, 0, 0xffff));
+}
+
 // APB4 MASTER
 template <class Top>
 class ApbMaster {
@@ -203,6 +214,11 @@ struct FramePlan {
   std::vector<int> beat_chunk;         // chunk index of each beat
   uint64_t link_bits = 0;
   hsr::Frame received;  // decoder output
+
+  // A refused frame has no expected output. The decoder gets a chunk frame of
+  // the refused geometry with random data, which it must drop.
+  uint32_t refusal = 0;
+  std::vector<ChunkBeat> refused_stream;
 };
 
 struct Measurements {
@@ -214,6 +230,7 @@ struct Measurements {
   double latency_max = 0, latency_sum = 0;
   long latency_lines = 0;
   long link_buffer_peak = 0;
+  long bank_wait_cycles = 0;  // frame start offered while its bank still held frame f - 2
 };
 
 // TESTBENCH
@@ -255,19 +272,28 @@ class Bench {
     for (int f = 0; f < frames; ++f) {
       FramePlan frame;
       frame.config = test_.configs[f];
-      frame.config.start_extra = start_extra_bits(build_, frame.config, test_.timing);
+      frame.config.start_extra = test_.exact_start_extra ? start_extra_exact(build_, frame.config, test_.timing)
+                                                         : start_extra_bits(build_, frame.config, test_.timing);
       frame.timing = frame_timing(build_, frame.config, test_.timing);
+      frame.refusal = frame.config.refusal(build_);
+      if (frame.refusal != 0 && !test_.expect_refusal) {
+        fail("frame " + std::to_string(f) + " has a configuration the build refuses");
+        return;
+      }
       const int width = frame.config.slices * frame.config.slice_width;
       try {
-        frame.source = make_image(test_.images[f], width, frame.config.frame_height,
-                                  frame.config.bit_depth, frame.config.ycbcr);
+        ImageSpec image = test_.images[f];
+        image.slice_width = frame.config.slice_width;
+        frame.source = make_image(image, width, frame.config.frame_height, frame.config.bit_depth,
+                                  frame.config.ycbcr);
         if (test_.upper_junk) add_upper_junk(frame.source, frame.config.bit_depth, test_.seed + f);
-        frame.expected = hsr::encode(frame.config, frame.source);
+        if (frame.refusal == 0) frame.expected = hsr::encode(frame.config, frame.source);
       } catch (const std::exception& caught) {
         fail(std::string("frame setup: ") + caught.what());
         return;
       }
-      build_beats(frame);
+      if (frame.refusal == 0) build_beats(frame);
+      else build_refused_stream(frame);
       frame.received.width = width;
       frame.received.height = frame.config.frame_height;
       frame.received.pix.assign(frame.source.pix.size(), 0);
@@ -276,7 +302,39 @@ class Bench {
     link_start_.assign(frames, -1);
     produced_.assign(frames, 0);
     accepted_.assign(frames, 0);
+    decoder_beats_.assign(frames, 0);
+    for (const FramePlan& frame : frames_) any_refused_ |= frame.refusal != 0;
+    if (test_.hold_frame >= 0) {
+      const int hold = test_.hold_frame;
+      if (hold < 1 || hold + 1 >= frames || !same_config(frames_[hold].config, frames_[hold - 1].config) ||
+          same_config(frames_[hold + 1].config, frames_[hold].config) || any_refused_)
+        fail("update hold: frame " + std::to_string(hold) +
+             " must repeat the previous configuration and be followed by a different one");
+    }
     check_budgets();
+    check_cover_points();
+  }
+
+  void build_refused_stream(FramePlan& frame) {
+    const hsr::Config& config = frame.config;
+    std::mt19937 random(test_.seed * 31u + 5);
+    for (int line = 0; line < config.frame_height; ++line)
+      for (int slice = 0; slice < config.slices; ++slice) {
+        const uint32_t bits = hsr::line_budget(config, line % std::max(1, config.slice_height));
+        const int beats = hsr::chunk_beats(bits);
+        const uint32_t bytes = (bits + 7) / 8;
+        for (int j = 0; j < beats; ++j) {
+          ChunkBeat beat;
+          for (int lane = 0; lane < 32; ++lane) {
+            if (uint32_t(32 * j + lane) >= bytes) continue;
+            beat.keep |= 1u << lane;
+            beat.data[lane >> 2] |= uint32_t(random() & 0xff) << (8 * (lane & 3));
+          }
+          beat.last = j == beats - 1;
+          beat.user = line == 0 && slice == 0 && j == 0;
+          frame.refused_stream.push_back(beat);
+        }
+      }
   }
 
   void build_beats(FramePlan& frame) {
@@ -307,6 +365,7 @@ class Bench {
   // Independent of the model: the budgets of a slice row add up to the exact rate.
   void check_budgets() {
     for (const FramePlan& frame : frames_) {
+      if (frame.refusal != 0) continue;
       const hsr::Config& config = frame.config;
       const long long product = (long long)config.slice_width * config.bpp_x16;
       long long sum = 0;
@@ -333,6 +392,45 @@ class Bench {
     for (const hsr::GroupInfo& group : frame.expected.groups) hits += group.qp >= qp;
     printf("cover region 15: %ld groups at QP %d or above\n", hits, qp);
     if (hits == 0) fail("cover point missed: no group reached fullness region 15");
+  }
+
+  // Cover points that make a directed test exercise its case at all.
+  void check_cover_points() {
+    long left_edge_first = 0, left_edge_later = 0, ich_starts = 0, free_groups = 0, free_above = 0;
+    for (size_t f = 0; f < frames_.size(); ++f) {
+      const FramePlan& frame = frames_[f];
+      if (frame.refusal != 0) continue;
+      const int rows = std::max(1, frame.config.slice_height);
+      for (const hsr::GroupInfo& group : frame.expected.groups) {
+        const bool first_line = group.line % rows == 0;
+        if (!group.coarse) {
+          ++free_groups;
+          free_above += test_.max_free_qp >= 0 && group.qp > test_.max_free_qp;
+        }
+        if (!group.coarse && group.group == 0 && group.mode == hsr::kModeBp)
+          ++(first_line ? left_edge_first : left_edge_later);
+        ich_starts += !group.coarse && group.mode == hsr::kModeIch && group.group < 2 && !first_line;
+      }
+      if (test_.cover_stuffing) {
+        const long groups = long(frame.expected.groups.size());
+        printf("cover stuffing: frame %zu, %ld bits over %ld groups\n", f, frame.expected.stuff_bits, groups);
+        if (frame.expected.stuff_bits == 0) fail("cover point missed: no stuffing in frame " + std::to_string(f));
+      }
+    }
+    if (test_.max_free_qp >= 0) {
+      printf("cover free groups: %ld, %ld above QP %d\n", free_groups, free_above, test_.max_free_qp);
+      if (free_groups == 0 || free_above != 0)
+        fail("cover point missed: free groups must exist and stay at or below QP " + std::to_string(test_.max_free_qp));
+    }
+    if (test_.cover_left_edge_bp) {
+      printf("cover BP in group 0: %ld on first lines of a row, %ld on later lines\n", left_edge_first,
+             left_edge_later);
+      if (left_edge_first + left_edge_later == 0) fail("cover point missed: no BP group at a slice's left edge");
+    }
+    if (test_.cover_ich_line_start) {
+      printf("cover ICH in the first two groups of a later line: %ld groups\n", ich_starts);
+      if (ich_starts == 0) fail("cover point missed: no ICH group at a line start");
+    }
   }
 
   // RESET AND SET-UP
@@ -420,7 +518,8 @@ class Bench {
       apb.read_back(frames_[0].config);
       apb.write(kCtrl, 1, "ENABLE");
     });
-    configured_ = 0;
+    enc_configured_ = 0;
+    dec_configured_ = 0;
   }
 
   // MAIN LOOP
@@ -441,6 +540,7 @@ class Bench {
     for (const FramePlan& frame : frames_) {
       const long lines = frame.config.frame_height + 4;
       total += lines * std::max(frame.timing.line_cycles, frame.timing.active_beats) * (test_.backpressure ? 12 : 3);
+      total += 2 * test_.encoder_stall;
     }
     return total;
   }
@@ -455,10 +555,28 @@ class Bench {
 
   bool done() const {
     return out_frame_ >= int(frames_.size()) && enc_frame_ >= int(frames_.size()) && enc_apb_.idle() &&
-           dec_apb_.idle();
+           dec_apb_.idle() && (!any_refused_ || link_queue_.empty());
+  }
+
+  // Refused frames have no encoder output and no decoder output. Their
+  // stand-in chunk frame joins the link where the encoder's would have been.
+  void skip_refused() {
+    const int frames = int(frames_.size());
+    while (enc_frame_ < frames && enc_beat_ == 0 && frames_[enc_frame_].refusal != 0) {
+      for (const ChunkBeat& beat : frames_[enc_frame_].refused_stream) {
+        LinkBeat link;
+        link.beat = beat;
+        link.frame = enc_frame_;
+        link.refused = true;
+        link_queue_.push_back(link);
+      }
+      ++enc_frame_;
+    }
+    while (out_frame_ < frames && out_line_ == 0 && out_beat_ == 0 && frames_[out_frame_].refusal != 0) ++out_frame_;
   }
 
   void step() {
+    skip_refused();
     enc_apb_.drive();
     dec_apb_.drive();
     drive_source();
@@ -478,6 +596,9 @@ class Bench {
     if (enc_.s_axis_tvalid) {
       if (source_line_ == 0 && source_beat_ == 0 && !source_fire) ++measurements_.frame_start_hold;
       else measurements_.input_valid_cycles += source_active();
+      if (source_line_ == 0 && source_beat_ == 0 && !any_refused_ && source_frame_ >= 2 &&
+          enc_frame_ < source_frame_ - 1)
+        ++measurements_.bank_wait_cycles;
     }
     if (chunk_fire) take_chunk_beat();
     if (pixel_fire) take_pixel_beat();
@@ -519,8 +640,9 @@ class Bench {
 
   void choose_ready() {
     if (test_.backpressure) {
-      enc_ready_ = chance(55);
-      dec_ready_ = chance(60);
+      const bool stalled = test_.encoder_stall > 0 && cycle_ % (2 * test_.encoder_stall) < test_.encoder_stall;
+      enc_ready_ = !stalled && chance(test_.encoder_ready_percent);
+      dec_ready_ = chance(test_.decoder_ready_percent);
     } else {
       enc_ready_ = true;
       dec_ready_ = true;
@@ -531,10 +653,7 @@ class Bench {
 
   // PIXEL SOURCE
   // Frame f + 1 waits for its configuration when it differs from frame f.
-  bool source_may_start_frame() const {
-    if (source_frame_ == 0) return enc_apb_.idle() && dec_apb_.idle();
-    return configured_ >= source_frame_ && enc_apb_.idle() && dec_apb_.idle();
-  }
+  bool source_may_start_frame() const { return enc_configured_ >= source_frame_ && enc_apb_.idle(); }
 
   int source_active() const { return source_frame_ < int(frames_.size()) ? 1 : 0; }
 
@@ -568,7 +687,13 @@ class Bench {
     if (source_beat_ == 0) line_input_cycle_[key(source_frame_, source_line_)] = cycle_;
     if (trace_ && source_beat_ == 0)
       printf("trace cycle %ld source line start: frame %d line %d\n", cycle_, source_frame_, source_line_);
-    if (source_beat_ == 0 && source_line_ == 0) enc_frame_started_ = source_frame_ + 1;
+    if (source_beat_ == 0 && source_line_ == 0) {
+      enc_frame_started_ = source_frame_ + 1;
+      if (!any_refused_ && source_frame_ >= 2 && enc_frame_ < source_frame_ - 1)
+        fail("encoder took the start of frame " + std::to_string(source_frame_) + " at cycle " +
+             std::to_string(cycle_) + " while frame " + std::to_string(source_frame_ - 2) +
+             " still had chunk beats to send from the same bank");
+    }
     if (++source_beat_ < frame.timing.active_beats) return;
     source_beat_ = 0;
     const long next = line_slot_ + frame.timing.line_cycles;
@@ -653,6 +778,7 @@ class Bench {
     ChunkBeat beat;
     int frame = 0;
     uint64_t link_end = 0;
+    bool refused = false;  // stand-in chunks of a refused frame, offered at once
   };
 
   uint64_t delivered(int frame) const {
@@ -665,12 +791,13 @@ class Bench {
   }
 
   void drive_link() {
-    if (!link_presenting_) {
-      if (!link_queue_.empty()) {
-        const LinkBeat& head = link_queue_.front();
-        if (test_.backpressure) link_presenting_ = chance(65);
-        else link_presenting_ = head.frame < link_frame_ || (head.frame == link_frame_ && delivered(head.frame) >= head.link_end);
-      }
+    if (!link_presenting_ && !link_queue_.empty()) {
+      const LinkBeat& head = link_queue_.front();
+      // A frame's first beat waits for the decoder's own configuration writes.
+      if (head.beat.user && !(dec_configured_ >= head.frame && dec_apb_.idle())) link_presenting_ = false;
+      else if (head.refused) link_presenting_ = true;
+      else if (test_.backpressure) link_presenting_ = chance(test_.link_valid_percent);
+      else link_presenting_ = head.frame < link_frame_ || (head.frame == link_frame_ && delivered(head.frame) >= head.link_end);
     }
     dec_.s_axis_tvalid = link_presenting_;
     const ChunkBeat& beat = link_presenting_ ? link_queue_.front().beat : ChunkBeat();
@@ -682,8 +809,14 @@ class Bench {
 
   void advance_link() {
     const LinkBeat& head = link_queue_.front();
-    accepted_[head.frame] = head.link_end;
-    if (head.beat.user) dec_frame_started_ = head.frame + 1;
+    if (!head.refused) accepted_[head.frame] = head.link_end;
+    ++decoder_beats_[head.frame];
+    if (head.beat.user) {
+      dec_frame_started_ = head.frame + 1;
+      if (!any_refused_ && head.frame >= 2 && out_frame_ < head.frame - 1)
+        fail("decoder took the start of frame " + std::to_string(head.frame) + " at cycle " + std::to_string(cycle_) +
+             " while frame " + std::to_string(head.frame - 2) + " still had pixels to send from the same bank");
+    }
     link_queue_.pop_front();
     link_presenting_ = false;
   }
@@ -692,6 +825,12 @@ class Bench {
     if (test_.backpressure) return;
     while (link_frame_ < int(frames_.size())) {
       const int f = link_frame_;
+      if (frames_[f].refusal != 0) {
+        ++link_frame_;
+        if (link_frame_ < int(frames_.size()) && link_start_[link_frame_] >= 0)
+          link_start_[link_frame_] = std::max(link_start_[link_frame_], cycle_ + 1);
+        continue;
+      }
       if (link_start_[f] < 0 || cycle_ < link_start_[f]) return;
       const uint64_t sent = delivered(f);
       if (sent > produced_[f] && !underflow_reported_) {
@@ -844,41 +983,93 @@ class Bench {
   }
 
   // REGISTER WRITES BETWEEN FRAMES
-  // The next frame's configuration is written once both blocks have taken the
-  // current frame's start and the source is half way through it.
+  // Each block gets the next frame's configuration once it has taken the
+  // current frame's start and is half way through the frame, so the two blocks
+  // can be frames apart. The source and the link hold the next frame's first
+  // beat until its block's writes are done.
   void schedule_writes() {
-    const int next = configured_ + 1;
-    if (next >= int(frames_.size())) return;
-    if (same_config(frames_[next].config, frames_[configured_].config)) {
-      configured_ = next;
+    const int frames = int(frames_.size());
+    const int enc_next = enc_configured_ + 1;
+    if (enc_next < frames && enc_frame_started_ > enc_configured_) {
+      const int height = frames_[enc_configured_].config.frame_height;
+      const bool half = source_frame_ > enc_configured_ ||
+                        (source_frame_ == enc_configured_ && source_line_ >= height / 2);
+      if (!needs_writes(enc_next)) {
+        enc_configured_ = enc_next;
+      } else if (half) {
+        write_cycle_ = cycle_;
+        write_line_ = source_frame_ == enc_configured_ ? source_line_ : -1;
+        write_next(enc_apb_, enc_next);
+        enc_configured_ = enc_next;
+      }
+    }
+    const int dec_next = dec_configured_ + 1;
+    if (dec_next < frames && dec_frame_started_ > dec_configured_) {
+      const FramePlan& current = frames_[dec_configured_];
+      const size_t beats = current.refusal != 0 ? current.refused_stream.size() : current.beats.size();
+      if (!needs_writes(dec_next)) {
+        dec_configured_ = dec_next;
+      } else if (2 * decoder_beats_[dec_configured_] >= long(beats)) {
+        write_next(dec_apb_, dec_next);
+        dec_configured_ = dec_next;
+      }
+    }
+  }
+
+  bool needs_writes(int next) const {
+    if (next == test_.hold_frame) return true;
+    return !same_config(frames_[next].config, frames_[next - 1].config);
+  }
+
+  // Under the update hold, the frame after the hold frame is written in two
+  // halves around the hold frame's start.
+  template <class Apb>
+  void write_next(Apb& apb, int next) {
+    if (next != test_.hold_frame && next != test_.hold_frame + 1) {
+      apb.program(frames_[next].config);
       return;
     }
-    const bool started = enc_frame_started_ > configured_ && dec_frame_started_ > configured_;
-    const bool half = source_frame_ > configured_ ||
-                      (source_frame_ == configured_ && source_line_ >= frames_[configured_].config.frame_height / 2);
-    if (!started || !half) return;
-    write_cycle_ = cycle_;
-    write_line_ = source_frame_ == configured_ ? source_line_ : -1;
-    enc_apb_.program(frames_[next].config);
-    dec_apb_.program(frames_[next].config);
-    configured_ = next;
+    const hsr::Config& update = frames_[test_.hold_frame + 1].config;
+    const auto writes = register_writes(update);
+    const size_t half = writes.size() / 2;
+    if (next == test_.hold_frame) {
+      apb.write(kCtrl, 3, "ENABLE and UPDATE_HOLD");
+      for (size_t i = 0; i < half; ++i) apb.write(writes[i].first, writes[i].second, "first half under the hold");
+    } else {
+      for (size_t i = half; i < writes.size(); ++i)
+        apb.write(writes[i].first, writes[i].second, "second half under the hold");
+      apb.expect(kCtrl, 3, ~0u, "CTRL with UPDATE_HOLD");
+      apb.write(kCtrl, 1, "clear UPDATE_HOLD");
+      apb.read_back(update);
+    }
   }
 
   // CLOSING CHECKS
   void close_out() {
     if (!errors_.empty()) return;
-    const uint32_t frames = uint32_t(frames_.size());
+
+    // nothing may follow the last frame
+    const long quiet = 2 * frames_.back().timing.line_cycles + 64;
+    for (long i = 0; i < quiet && errors_.empty(); ++i) step();
+    if (!errors_.empty()) return;
+
+    uint32_t frames = 0, refusal = 0;
+    for (const FramePlan& frame : frames_) {
+      if (frame.refusal == 0) ++frames;
+      else refusal = frame.refusal;
+    }
+    const uint32_t status = (frames ? kFrameDone : 0) | (any_refused_ ? kCfgRefused : 0);
     both([&](auto& apb) {
-      apb.expect(kStatus, kFrameDone, 0x3f, "STATUS: frame done and no error");
+      apb.expect(kStatus, status, 0x3f, "STATUS: frame done, refusals and no error");
       apb.expect(kFrameCount, frames, ~0u, "FRAME_COUNT");
-      apb.expect(kCfgRefusal, 0, 0x7f, "CFG_REFUSAL");
+      apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL");
       apb.expect(kSliceErr, 0, ~0u, "SLICE_ERR");
       apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING with no enable");
-      apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE");
-      apb.expect(kIrqPending, kFrameDone, 0x3f, "IRQ_PENDING");
+      apb.write(kIrqEnable, status, "IRQ_ENABLE");
+      apb.expect(kIrqPending, status, 0x3f, "IRQ_PENDING");
     });
     run_until_idle();
-    if (!enc_.irq || !dec_.irq) fail("irq low with FRAME_DONE pending and enabled");
+    if (!enc_.irq || !dec_.irq) fail("irq low with STATUS bits pending and enabled");
     both([](auto& apb) {
       apb.write(kStatus, 0x3f, "clear STATUS");
       apb.expect(kStatus, 0, 0x3f, "STATUS after clear");
@@ -904,6 +1095,11 @@ class Bench {
     print_measurements();
     if (test_.check_targets && errors_.empty()) check_targets();
     if (test_.check_sustained && errors_.empty()) check_sustained();
+    if (test_.check_gapless && errors_.empty() &&
+        (measurements_.output_lines == 0 || measurements_.output_rate_min < build_.pixels_per_beat))
+      fail("decoder output below " + std::to_string(build_.pixels_per_beat) + " pixels per clock within a line");
+    if (test_.cover_bank_hold && errors_.empty() && measurements_.bank_wait_cycles == 0)
+      fail("cover point missed: no frame start waited for its bank");
     return errors_.empty();
   }
 
@@ -951,6 +1147,8 @@ class Bench {
     if (quantization_checked_)
       printf("quantization checked %ld samples, %ld exempt at a clamped RGB rail\n", quantization_checked_,
              quantization_clamped_);
+    if (test_.cover_bank_hold)
+      printf("cover bank hold: %ld cycles with a frame start waiting for its bank\n", measurements_.bank_wait_cycles);
     if (write_cycle_ >= 0) printf("registers rewritten at cycle %ld, source line %d\n", write_cycle_, write_line_);
     for (size_t f = 0; f < frames_.size(); ++f) {
       const hsr::EncodeResult& expected = frames_[f].expected;
@@ -1005,7 +1203,9 @@ class Bench {
   std::string first_data_error_;
   long cycle_ = 0;
 
-  int configured_ = 0;  // highest frame whose configuration has been written
+  int enc_configured_ = 0, dec_configured_ = 0;  // highest frame whose configuration each block has
+  bool any_refused_ = false;
+  std::vector<long> decoder_beats_;  // chunk beats the decoder has taken, per frame
   long write_cycle_ = -1;
   int write_line_ = -1;
 

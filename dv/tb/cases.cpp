@@ -65,7 +65,7 @@ class SuiteBuilder {
   std::vector<TestCase> take() {
     for (const TestCase& test : cases_)
       for (const hsr::Config& config : test.configs)
-        if (config.refusal(build_) != 0)
+        if (config.refusal(build_) != 0 && !test.expect_refusal)
           throw std::logic_error("test " + test.name + " has a configuration the build refuses");
     return cases_;
   }
@@ -216,6 +216,131 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   }
 }
 
+// DESIGN-REVIEW CASES
+void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
+  const int all = build.num_slices;
+  const bool small = build.max_slice_width >= 1280;
+
+  // R1
+  TestCase& flat = suite.add("flat_18bpp", "flat grey at 18 bpp, 8 and 12 bits, stuffing in every group",
+                             make_config(8, false, 288, all, suite.width(256), 2, 2), "flat", 60);
+  flat.configs.push_back(make_config(12, false, 288, all, suite.width(256), 2, 2));
+  flat.images.push_back({"flat", 61});
+  // The fullness starts at its lowest legal value, so stuffing begins at group 0.
+  for (hsr::Config& config : flat.configs) config.init_offset = hsr::flush_bound(config) + 18;
+  flat.cover_stuffing = true;
+
+  hsr::Config qp0 = make_config(12, false, 288, suite.slices(2), suite.width(480), 2, 2);
+  qp0.qp_base = 0;
+  qp0.act_delta = 0;
+  qp0.flat_delta = 0;
+  for (int& offset : qp0.rc_ofs) offset = 0;
+  suite.add("noise_12bit_qp0", "12-bit noise with every free group at QP 0, longest chroma elements", qp0,
+            "noise", 62)
+      .max_free_qp = 0;
+
+  // R4, small build
+  if (small) {
+    TestCase& link = suite.add("link_small_18bpp", "18 bpp, costly left half of every slice, link at the exact rate",
+                               make_config(8, false, 288, all, 1280, 4, 4), "front_loaded", 63);
+    link.timing = LineTiming::kProduct;
+    link.link_offset = 0;
+    link.check_gapless = true;
+  }
+
+  // R7
+  // The encoder output is held off for long enough that the source reaches
+  // frame f + 2 while frame f still waits to leave.
+  TestCase& short_frames = suite.add("short_frames_backpressure",
+                                     "two-line frames, long encoder stalls, new configuration every frame",
+                                     make_config(8, false, 128, all, 192, 2, 2), "text", 64);
+  const hsr::Config rotation[3] = {make_config(8, false, 128, all, 192, 2, 2),
+                                   make_config(10, false, 200, std::max(1, all - 1), suite.width(256), 1, 2),
+                                   make_config(8, true, 160, all, suite.width(224), 2, 2)};
+  short_frames.configs.clear();
+  short_frames.images.clear();
+  for (int f = 0; f < 7; ++f) {
+    short_frames.configs.push_back(rotation[f % 3]);
+    short_frames.images.push_back({generated_kinds()[f % generated_kinds().size()], uint32_t(64 + f)});
+  }
+  short_frames.backpressure = true;
+  short_frames.encoder_stall = 2000;
+  short_frames.encoder_ready_percent = 80;
+  short_frames.cover_bank_hold = true;
+
+  // R9
+  TestCase& narrow = suite.add("min_width", "W = 192 coded and decoded at 8 bpp, 8 and 12 bits",
+                               make_config(8, false, 128, all, 192, 4, 4), "text", 65);
+  narrow.configs.push_back(make_config(12, false, 128, all, 192, 2, 4));
+  narrow.images.push_back({"ui", 66});
+
+  TestCase& refused = suite.add("refused_width", "W = 184 refused at frame start after a good frame",
+                                make_config(8, false, 128, all, 192, 2, 2), "text", 67);
+  refused.configs.push_back(make_config(8, false, 128, all, 184, 2, 2));
+  refused.images.push_back({"ui", 68});
+  refused.expect_refusal = true;
+
+  // R10
+  hsr::Config edge = make_config(8, false, 160, suite.slices(2), suite.width(256), 2, 4);
+  edge.bp_en = true;
+  TestCase& left = suite.add("bp_left_edge", "text touching the slice's left edge with BP on", edge, "edge_text", 69);
+  left.cover_left_edge_bp = true;
+
+  // R13
+  // The decoder output stalls while the encoder runs without blanking, so the
+  // two sides reach a line end at different times.
+  // At 12 bpp and W = 480 the line-end groups are free, and ICH_SHIFT 0 lets a
+  // history entry match within a full step of its source colour.
+  hsr::Config colours = make_config(8, false, 192, suite.slices(2), suite.width(480), 6, 6);
+  colours.ich_en = true;
+  colours.ich_shift = 0;
+  TestCase& ich = suite.add("ich_line_start", "new colours at a line end reused by ICH at the next line start",
+                            colours, "line_colours", 70);
+  ich.backpressure = true;
+  ich.encoder_ready_percent = 100;
+  ich.link_valid_percent = 100;
+  ich.cover_ich_line_start = true;
+
+  // R14, small build
+  if (small) {
+    hsr::Config tight = make_config(8, false, 288, all, 1280, 4, 4);
+    tight.init_offset = hsr::flush_bound(tight) + 18 + 64;
+    tight.model_size = tight.init_offset + hsr::worst_group(tight) + 64;
+    for (int& threshold : tight.rc_th) threshold = threshold * tight.model_size / 8192;
+    TestCase& noise = suite.add("noise_18bpp_small", "18 bpp noise with M - I just above X", tight, "noise", 71);
+    noise.timing = LineTiming::kProduct;
+  }
+
+  // R15
+  TestCase& after = suite.add("refused_then_three", "a refused frame, then three good frames",
+                              make_config(8, false, 128, all, 184, 2, 2), "text", 72);
+  after.configs.assign(3, make_config(8, false, 160, all, suite.width(256), 2, 2));
+  after.configs.insert(after.configs.begin(), make_config(8, false, 128, all, 184, 2, 2));
+  after.images = {{"text", 72}, {"ui", 73}, {"gradient", 74}, {"text", 75}};
+  after.expect_refusal = true;
+
+  // R16
+  // Frame 1 starts with half of frame 2's writes done and must run with frame 0's settings.
+  const hsr::Config before = make_config(8, false, 160, all, 192, 2, 2);
+  hsr::Config update = make_config(10, false, 200, std::max(1, all - 1), suite.width(256), 2, 2);
+  update.qp_base += 1;
+  update.rc_th[14] = 7000;
+  update.rc_ofs[15] = 7;
+  TestCase& hold = suite.add("update_hold", "a frame start in the middle of an update under UPDATE_HOLD", before,
+                             "text", 76);
+  hold.configs = {before, before, update};
+  hold.images = {{"text", 76}, {"ui", 77}, {"gradient", 78}};
+  hold.hold_frame = 1;
+
+  // R17
+  TestCase& single = suite.add("one_slice_line_timing", "one slice at product timing with START_EXTRA set",
+                               make_config(8, false, 128, 1, build.max_slice_width, 4, 4), "text", 79);
+  single.timing = LineTiming::kProduct;
+  single.link_offset = 0;
+  single.exact_start_extra = true;
+  single.check_gapless = true;
+}
+
 // LONG SUITE
 void add_long_suite(SuiteBuilder& suite, const hsr::Build& build) {
   const int all = build.num_slices;
@@ -285,7 +410,10 @@ void add_quality_suite(SuiteBuilder& suite, const hsr::Build& build) {
 
 std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
   SuiteBuilder builder(build);
-  if (name == "test") add_test_suite(builder, build);
+  if (name == "test") {
+    add_test_suite(builder, build);
+    add_review_cases(builder, build);
+  }
   else if (name == "long") add_long_suite(builder, build);
   else if (name == "quality") add_quality_suite(builder, build);
   else throw std::invalid_argument("unknown suite " + name);

@@ -25,11 +25,30 @@ struct TestCase {
   int link_offset = 256;      // cycles after the first chunk of a frame is complete
   uint32_t seed = 1;
 
+  bool expect_refusal = false;  // frames the build refuses are dropped by both blocks
+  int hold_frame = -1;          // starts with UPDATE_HOLD set and the next frame's writes half done
+
+  // stalls, with backpressure set
+  int encoder_ready_percent = 55;
+  int decoder_ready_percent = 60;
+  int link_valid_percent = 65;
+  long encoder_stall = 0;  // cycles of tready low on the encoder output, then as many of random stalls
+
+  bool exact_start_extra = false;  // START_EXTRA exactly as the decoder start rule gives
+
   bool measure = true;           // print the throughput and latency figures
   bool check_targets = false;    // full input ready, full output rate, latency below two lines
   bool check_sustained = false;  // decoder output lines no further apart than source lines
   bool quality = false;          // print RGB PSNR, own and ffmpeg
   bool cover_full_region = false;  // the model must reach fullness region 15
+  bool check_gapless = false;      // full decoder output rate within every line
+
+  // cover points on the model's groups
+  int max_free_qp = -1;               // every free group at or below this QP
+  bool cover_stuffing = false;        // stuffing in every frame
+  bool cover_ich_line_start = false;  // ICH in the first two groups of a line that is not a row's first
+  bool cover_left_edge_bp = false;    // BP in group 0, counted on first and later lines of a row
+  bool cover_bank_hold = false;       // a frame start waited for its bank
 };
 
 // Suites: test, long, quality. The list depends on the build's limits.

@@ -164,6 +164,56 @@ void make_ich_thrash(Canvas& canvas, std::mt19937& random) {
     for (int x = 0; x < canvas.width(); ++x) canvas.set(x, y, palette[(x + 7 * y) % palette.size()]);
 }
 
+// SLICE-ALIGNED CONTENT
+void make_flat(Canvas& canvas) {
+  canvas.fill(0, 0, canvas.width(), canvas.height(), canvas.scale(128, 128, 128));
+}
+
+// Noise over the left half of every slice and flat grey over the right half,
+// so that each chunk spends most of its bits early.
+void make_front_loaded(Canvas& canvas, std::mt19937& random, int slice_width) {
+  make_noise(canvas, random);
+  const Rgb grey = canvas.scale(128, 128, 128);
+  for (int left = 0; left < canvas.width(); left += slice_width)
+    canvas.fill(left + slice_width / 2, 0, left + slice_width, canvas.height(), grey);
+}
+
+// Text with a stroke in the first columns of every slice on every line.
+void make_edge_text(Canvas& canvas, std::mt19937& random, int slice_width) {
+  make_text(canvas, random);
+  const std::vector<Rgb> inks = {canvas.scale(20, 20, 30), canvas.scale(200, 30, 40),
+                                 canvas.scale(30, 150, 60)};
+  for (int left = 0; left < canvas.width(); left += slice_width)
+    for (int y = 0; y < canvas.height(); ++y) {
+      const int run = 1 + int(random() % 5);
+      const Rgb& ink = inks[random() % inks.size()];
+      canvas.fill(left, y, left + run, y + 1, ink);
+      if (random() % 2) canvas.set(left + run + 1, y, ink);
+    }
+}
+
+// A ramp whose slice lines end in twelve random colours: six in groups G - 4
+// and G - 3, then six new ones in the last two groups. The next line starts
+// with the first six and then the new ones. Group 0 of a line addresses the
+// colour history without the last two groups of the line before, so an
+// update applied too early moves every index it uses.
+void make_line_colours(Canvas& canvas, std::mt19937& random, int slice_width) {
+  make_gradient(canvas);
+  const int groups = (slice_width + 2) / 3;
+  const int tail = 3 * (groups - 4);
+  for (int left = 0; left < canvas.width(); left += slice_width) {
+    std::vector<Rgb> previous;
+    for (int y = 0; y < canvas.height(); ++y) {
+      std::vector<Rgb> colours;
+      for (int i = 0; i < 12; ++i)
+        colours.push_back(canvas.scale(int(random() % 256), int(random() % 256), int(random() % 256)));
+      for (size_t i = 0; i < previous.size(); ++i) canvas.set(left + int(i), y, previous[i]);
+      for (int x = tail; x < slice_width; ++x) canvas.set(left + x, y, colours[(x - tail) % 12]);
+      previous = colours;
+    }
+  }
+}
+
 // RENDERED IMAGES
 std::vector<uint8_t> run_capture(const std::string& command, size_t expected) {
   FILE* pipe = popen(command.c_str(), "r");
@@ -267,12 +317,17 @@ const std::vector<std::string>& generated_kinds() {
 hsr::Frame make_image(const ImageSpec& spec, int width, int height, int bit_depth, bool ycbcr) {
   Canvas canvas(width, height, bit_depth);
   std::mt19937 random(spec.seed);
+  const int slice = spec.slice_width > 0 ? spec.slice_width : width;
   if (spec.kind == "text") make_text(canvas, random);
   else if (spec.kind == "ui") make_ui(canvas, random);
   else if (spec.kind == "pq_text") make_pq_text(canvas, random);
   else if (spec.kind == "gradient") make_gradient(canvas);
   else if (spec.kind == "noise") make_noise(canvas, random);
   else if (spec.kind == "ich_thrash") make_ich_thrash(canvas, random);
+  else if (spec.kind == "flat") make_flat(canvas);
+  else if (spec.kind == "front_loaded") make_front_loaded(canvas, random, slice);
+  else if (spec.kind == "edge_text") make_edge_text(canvas, random, slice);
+  else if (spec.kind == "line_colours") make_line_colours(canvas, random, slice);
   else if (is_rendered(spec.kind)) render(canvas, spec.kind, bit_depth);
   else throw std::invalid_argument("unknown image kind " + spec.kind);
 

@@ -10,10 +10,12 @@ namespace tb {
 
 // IMAGE SOURCES
 // Kinds: text, ui, pq_text, gradient, noise, ich_thrash, and the rendered
-// testsrc2, smptehdbars and mandelbrot.
+// testsrc2, smptehdbars and mandelbrot. Directed tests also use flat,
+// front_loaded, edge_text and line_colours, which follow the slice grid.
 struct ImageSpec {
   std::string kind = "text";
   uint32_t seed = 1;
+  int slice_width = 0;  // set by the testbench from the frame's configuration
 };
 
 bool is_rendered(const std::string& kind);
