@@ -28,7 +28,7 @@ FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/n
 
 RUNS := $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(top).$(build)))
 
-.PHONY: help lint lint-verilator lint-slang lint-format elab test
+.PHONY: help lint lint-verilator lint-slang lint-format elab test test-unit
 
 help:
 	@echo "Targets:"
@@ -84,5 +84,15 @@ lint-format:
 elab: $(addprefix elab.,$(RUNS))
 
 # TESTBENCH
-test:
+# The unit benches and the model's self-test run first; the top-level suite prints the
+# closing count.
+UNIT_BENCHES := enc_core:run enc_mux:run dec_front:test
+
+test: test-unit
 	$(MAKE) -C dv test
+
+test-unit:
+	$(MAKE) -C dv/model test BUILD=$(abspath $(BUILD_DIR))/model
+	@for bench in $(UNIT_BENCHES); do \
+	  $(MAKE) -C dv/unit/$${bench%%:*} $${bench#*:} BUILD=$(abspath $(BUILD_DIR))/unit/$${bench%%:*} || exit 1; \
+	done

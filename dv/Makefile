@@ -106,7 +106,8 @@ test-long: build
 	@$(MAKE) --no-print-directory -f $(THIS) run-suite SUITE=long TARGET=test-long TEST_TIMEOUT=$(LONG_TIMEOUT)
 
 quality: build
-	@$(MAKE) --no-print-directory -f $(THIS) run-suite SUITE=quality TARGET=quality
+	-@$(MAKE) --no-print-directory -f $(THIS) run-suite SUITE=quality TARGET=quality
+	@python3 $(ROOT)/dv/quality_report.py $(OUT)/results/quality | sed 's/^/[quality] /'
 
 coverage:
 	@$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build

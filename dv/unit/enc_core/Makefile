@@ -40,15 +40,19 @@ VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
 all: run
 
 $(BUILD)/Vtb_enc_core: $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp tb_config.h
+	@mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD) -o Vtb_enc_core $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp
 
 $(BUILD)/rate/Vtb_rate_ctrl: $(RATE_SRCS) $(TB_SRCS) tb_rate_ctrl.sv tb_rate_ctrl.cpp tb_config.h
+	@mkdir -p $(BUILD)/rate
 	$(VERILATOR) $(subst tb_enc_core,tb_rate_ctrl,$(VFLAGS)) --Mdir $(BUILD)/rate -o Vtb_rate_ctrl $(RATE_SRCS) $(TB_SRCS) tb_rate_ctrl.sv tb_rate_ctrl.cpp
 
 $(BUILD)/large/Vtb_enc_core: $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp tb_config.h
+	@mkdir -p $(BUILD)/large
 	$(VERILATOR) $(VFLAGS) -GMAX_SLICE_WIDTH=960 --Mdir $(BUILD)/large -o Vtb_enc_core $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp
 
 $(BUILD)/linebuf/Vtb_linebuf: $(LINEBUF_SRCS) tb_linebuf.sv tb_linebuf.cpp
+	@mkdir -p $(BUILD)/linebuf
 	$(VERILATOR) $(subst tb_enc_core,tb_linebuf,$(VFLAGS)) -GMAX_SLICE_WIDTH=960 --Mdir $(BUILD)/linebuf -o Vtb_linebuf $(LINEBUF_SRCS) tb_linebuf.sv tb_linebuf.cpp
 
 run: $(BUILD)/linebuf/Vtb_linebuf $(BUILD)/Vtb_enc_core $(BUILD)/large/Vtb_enc_core $(BUILD)/rate/Vtb_rate_ctrl
@@ -60,6 +64,7 @@ run: $(BUILD)/linebuf/Vtb_linebuf $(BUILD)/Vtb_enc_core $(BUILD)/large/Vtb_enc_c
 # One seed of the core test with a waveform, written into the build folder.
 SEED ?= 1
 trace: $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp tb_config.h
+	@mkdir -p $(BUILD)/trace
 	$(VERILATOR) $(VFLAGS) --trace -CFLAGS -DTRACE --Mdir $(BUILD)/trace -o Vtb_enc_core \
 	  $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp
 	cd $(BUILD)/trace && ./Vtb_enc_core +seed=$(SEED) +max_width=1280
