@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+"""Draw mutant lines with shuf and pick each one's fault from a fixed operator list.
+
+The drawn rows are appended to mutants.tsv; rows already in the table are kept
+as they are, so later draws only add rows.
+"""
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+TABLE = HERE / "mutants.tsv"
+HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\tresult\n"
+
+# Fixed operator list, in the order they are tried on a drawn line.
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("ge-to-gt", r"(?<![<>=!])>=", ">"),
+    ("gt-to-ge", r"(?<![-<>=])>(?![>=])", ">="),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("not-dropped", r"!(?!=)(?=[A-Za-z_(])", ""),
+    ("plus-to-minus", r"(?<=[\w)\]]) \+ (?=[\w(])", " - "),
+    ("minus-to-plus", r"(?<=[\w)\]]) - (?=[\w(])", " + "),
+    ("inc-by-two", r"\+ 1'b1", "+ 2'd2"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|en|enable|busy|full|empty|start|last|first|done|stall|"
+    r"req|ack|grant|release|error|refused|push|pop|count)\w*")
+SKIP = re.compile(r"^\s*(//|`|import|localparam|parameter|typedef|module|endmodule|input|output|"
+                  r"assert|assume|cover|property|\$)|\bassert\b")
+
+
+def candidates(files):
+    rows = []
+    for path in files:
+        in_checker = path.name.endswith("_chk.sv")
+        if in_checker:
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if SKIP.search(text):
+                continue
+            code = text.split("//", 1)[0]
+            applicable = [op for op in OPERATORS if re.search(op[1], code)]
+            if not applicable:
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            rows.append((kind, path, number, code.rstrip(), applicable))
+    return rows
+
+
+def shuf(lines, count, seed):
+    """Draw count lines with shuf, seeded by a repeated seed string."""
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
+                            capture_output=True, check=True).stdout
+    tmp = HERE / ".candidates.tmp"
+    rnd = HERE / ".random.tmp"
+    tmp.write_text("".join(f"{line}\n" for line in lines))
+    rnd.write_bytes(source)
+    try:
+        result = subprocess.run(["shuf", "-n", str(count), f"--random-source={rnd}", str(tmp)],
+                                capture_output=True, text=True, check=True)
+    finally:
+        tmp.unlink()
+        rnd.unlink()
+    return result.stdout.splitlines()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--files", nargs="+", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--seed", required=True)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--root", default=str(ROOT), help="tree to draw from, holding rtl/")
+    args = parser.parse_args()
+
+    root = Path(args.root).resolve()
+    files = [root / f for f in args.files]
+    rows = candidates(files)
+    if not TABLE.exists():
+        TABLE.write_text(HEADER)
+    existing = TABLE.read_text().splitlines()[1:]
+    taken = {(r.split("\t")[3], r.split("\t")[4]) for r in existing}
+    next_id = 1 + max([int(r.split("\t")[0][1:]) for r in existing] or [0])
+
+    added = []
+    for kind, share in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+        pool = [f"{r[1].relative_to(root)}:{r[2]}" for r in rows
+                if r[0] == kind and (str(r[1].relative_to(root)), str(r[2])) not in taken]
+        if len(pool) < share:
+            sys.exit(f"draw: only {len(pool)} {kind} lines in unit {args.unit}")
+        for pick in shuf(pool, share, f"{args.seed}-{kind}"):
+            rel, number = pick.rsplit(":", 1)
+            row = next(r for r in rows if str(r[1].relative_to(root)) == rel and r[2] == int(number))
+            name, pattern, replacement = row[4][int(number) % len(row[4])]
+            old = row[3].strip()
+            new = re.sub(pattern, replacement, old, count=1)
+            added.append(f"M{next_id:02d}\t{args.unit}\t{kind}\t{rel}\t{number}\t{old}\t{new}\t"
+                         f"{args.test}\tnot run\n")
+            next_id += 1
+    with TABLE.open("a") as table:
+        table.writelines(added)
+    sys.stdout.writelines(added)
+
+
+if __name__ == "__main__":
+    main()
