@@ -113,7 +113,6 @@ module hsr_enc_core
       .rc_decide_flat  (rc_decide_flat),
       .rc_decide_qp    (rc_decide_qp),
       .rc_decide_coarse(rc_decide_coarse),
-      .rc_prev_qp      (rc_prev_qp),
       .match_ready     (match_ready),
       .match_found     (match_found),
       .match_index     (match_index),

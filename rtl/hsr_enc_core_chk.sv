@@ -2,27 +2,34 @@
 module hsr_enc_core_chk
   import hsr_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             stall,
-    input logic             grp_valid,
-    input hsr_group_t       grp,
-    input logic             group_valid,
-    input logic             loop_free,
-    input logic             lb_rd_next,
-    input logic             lb_rd_valid,
-    input logic             rc_decide_en,
-    input logic             rc_decide_ready,
-    input logic             rc_line_start,
-    input logic             rc_line_active,
-    input logic             asm_accept,
-    input logic             asm_line_first,
-    input logic       [1:0] asm_count,
-    input hsr_mode_e        decide_mode,
-    input logic       [3:0] decide_bp_offset,
-    input logic             decide_row_early,
-    input logic             match_ready,
-    input logic             match_found
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic                                   stall,
+    input logic                                   grp_valid,
+    input hsr_group_t                             grp,
+    input logic                                   group_valid,
+    input logic                                   loop_free,
+    input logic                                   lb_rd_next,
+    input logic                                   lb_rd_valid,
+    input logic                                   rc_decide_en,
+    input logic                                   rc_decide_ready,
+    input logic                                   rc_line_start,
+    input logic                                   rc_line_active,
+    input logic                                   asm_accept,
+    input logic                                   asm_line_first,
+    input logic       [         1:0]              asm_count,
+    input hsr_mode_e                              decide_mode,
+    input logic       [         3:0]              decide_bp_offset,
+    input logic                                   decide_row_early,
+    input logic                                   match_ready,
+    input logic                                   match_found,
+    input hsr_cfg_t                               cfg_bank        [2],
+    input logic                                   est_fill,
+    input logic                                   est_line_first,
+    input logic                                   est_parity,
+    input logic       [         1:0][   QP_W-1:0] est_first_qp,
+    input logic       [    QP_W-1:0]              est_prev_qp,
+    input logic       [NUM_COMP-1:0][SHIFT_W-1:0] est_shift
 );
 
   a_output_hold :
@@ -59,6 +66,19 @@ module hsr_enc_core_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     group_valid && decide_mode == MODE_BP |-> decide_bp_offset >= 4'd1 && decide_bp_offset <= 4'd9);
 
+  // The estimate takes the shifts registered at the decision and at bank load. They must equal
+  // those of QP(n-1) from the rate model, or of QP(0) at a line start.
+  for (genvar k = 0; k < NUM_COMP; k++) begin : g_est_shift
+    a_est_shift :
+    assert property (@(posedge clk) disable iff (!rst_n) est_fill |-> est_shift[k] == qp_shift(
+        est_line_first ? est_first_qp[est_parity] : est_prev_qp,
+        comp_bits(
+            cfg_bank[est_parity].depth, cfg_bank[est_parity].ycbcr, k
+        ),
+        k
+    ));
+  end
+
   a_group_at_line_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     asm_accept && asm_line_first |-> asm_count == '0);
@@ -86,5 +106,12 @@ bind hsr_enc_core hsr_enc_core_chk u_hsr_enc_core_chk (
     .decide_bp_offset(group.bp_offset),
     .decide_row_early(group.src.row_early),
     .match_ready     (match_ready),
-    .match_found     (match_found)
+    .match_found     (match_found),
+    .cfg_bank        (cfg_bank),
+    .est_fill        (u_decide.est_fill_1),
+    .est_line_first  (head.line_first),
+    .est_parity      (head.parity),
+    .est_first_qp    (u_decide.bank_first_qp),
+    .est_prev_qp     (rc_prev_qp),
+    .est_shift       (u_decide.est_shift)
 );

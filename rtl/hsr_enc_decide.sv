@@ -22,7 +22,6 @@ module hsr_enc_decide
     output logic rc_decide_flat,
     input logic [QP_W-1:0] rc_decide_qp,
     input logic rc_decide_coarse,
-    input logic [QP_W-1:0] rc_prev_qp,
     // colour history match of the head
     input logic match_ready,
     input logic match_found,
@@ -38,6 +37,7 @@ module hsr_enc_decide
   localparam int unsigned COST_W = 8;  // 7 + 3 x 42 at most
   localparam int unsigned DPCM_HEADER = 2;
   localparam int unsigned BP_HEADER = 7;
+  localparam int unsigned REGION_W = $clog2(RC_REGIONS);
 
   typedef logic signed [RES_W-1:0] res_t;
 
@@ -50,23 +50,20 @@ module hsr_enc_decide
     return length;
   endfunction
 
-  // Size of quantize(e, q) without forming it. A negative e takes the size of |v| - 1, which
-  // is (|e| - 2^(q-1)) >> q, or |e| - 1 at q = 0, so both signs need one add.
-  function automatic logic [SIZE_W-1:0] estimate_size(input res_t e,
-                                                      input logic [SHIFT_W-1:0] shift);
-    res_t half;
+  // Size of quantize(e, q) from the length of the biased magnitude, without the shift. A negative
+  // e takes the size of |v| - 1, which is (|e| - 2^(q-1)) >> q, or |e| - 1 at q = 0. The add is
+  // exact because |e| stays below 2^13, so e + half never reaches the sign bit.
+  function automatic logic [SIZE_W-1:0] estimate_size(
+      input res_t e, input logic [SHIFT_W-1:0] shift, input res_t half, input res_t trim);
+    logic sign;
     res_t biased;
-    res_t level;
-    half = (shift == '0) ? '0 : res_t'(1) <<< (shift - 1'b1);
-    if (e >= 0) begin
-      biased = e + half;
-      level  = biased >>> shift;
-      return (level == '0) ? '0 : bit_length(level) + 1'b1;
-    end
-    biased = ~e + res_t'(1) - ((shift == '0) ? res_t'(1) : half);
-    if (biased < 0) return '0;
-    level = biased >>> shift;
-    return bit_length(level) + 1'b1;
+    logic [SIZE_W-1:0] length;
+    sign   = e[RES_W-1];
+    biased = (e ^ {RES_W{sign}}) + (sign ? ~trim : half) + res_t'(sign);
+    length = bit_length(biased);
+    if (sign && biased[RES_W-1]) return '0;
+    if (length > shift) return length - shift + 1'b1;
+    return sign ? SIZE_W'(1) : '0;
   endfunction
 
   function automatic logic [SIZE_W-1:0] max_size(input logic [SIZE_W-1:0] a,
@@ -75,14 +72,29 @@ module hsr_enc_decide
   endfunction
 
   // QP(0) of a line: F(-2) = I, no ramp because G >= 64, no flatness, activity when ACT_TH = 0.
+  // The threshold compares, the region and the QP are registered in turn, because the bank holds
+  // them for a whole frame.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [QP_W-1:0] first_qp(input hsr_cfg_t cfg);
-    logic [$clog2(RC_REGIONS)-1:0] region;
-    logic signed [7:0] raw;
+  function automatic logic [RC_REGIONS-2:0] first_above(input hsr_cfg_t cfg);
+    logic [RC_REGIONS-2:0] above;
+    for (int k = 0; k < RC_REGIONS - 1; k++) begin
+      above[k] = (cfg.init_offset >= cfg.rc_th[k]);
+    end
+    return above;
+  endfunction
+
+  function automatic logic [REGION_W-1:0] first_region(input logic [RC_REGIONS-2:0] above);
+    logic [REGION_W-1:0] region;
     region = '0;
     for (int k = 0; k < RC_REGIONS - 1; k++) begin
-      if (cfg.init_offset >= cfg.rc_th[k]) region = region + 1'b1;
+      if (above[k]) region = region + 1'b1;
     end
+    return region;
+  endfunction
+
+  function automatic logic [QP_W-1:0] first_qp(input hsr_cfg_t cfg,
+                                               input logic [REGION_W-1:0] region);
+    logic signed [7:0] raw;
     raw = 8'(signed'({1'b0, cfg.qp_base})) + 8'(signed'(cfg.rc_ofs[region]));
     if (cfg.act_th == '0) raw = raw + 8'(signed'({1'b0, cfg.act_delta}));
     if (raw < 0) return '0;
@@ -107,20 +119,56 @@ module hsr_enc_decide
   // ESTIMATES
   // Stage 1 quantizes with the shifts of QP(n-1), stage 2 adds the costs. Both run on the head
   // between the decision of group n-1 and that of group n.
-  logic [         1:0][        QP_W-1:0]             bank_first_qp;
-  logic                                              est_fill_1;
-  logic                                              est_fill_2;
-  logic                                              est_ready;
-  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][SIZE_W-1:0] est_dpcm_size;
-  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][SIZE_W-1:0] est_bp_size;
-  logic                                              est_ich_beats_dpcm;  // 18 <= DPCM cost
-  logic                                              est_bp_beats_ich;  // BP cost < 18
-  logic                                              est_bp_beats_dpcm;  // BP cost < DPCM cost
-  logic                                              decide_fire;
+  logic [         1:0][  RC_REGIONS-2:0]              bank_above;
+  logic [         1:0][    REGION_W-1:0]              bank_region;
+  logic [         1:0][        QP_W-1:0]              bank_first_qp;
+  logic [         1:0][    NUM_COMP-1:0][        3:0] bank_bits;
+  logic [         1:0][    NUM_COMP-1:0][SHIFT_W-1:0] bank_first_shift;
+  logic [         1:0][    NUM_COMP-1:0][SHIFT_W-1:0] decided_shift;  // QP(n-1) in each bank
+  logic [NUM_COMP-1:0][     SHIFT_W-1:0]              est_shift;
+  res_t [NUM_COMP-1:0]                                est_half;
+  res_t [NUM_COMP-1:0]                                est_trim;  // half - 1, zero at shift 0
+  logic                                               est_fill_1;
+  logic                                               est_fill_2;
+  logic                                               est_ready;
+  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][ SIZE_W-1:0] est_dpcm_size;
+  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][ SIZE_W-1:0] est_bp_size;
+  logic                                               est_ich_beats_dpcm;  // 18 <= DPCM cost
+  logic                                               est_bp_beats_ich;  // BP cost < 18
+  logic                                               est_bp_beats_dpcm;  // BP cost < DPCM cost
+  logic                                               decide_fire;
+
+  // Widths and first shifts of each bank change only with the bank, so they are registered here
+  // and the shift of QP(n-1) is registered at the decision. The estimate then starts from flops.
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      bank_above[b]    <= first_above(cfg_bank[b]);
+      bank_region[b]   <= first_region(bank_above[b]);
+      bank_first_qp[b] <= first_qp(cfg_bank[b], bank_region[b]);
+      for (int k = 0; k < NUM_COMP; k++) begin
+        bank_bits[b][k]        <= comp_bits(cfg_bank[b].depth, cfg_bank[b].ycbcr, k);
+        bank_first_shift[b][k] <= qp_shift(bank_first_qp[b], bank_bits[b][k], k);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    bank_first_qp[0] <= first_qp(cfg_bank[0]);
-    bank_first_qp[1] <= first_qp(cfg_bank[1]);
+    if (decide_fire) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int k = 0; k < NUM_COMP; k++) begin
+          decided_shift[b][k] <= qp_shift(rc_decide_qp, bank_bits[b][k], k);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      est_shift[k] = head.line_first ? bank_first_shift[head.parity][k] :
+          decided_shift[head.parity][k];
+      est_half[k] = (est_shift[k] == '0) ? '0 : res_t'(1) <<< (est_shift[k] - 1'b1);
+      est_trim[k] = (est_shift[k] == '0) ? '0 : est_half[k] - 1'b1;
+    end
   end
 
   assign est_fill_1 = ~stall & head_valid & ~est_ready & ~est_fill_2 & ~decide_fire;
@@ -142,14 +190,14 @@ module hsr_enc_decide
 
   always_ff @(posedge clk) begin
     if (est_fill_1) begin
-      logic [QP_W-1:0] qp;
-      qp = head.line_first ? bank_first_qp[head.parity] : rc_prev_qp;
       for (int k = 0; k < NUM_COMP; k++) begin
-        logic [SHIFT_W-1:0] shift;
-        shift = qp_shift(qp, comp_bits(head_cfg.depth, head_cfg.ycbcr, k), k);
         for (int i = 0; i < GROUP_PIXELS; i++) begin
-          est_dpcm_size[k][i] <= estimate_size(res_t'(head.dpcm_error[k][i]), shift);
-          est_bp_size[k][i]   <= estimate_size(res_t'(head.bp_error[k][i]), shift);
+          est_dpcm_size[k][i] <= estimate_size(
+              res_t'(head.dpcm_error[k][i]), est_shift[k], est_half[k], est_trim[k]
+          );
+          est_bp_size[k][i] <= estimate_size(
+              res_t'(head.bp_error[k][i]), est_shift[k], est_half[k], est_trim[k]
+          );
         end
       end
     end
@@ -229,7 +277,7 @@ module hsr_enc_decide
     group.ich_index = match_index;
     group.ich_pix   = match_pix;
     for (int k = 0; k < NUM_COMP; k++) begin
-      group.bits[k] = comp_bits(head_cfg.depth, head_cfg.ycbcr, k);
+      group.bits[k] = bank_bits[head.parity][k];
       group.shift[k] = rc_decide_coarse ? SHIFT_W'(group.bits[k] - 1'b1) :
           qp_shift(rc_decide_qp, group.bits[k], k);
     end

@@ -122,52 +122,66 @@ module hsr_enc_ich_match
   end
 
   // MATCH STAGE 0
-  // Read in the start cycle only, because the updates of group n-2 begin right after.
-  logic                                                           match_age_1;
-  logic                                                           match_age_2;
-  logic                                                           match_parity;
-  hsr_cpix_t [ ICH_ENTRIES-1:0]                                   match_entry;
-  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][     NEED_W-1:0] match_need_luma;
-  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][     NEED_W-1:0] match_need_chroma;
-  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad;
+  // The history is read in the start cycle only, because the updates of group n-2 begin right
+  // after. The start cycle only registers the pixels, so that its late enable and source select
+  // reach few flops, and the differences follow in the next cycle.
+  logic                                                      match_age_1;
+  logic                                                      match_age_2;
+  logic                                                      match_parity;
+  logic      [             1:0]                              match_ich_shift;
+  hsr_cpix_t [GROUP_PIXELS-1:0]                              match_source;
+  hsr_cpix_t [ ICH_ENTRIES-1:0]                              match_entry;
+  logic      [ ICH_ENTRIES-1:0]                              match_entry_valid;
+  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][NEED_W-1:0] match_need_luma;
+  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][NEED_W-1:0] match_need_chroma;
 
   always_ff @(posedge clk) begin
     if (ich_start) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      hsr_cfg_t cfg;
-      /* verilator lint_on UNUSEDSIGNAL */
-      cfg = cfg_bank[start_source.parity];
-      match_parity <= start_source.parity;
-      match_entry  <= entry_pix;
-      for (int i = 0; i < GROUP_PIXELS; i++) begin
-        for (int j = 0; j < ICH_ENTRIES; j++) begin
-          logic [NUM_COMP-1:0][DIFF_W-1:0] diff;
-          logic [NEED_W-1:0] need_1;
-          logic [NEED_W-1:0] need_2;
-          for (int k = 0; k < NUM_COMP; k++) begin
-            logic [SAMPLE_W-1:0] a;
-            logic [SAMPLE_W-1:0] b;
-            a = cpix_comp(start_source.pix[i], k);
-            b = cpix_comp(entry_pix[j], k);
-            diff[k] = (a > b) ? a - b : b - a;
-          end
-          need_1 = shift_need(diff[1], cfg.ich_shift);
-          need_2 = shift_need(diff[2], cfg.ich_shift);
-          match_need_luma[i][j] <= entry_valid[j] ? shift_need(diff[0], cfg.ich_shift) : '1;
-          match_need_chroma[i][j] <= (need_1 > need_2) ? need_1 : need_2;
-          match_sad[i][j] <= MATCH_SAD_W'(diff[0]) + MATCH_SAD_W'(diff[1]) + MATCH_SAD_W'(diff[2]);
-        end
-      end
+      match_parity      <= start_source.parity;
+      match_ich_shift   <= cfg_bank[start_source.parity].ich_shift;
+      match_source      <= start_source.pix;
+      match_entry       <= entry_pix;
+      match_entry_valid <= entry_valid;
     end
   end
 
   // MATCH STAGE 1
-  // Order of every pair of entries by (sum, index), which the threshold does not change.
+  // Needs of every entry, and the order of every pair of entries by (sum, index), which the
+  // threshold does not change.
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][NUM_COMP-1:0][DIFF_W-1:0] match_diff;
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad;
   logic [GROUP_PIXELS-1:0][PAIRS-1:0] match_first_le;  // entry i at least as good as entry j > i
+
+  always_comb begin
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      for (int j = 0; j < ICH_ENTRIES; j++) begin
+        logic [NUM_COMP-1:0][DIFF_W-1:0] diff;
+        for (int k = 0; k < NUM_COMP; k++) begin
+          logic [SAMPLE_W-1:0] a;
+          logic [SAMPLE_W-1:0] b;
+          a = cpix_comp(match_source[i], k);
+          b = cpix_comp(match_entry[j], k);
+          diff[k] = (a > b) ? a - b : b - a;
+        end
+        match_diff[i][j] = diff;
+        match_sad[i][j]  = MATCH_SAD_W'(diff[0]) + MATCH_SAD_W'(diff[1]) + MATCH_SAD_W'(diff[2]);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (match_age_1) begin
       for (int i = 0; i < GROUP_PIXELS; i++) begin
+        for (int j = 0; j < ICH_ENTRIES; j++) begin
+          logic [NEED_W-1:0] need_1;
+          logic [NEED_W-1:0] need_2;
+          need_1 = shift_need(match_diff[i][j][1], match_ich_shift);
+          need_2 = shift_need(match_diff[i][j][2], match_ich_shift);
+          match_need_luma[i][j] <= match_entry_valid[j] ? shift_need(
+              match_diff[i][j][0], match_ich_shift
+          ) : '1;
+          match_need_chroma[i][j] <= (need_1 > need_2) ? need_1 : need_2;
+        end
         for (int a = 0; a < ICH_ENTRIES; a++) begin
           for (int b = a + 1; b < ICH_ENTRIES; b++) begin
             match_first_le[i][pair_index(a, b)] <= (match_sad[i][a] <= match_sad[i][b]);

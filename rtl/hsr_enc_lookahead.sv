@@ -45,17 +45,34 @@ module hsr_enc_lookahead
     return hist[offset-i-1];
   endfunction
 
+  // BANK VALUES
+  // Midpoints and flatness thresholds of each bank are registered here, because the bank holds
+  // them for a whole frame and its fields reach every engine.
+  logic [1:0][NUM_COMP-1:0][SAMPLE_W-1:0] bank_mid;
+  logic [1:0][PQ_LEVELS-1:0][THR_W-1:0] bank_threshold;  // by level, flat_th without PQ
+  logic [1:0][3:0] bank_level_shift;  // luma width less 3
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      for (int k = 0; k < NUM_COMP; k++) begin
+        bank_mid[b][k] <= SAMPLE_W'(1) <<
+            (comp_bits(cfg_bank[b].depth, cfg_bank[b].ycbcr, k) - 1'b1);
+      end
+      for (int level = 0; level < PQ_LEVELS; level++) begin
+        bank_threshold[b][level] <= cfg_bank[b].pq_en ? cfg_bank[b].pq_thr[level] :
+            cfg_bank[b].flat_th;
+      end
+      bank_level_shift[b] <= comp_bits(cfg_bank[b].depth, cfg_bank[b].ycbcr, 0) - 4'd3;
+    end
+  end
+
   // Prediction of x = 0, common to DPCM and BP: the midpoint on line 0, else prev(0).
   function automatic logic [NUM_COMP-1:0][SAMPLE_W-1:0] edge_prediction(
-      input logic parity, input logic row_first, input hsr_cpix_t above);
-    /* verilator lint_off UNUSEDSIGNAL */
-    hsr_cfg_t cfg;
-    /* verilator lint_on UNUSEDSIGNAL */
+      input logic [1:0][NUM_COMP-1:0][SAMPLE_W-1:0] mid, input logic parity, input logic row_first,
+      input hsr_cpix_t above);
     logic [NUM_COMP-1:0][SAMPLE_W-1:0] result;
-    cfg = cfg_bank[parity];
     for (int k = 0; k < NUM_COMP; k++) begin
-      if (row_first) result[k] = SAMPLE_W'(1) << (comp_bits(cfg.depth, cfg.ycbcr, k) - 1'b1);
-      else result[k] = cpix_comp(above, k);
+      result[k] = row_first ? mid[parity][k] : cpix_comp(above, k);
     end
     return result;
   endfunction
@@ -219,6 +236,34 @@ module hsr_enc_lookahead
     end
   end
 
+  // FLATNESS THRESHOLD
+  // The level of the PQ table is the top three bits of the largest luma sample, which is the
+  // largest of the samples' own top bits, so it is formed here from the group as it completes.
+  localparam int unsigned LEVEL_W = LUMA_W - 5;  // luma >> (8 - 3) at most
+
+  logic [THR_W-1:0] assembly_threshold;
+
+  always_comb begin
+    logic [GROUP_PIXELS:0][LUMA_W-1:0] luma;
+    logic [GROUP_PIXELS:0][LEVEL_W-1:0] top;
+    logic [LEVEL_W-1:0] top_max_a;
+    logic [LEVEL_W-1:0] top_max_b;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [LEVEL_W-1:0] top_max;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      luma[i] = assembly_group.pix[i].c0;
+    end
+    luma[GROUP_PIXELS] = assembly_prev_last.c0;
+    for (int i = 0; i <= GROUP_PIXELS; i++) begin
+      top[i] = LEVEL_W'(luma[i] >> bank_level_shift[assembly_group.parity]);
+    end
+    top_max_a = (top[1] > top[0]) ? top[1] : top[0];
+    top_max_b = (top[3] > top[2]) ? top[3] : top[2];
+    top_max = (top_max_b > top_max_a) ? top_max_b : top_max_a;
+    assembly_threshold = bank_threshold[assembly_group.parity][top_max[2:0]];
+  end
+
   always_ff @(posedge clk) begin
     if (assembly_take) begin
       if (assembly_complete) begin
@@ -244,6 +289,7 @@ module hsr_enc_lookahead
   enc_src_group_t                                                  flat_group;
   hsr_cpix_t                                                       flat_prev;
   hsr_cpix_t      [      BP_HIST-1:0]                              flat_hist;
+  logic           [        THR_W-1:0]                              flat_threshold;
   logic                                                            flat_move;
   logic                                                            flat_result;
   logic           [     NUM_COMP-1:0][GROUP_PIXELS-1:0][RES_W-1:0] flat_dpcm_error;
@@ -262,49 +308,37 @@ module hsr_enc_lookahead
     end
   end
 
+  // Group 0 of a line takes src(0) for the whole history.
   always_ff @(posedge clk) begin
     if (assembly_take && assembly_complete) begin
-      flat_group <= assembly_group;
-      flat_prev  <= assembly_prev_last;
-      flat_hist  <= assembly_hist;
+      flat_group     <= assembly_group;
+      flat_prev      <= assembly_prev_last;
+      flat_threshold <= assembly_threshold;
+      for (int j = 0; j < BP_HIST; j++) begin
+        flat_hist[j] <= assembly_group.line_first ? assembly_group.pix[0] : assembly_hist[j];
+      end
     end
   end
 
+  // Every ordered pair of the four samples is compared with the threshold, which is the same as
+  // max - min > threshold without the serial maximum and minimum.
   always_comb begin
-    logic     [SAMPLE_W-1:0] sample    [4];
-    logic     [SAMPLE_W-1:0] high;
-    logic     [SAMPLE_W-1:0] low;
-    logic     [  LUMA_W-1:0] luma_max;
-    logic     [   THR_W-1:0] threshold;
-    logic     [         3:0] luma_bits;
-    logic     [         2:0] level;
-    /* verilator lint_off UNUSEDSIGNAL */
-    hsr_cfg_t                cfg;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    cfg = cfg_bank[flat_group.parity];
-    luma_bits = comp_bits(cfg.depth, cfg.ycbcr, 0);
-
-    luma_max = flat_prev.c0;
-    for (int i = 0; i < GROUP_PIXELS; i++) begin
-      if (flat_group.pix[i].c0 > luma_max) luma_max = flat_group.pix[i].c0;
-    end
-    level = 3'(luma_max >> (luma_bits - 4'd3));
-    threshold = cfg.pq_en ? cfg.pq_thr[level] : cfg.flat_th;
-
     flat_result = ~flat_group.line_first;
     for (int k = 0; k < NUM_COMP; k++) begin
+      logic [GROUP_PIXELS:0][SAMPLE_W-1:0] sample;
+      logic [GROUP_PIXELS:0][  SAMPLE_W:0] reach;  // sample + threshold
       for (int i = 0; i < GROUP_PIXELS; i++) begin
         sample[i] = cpix_comp(flat_group.pix[i], k);
       end
-      sample[3] = cpix_comp(flat_prev, k);
-      high = sample[0];
-      low = sample[0];
-      for (int i = 1; i < 4; i++) begin
-        if (sample[i] > high) high = sample[i];
-        if (sample[i] < low) low = sample[i];
+      sample[GROUP_PIXELS] = cpix_comp(flat_prev, k);
+      for (int j = 0; j <= GROUP_PIXELS; j++) begin
+        reach[j] = (SAMPLE_W + 1)'(sample[j]) + (SAMPLE_W + 1)'(flat_threshold);
       end
-      if ((high - low) > SAMPLE_W'(threshold)) flat_result = 1'b0;
+      for (int i = 0; i <= GROUP_PIXELS; i++) begin
+        for (int j = 0; j <= GROUP_PIXELS; j++) begin
+          if (i != j && (SAMPLE_W + 1)'(sample[i]) > reach[j]) flat_result = 1'b0;
+        end
+      end
     end
   end
 
@@ -313,10 +347,9 @@ module hsr_enc_lookahead
     hsr_cpix_t [BP_HIST-1:0] hist;
     logic [NUM_COMP-1:0][SAMPLE_W-1:0] edge_pred;
 
-    edge_pred = edge_prediction(flat_group.parity, flat_group.row_first, flat_group.above[0]);
-    for (int j = 0; j < BP_HIST; j++) begin
-      hist[j] = flat_group.line_first ? flat_group.pix[0] : flat_hist[j];
-    end
+    edge_pred =
+        edge_prediction(bank_mid, flat_group.parity, flat_group.row_first, flat_group.above[0]);
+    hist = flat_hist;
 
     for (int i = 0; i < GROUP_PIXELS; i++) begin
       for (int k = 0; k < NUM_COMP; k++) begin
@@ -401,10 +434,9 @@ module hsr_enc_lookahead
       end
     end
 
-    edge_pred = edge_prediction(offset_group.parity, offset_group.row_first, offset_group.above[0]);
-    for (int j = 0; j < BP_HIST; j++) begin
-      hist[j] = offset_group.line_first ? offset_group.pix[0] : offset_hist[j];
-    end
+    edge_pred = edge_prediction(bank_mid, offset_group.parity, offset_group.row_first,
+                                offset_group.above[0]);
+    hist = offset_hist;
 
     offset_out = offset_group;
     offset_out.bp_offset = '0;

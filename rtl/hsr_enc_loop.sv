@@ -56,52 +56,108 @@ module hsr_enc_loop
     endcase
   endfunction
 
-  function automatic res_t clamp_sample(input res_t value, input sample_t max_value);
+  // High parts of a fine group's result: src + half or src - half with the low bits cleared.
+  // They lie one step apart, so a borrow from the first gives the second and a carry from the
+  // second gives the first.
+  localparam int unsigned HIGH_UP = 0;
+  localparam int unsigned HIGH_DOWN = 1;
+  localparam int unsigned HIGH_CASES = 2;
+
+  // Values of one component that depend on the source pixel and the shift alone.
+  typedef struct packed {
+    res_t src;
+    res_t max_value;
+    res_t mask;  // low bits below the step
+    res_t step;
+    res_t half;  // rounding of e >= 0
+    res_t trim;  // rounding of e < 0: half - 1, or zero at shift 0
+    res_t low_up;  // low bits of src + half
+    res_t low_down;  // low bits of src - half
+    res_t [HIGH_CASES-1:0] high;  // clamped high bits of each rounding case
+    logic [HIGH_CASES-1:0] high_keep;  // not clamped: the low bits of pred follow
+    res_t coarse_up;  // e >= this for level +1
+    res_t coarse_down;  // e <= -this for level -1
+    res_t max_less_step;
+  } comp_const_t;
+
+  typedef struct packed {
+    res_t rec;
+    res_t level;
+  } comp_result_t;
+
+  function automatic res_t clamp_sample(input res_t value, input res_t max_value);
     if (value < 0) return '0;
-    if (value > res_t'(max_value)) return res_t'(max_value);
+    if (value > max_value) return max_value;
     return value;
   endfunction
 
-  // Round to nearest with ties away from zero, clamped to [-1, 1] for coarse groups.
-  function automatic res_t quantize(input res_t e, input logic [SHIFT_W-1:0] shift,
-                                    input logic coarse);
-    res_t magnitude;
-    res_t level;
-    magnitude = (e < 0) ? -e : e;
-    if (shift == '0) level = magnitude;
-    else level = (magnitude + (res_t'(1) <<< (shift - 1'b1))) >>> shift;
-    if (coarse && level > res_t'(1)) level = res_t'(1);
-    return (e < 0) ? -level : level;
-  endfunction
-
-  // src - rec, taken from the low bits of e only. It stays within half a step.
-  function automatic res_t quant_error(input res_t e, input logic [SHIFT_W-1:0] shift);
-    res_t mask;
-    res_t half;
-    res_t low;
-    res_t rounded;
-    if (shift == '0) return '0;
-    mask = (res_t'(1) <<< shift) - 1'b1;
-    half = res_t'(1) <<< (shift - 1'b1);
-    low  = e & mask;
-    if (e < 0) begin
-      rounded = (half - low) & mask;
-      return half - rounded;
+  function automatic comp_const_t comp_const(input sample_t src, input logic [SHIFT_W-1:0] shift,
+                                             input logic [3:0] bits);
+    comp_const_t c;
+    res_t up;
+    res_t down;
+    res_t [HIGH_CASES-1:0] high;
+    c.half = (shift == '0) ? '0 : res_t'(1) <<< (shift - 1'b1);
+    c.trim = (shift == '0) ? '0 : c.half - 1'b1;
+    c.src = res_t'(src);
+    c.max_value = (res_t'(1) <<< bits) - 1'b1;
+    c.step = res_t'(1) <<< shift;
+    c.mask = c.step - 1'b1;
+    up = c.src + c.half;
+    down = c.src - c.half;
+    c.low_up = up & c.mask;
+    c.low_down = down & c.mask;
+    high[HIGH_UP] = up & ~c.mask;
+    high[HIGH_DOWN] = down & ~c.mask;
+    // The high part is a multiple of the step, and so is max + 1, so it alone decides the clamp.
+    for (int h = 0; h < HIGH_CASES; h++) begin
+      c.high[h] = clamp_sample(high[h], c.max_value);
+      c.high_keep[h] = (high[h] >= 0) && (high[h] <= c.max_value);
     end
-    rounded = (low + half) & mask;
-    return rounded - half;
+    c.coarse_up = c.src - ((shift == '0) ? res_t'(1) : c.half);
+    c.coarse_down = c.src + ((shift == '0) ? res_t'(1) : c.half);
+    c.max_less_step = c.max_value - c.step;
+    return c;
   endfunction
 
-  function automatic res_t reconstruct(input sample_t src, input res_t pred, input res_t e,
-                                       input logic [SHIFT_W-1:0] shift, input logic coarse,
-                                       input sample_t max_value);
-    res_t level;
+  // Reconstruction and quantized residual of one prediction. Fine groups round src - pred to
+  // the step, so the result keeps the low bits of pred and takes its high bits from src +/- half
+  // less a borrow or plus a carry of the low bits. Coarse groups move pred by at most one step.
+  // Both forms compare pred with values formed before the loop instead of adding to it.
+  // The caller gives pred > src and the rounding bases less pred, which it may form from other
+  // terms. Both levels are shifted before the select so that the compare is off their path.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic comp_result_t comp_result(
+      input res_t pred, input logic negative, input res_t up_less_pred, input res_t down_less_pred,
+      input comp_const_t c, input logic [SHIFT_W-1:0] shift, input logic coarse);
+    comp_result_t r;
+    res_t pred_low;
+    res_t level_up;
+    res_t level_down;
+    int unsigned case_index;
     if (coarse) begin
-      level = quantize(e, shift, 1'b1);
-      return clamp_sample(pred + (level <<< shift), max_value);
+      if (pred <= c.coarse_up) begin
+        r.level = res_t'(1);
+        r.rec   = (pred > c.max_less_step) ? c.max_value : pred + c.step;
+      end else if (pred >= c.coarse_down) begin
+        r.level = '1;
+        r.rec   = (pred < c.step) ? '0 : pred - c.step;
+      end else begin
+        r.level = '0;
+        r.rec   = clamp_sample(pred, c.max_value);
+      end
+      return r;
     end
-    return clamp_sample(res_t'(src) - quant_error(e, shift), max_value);
+    pred_low = pred & c.mask;
+    if (negative) case_index = (pred_low < c.low_down) ? HIGH_UP : HIGH_DOWN;
+    else case_index = (pred_low > c.low_up) ? HIGH_DOWN : HIGH_UP;
+    r.rec = c.high[case_index] | (c.high_keep[case_index] ? pred_low : '0);
+    level_up = up_less_pred >>> shift;
+    level_down = down_less_pred >>> shift;
+    r.level = negative ? level_down : level_up;
+    return r;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // GROUP IN THE LOOP
   enc_group_t       loop_group;
@@ -135,12 +191,14 @@ module hsr_enc_loop
   hsr_cpix_t                    load_above;
   hsr_cpix_t                    load_above_left;
   hsr_cpix_t                    load_mid;
+  hsr_cpix_t                    load_src;
 
   assign load_valid = group_valid | (load_pending != '0);
   assign load_group = group_valid ? group : loop_group;
   assign load_slot  = group_valid ? '0 : (load_pending == 2'd2) ? PIXEL_CNT_W'(1) : PIXEL_CNT_W'(2);
   assign load_real  = (load_slot < load_group.src.pixels);
   assign load_x0    = load_group.src.line_first & (load_slot == '0);
+  assign load_src   = slot_pixel(load_group.src.pix, load_slot);
 
   always_comb begin
     load_mid.c0 = LUMA_W'(1) << (load_group.bits[0] - 1'b1);
@@ -158,13 +216,34 @@ module hsr_enc_loop
 
   assign lb_wr_line_start = ~stall & group_valid & group.src.line_first;
 
+  // The history is still saturated at rec(0) for pixel 1 of a line, so its history prediction is
+  // the left one. Taking it as such spares the history a load from rec_out.
+  pred_e load_pred;
+
+  always_comb begin
+    if (load_group.mode == MODE_ICH) load_pred = PRED_ICH;
+    else if (load_x0) load_pred = PRED_ABOVE;
+    else if (load_group.mode == MODE_BP) begin
+      load_pred = ((load_group.bp_offset == BP_OFFSET_W'(1)) ||
+                   (load_group.src.line_first && (load_slot == PIXEL_CNT_W'(1)))) ?
+          PRED_LEFT : PRED_HIST;
+    end else if (load_group.row_first) load_pred = PRED_LEFT;
+    else load_pred = PRED_MAP;
+  end
+
   logic                        pix_valid_s0;
   logic      [PIXEL_CNT_W-1:0] pix_slot_s0;
   logic                        pix_real_s0;
   hsr_cpix_t                   pix_src_s0;
   hsr_cpix_t                   pix_above_s0;
   hsr_cpix_t                   pix_above_left_s0;
-  pred_e                       pix_pred_s0;
+  res_t      [   NUM_COMP-1:0] pix_map_delta_s0;  // above - above_left
+  res_t      [   NUM_COMP-1:0] pix_src_less_delta_s0;
+  logic      [   NUM_COMP-1:0] pix_left_s0;  // one copy per component
+  logic      [   NUM_COMP-1:0] pix_above_only_s0;
+  logic      [   NUM_COMP-1:0] pix_map_s0;
+  logic      [   NUM_COMP-1:0] pix_hist_s0;
+  logic      [   NUM_COMP-1:0] pix_ich_s0;
   logic                        pix_x0_s0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -179,24 +258,35 @@ module hsr_enc_loop
     if (!stall && load_valid) begin
       pix_slot_s0       <= load_slot;
       pix_real_s0       <= load_real;
-      pix_src_s0        <= slot_pixel(load_group.src.pix, load_slot);
+      pix_src_s0        <= load_src;
       pix_above_s0      <= load_above;
       pix_above_left_s0 <= load_above_left;
       pix_x0_s0         <= load_x0;
-      if (load_group.mode == MODE_ICH) pix_pred_s0 <= PRED_ICH;
-      else if (load_x0) pix_pred_s0 <= PRED_ABOVE;
-      else if (load_group.mode == MODE_BP) begin
-        pix_pred_s0 <= (load_group.bp_offset == BP_OFFSET_W'(1)) ? PRED_LEFT : PRED_HIST;
-      end else if (load_group.row_first) pix_pred_s0 <= PRED_LEFT;
-      else pix_pred_s0 <= PRED_MAP;
+      for (int k = 0; k < NUM_COMP; k++) begin
+        pix_map_delta_s0[k] <= res_t'(comp_of(load_above, k)) - res_t'(comp_of(load_above_left, k));
+        pix_src_less_delta_s0[k] <= res_t'(comp_of(
+            load_src, k
+        )) - (res_t'(comp_of(
+            load_above, k
+        )) - res_t'(comp_of(
+            load_above_left, k
+        )));
+        pix_left_s0[k] <= (load_pred == PRED_LEFT);
+        pix_above_only_s0[k] <= (load_pred == PRED_ABOVE);
+        pix_map_s0[k] <= (load_pred == PRED_MAP);
+        pix_hist_s0[k] <= (load_pred == PRED_HIST);
+        pix_ich_s0[k] <= (load_pred == PRED_ICH);
+      end
     end
   end
 
   // LOOP
-  // Candidates of the left neighbour are formed in parallel and selected late, so the path from
-  // rec(x - 1) is one subtract, the error of the low bits, one subtract and the clamp.
+  // Every prediction is reconstructed in parallel from values formed off the loop, and the MAP
+  // compares select late, so the path from rec(x - 1) is one add, one compare and the selects.
   hsr_cpix_t                          rec_left;  // rec(x - 1)
+  hsr_cpix_t                          rec_left_hist;  // copy of rec_left that feeds the history
   hsr_cpix_t [        HIST_DEPTH-1:0] rec_hist;  // rec(x - 2) onwards, saturated at rec(0)
+  logic                               rec_hist_fill;  // pixel 0 was last: fill with rec_left
   hsr_cpix_t                          rec_out;
   res_t      [          NUM_COMP-1:0] residual_out;
   logic                               loop_coarse;
@@ -208,90 +298,89 @@ module hsr_enc_loop
 
   always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
-      sample_t src;
       sample_t left;
       sample_t above;
       sample_t above_left;
       sample_t hist;
-      sample_t max_value;
       logic [SHIFT_W-1:0] shift;
-      res_t pred_map_abc;
-      res_t err_left;
-      res_t err_above;
-      res_t err_abc;
-      res_t err_hist;
-      res_t rec_left_c;
-      res_t rec_above_c;
-      res_t rec_abc_c;
-      res_t rec_hist_c;
-      res_t err_sel;
-      /* verilator lint_off UNUSEDSIGNAL */
-      res_t rec_sel;  // clamped, so the top bits are zero
-      /* verilator lint_on UNUSEDSIGNAL */
+      comp_const_t consts;
+      comp_result_t result_left;
+      comp_result_t result_above;
+      comp_result_t result_abc;
+      comp_result_t result_hist;
+      comp_result_t result_sel;
       logic use_min;
       logic use_max;
       logic left_le_above;
+      logic map_left;
+      logic map_above;
 
-      src           = comp_of(pix_src_s0, k);
-      left          = comp_of(rec_left, k);
-      above         = comp_of(pix_above_s0, k);
-      above_left    = comp_of(pix_above_left_s0, k);
-      hist          = comp_of(rec_hist[hist_index], k);
-      max_value     = (sample_t'(1) << loop_group.bits[k]) - 1'b1;
-      shift         = loop_group.shift[k];
+      left = comp_of(rec_left, k);
+      above = comp_of(pix_above_s0, k);
+      above_left = comp_of(pix_above_left_s0, k);
+      hist = comp_of(rec_hist[hist_index], k);
+      shift = loop_group.shift[k];
+      consts = comp_const(comp_of(pix_src_s0, k), shift, loop_group.bits[k]);
 
-      pred_map_abc  = res_t'(left) + res_t'(above) - res_t'(above_left);
-      err_left      = res_t'(src) - res_t'(left);
-      err_above     = res_t'(src) - res_t'(above);
-      err_abc       = res_t'(src) - pred_map_abc;
-      err_hist      = res_t'(src) - res_t'(hist);
-
-      rec_left_c    = reconstruct(src, res_t'(left), err_left, shift, loop_coarse, max_value);
-      rec_above_c   = reconstruct(src, res_t'(above), err_above, shift, loop_coarse, max_value);
-      rec_abc_c     = reconstruct(src, pred_map_abc, err_abc, shift, loop_coarse, max_value);
-      rec_hist_c    = reconstruct(src, res_t'(hist), err_hist, shift, loop_coarse, max_value);
+      // src - (above - above_left) stands in for src wherever MAP's pred meets it
+      result_left = comp_result(
+        res_t'(left),
+        res_t'(left) > consts.src,
+        consts.src + consts.half - res_t'(left),
+        consts.src + consts.trim - res_t'(left),
+        consts,
+        shift,
+        loop_coarse
+      );
+      result_above = comp_result(
+        res_t'(above),
+        res_t'(above) > consts.src,
+        consts.src + consts.half - res_t'(above),
+        consts.src + consts.trim - res_t'(above),
+        consts,
+        shift,
+        loop_coarse
+      );
+      result_abc = comp_result(
+        res_t'(left) + pix_map_delta_s0[k],
+        res_t'(left) > pix_src_less_delta_s0[k],
+        pix_src_less_delta_s0[k] + consts.half - res_t'(left),
+        pix_src_less_delta_s0[k] + consts.trim - res_t'(left),
+        consts,
+        shift,
+        loop_coarse
+      );
+      result_hist = comp_result(
+        res_t'(hist),
+        res_t'(hist) > consts.src,
+        consts.src + consts.half - res_t'(hist),
+        consts.src + consts.trim - res_t'(hist),
+        consts,
+        shift,
+        loop_coarse
+      );
 
       // MAP select
       left_le_above = (left <= above);
-      use_min       = (above_left >= left) && (above_left >= above);
-      use_max       = (above_left <= left) && (above_left <= above);
+      use_min = (above_left >= left) && (above_left >= above);
+      use_max = (above_left <= left) && (above_left <= above);
+      map_left = (use_min && left_le_above) || (use_max && !left_le_above);
+      map_above = (use_min || use_max) && !map_left;
 
-      case (pix_pred_s0)
-        PRED_LEFT: begin
-          err_sel = err_left;
-          rec_sel = rec_left_c;
-        end
-        PRED_ABOVE: begin
-          err_sel = err_above;
-          rec_sel = rec_above_c;
-        end
-        PRED_HIST: begin
-          err_sel = err_hist;
-          rec_sel = rec_hist_c;
-        end
-        PRED_ICH: begin
-          err_sel = '0;
-          rec_sel = res_t'(comp_of(slot_pixel(loop_group.ich_pix, pix_slot_s0), k));
-        end
-        default: begin
-          if ((use_min && left_le_above) || (use_max && !left_le_above)) begin
-            err_sel = err_left;
-            rec_sel = rec_left_c;
-          end else if (use_min || use_max) begin
-            err_sel = err_above;
-            rec_sel = rec_above_c;
-          end else begin
-            err_sel = err_abc;
-            rec_sel = rec_abc_c;
-          end
-        end
-      endcase
+      result_sel = '0;
+      if (pix_left_s0[k] || (pix_map_s0[k] && map_left)) result_sel = result_left;
+      else if (pix_above_only_s0[k] || (pix_map_s0[k] && map_above)) result_sel = result_above;
+      else if (pix_map_s0[k]) result_sel = result_abc;
+      else if (pix_hist_s0[k]) result_sel = result_hist;
+      else if (pix_ich_s0[k]) begin
+        result_sel.rec = res_t'(comp_of(slot_pixel(loop_group.ich_pix, pix_slot_s0), k));
+      end
 
-      residual_out[k] = quantize(err_sel, shift, loop_coarse);
+      residual_out[k] = result_sel.level;
       case (k)
-        0: rec_out.c0 = LUMA_W'(rec_sel);
-        1: rec_out.c1 = CHROMA_W'(rec_sel);
-        default: rec_out.c2 = CHROMA_W'(rec_sel);
+        0: rec_out.c0 = LUMA_W'(result_sel.rec);
+        1: rec_out.c1 = CHROMA_W'(result_sel.rec);
+        default: rec_out.c2 = CHROMA_W'(result_sel.rec);
       endcase
     end
   end
@@ -302,12 +391,14 @@ module hsr_enc_loop
   assign ich_push_pix  = rec_out;
   assign ich_push_last = ich_push_en & (pix_slot_s0 == PIXEL_CNT_W'(2));
 
+  // Pixel 0 of a line leaves the history as it was, and pixel 1 fills every entry with rec(0).
   always_ff @(posedge clk) begin
     if (!stall && pix_valid_s0) begin
-      rec_left <= rec_out;
+      rec_left      <= rec_out;
+      rec_left_hist <= rec_out;
+      rec_hist_fill <= pix_x0_s0;
       for (int i = 0; i < HIST_DEPTH; i++) begin
-        if (pix_x0_s0) rec_hist[i] <= rec_out;
-        else if (i == 0) rec_hist[i] <= rec_left;
+        if (rec_hist_fill || i == 0) rec_hist[i] <= rec_left_hist;
         else rec_hist[i] <= rec_hist[(i+HIST_DEPTH-1)%HIST_DEPTH];
       end
     end

@@ -30,6 +30,7 @@ module hsr_enc_sizes
   localparam int unsigned COARSE_SIZE = 2;
   localparam int unsigned THIRD_MUL = 43;  // floor(u / 3) = (u x 43) >> 7 for u < 128
   localparam int unsigned THIRD_SHIFT = 7;
+  localparam int unsigned SIZE_VALUES = 1 << SIZE_W;
 
   typedef logic signed [RES_W-1:0] res_t;
 
@@ -123,6 +124,22 @@ module hsr_enc_sizes
   // CONTENT
   logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] content_len;
 
+  // The length of every possible size is formed from the predicted size, which is known a cycle
+  // ahead, so the size of the last pixel only selects.
+  logic [NUM_COMP-1:0][SIZE_VALUES-1:0][ELEM_LEN_W-1:0] content_by_size;
+
+  always_comb begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      for (int v = 0; v < SIZE_VALUES; v++) begin
+        content_by_size[k][v] = prefix_len(SIZE_W'(v), pred_size[k]) + ELEM_LEN_W'(3 * v);
+        if (k == 0) begin
+          content_by_size[k][v] = content_by_size[k][v] +
+              ELEM_LEN_W'((in_group.mode == MODE_BP) ? BP_HEADER : DPCM_HEADER);
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
       size_final[k] = max_size(size_run[k], size_pix[k]);
@@ -131,14 +148,7 @@ module hsr_enc_sizes
       case (in_group.mode)
         MODE_COARSE: content_len[k] = ELEM_LEN_W'(COARSE_ELEM);
         MODE_ICH: content_len[k] = ELEM_LEN_W'((k == 0) ? ICH_ELEM_0 : ICH_ELEM);
-        default: begin
-          content_len[k] = prefix_len(size_final[k], pred_size[k]) +
-              ELEM_LEN_W'({size_final[k], 1'b0}) + ELEM_LEN_W'(size_final[k]);
-          if (k == 0) begin
-            content_len[k] = content_len[k] +
-                ELEM_LEN_W'((in_group.mode == MODE_BP) ? BP_HEADER : DPCM_HEADER);
-          end
-        end
+        default: content_len[k] = content_by_size[k][size_final[k]];
       endcase
     end
     report_con = GROUP_BITS_W'(content_len[0]) + GROUP_BITS_W'(content_len[1]) +
