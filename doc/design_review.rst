@@ -117,7 +117,10 @@ README.
      - Running size, region compares against precomputed offsets, per-region
        QPs formed ahead, cost estimates from the previous QP. ICH indices
        address the history after group ``n - 3``.
-     - ``make synth`` (not run yet).
+     - ``make synth`` at the slow corner: the region, QP and threshold
+       stages of the rate model meet 2,083 ps. The report-to-fullness path of
+       the encoder and the earliest threshold stage still miss (known
+       issues).
    * - R13
      - ICH indices at a line start: the encoder, with the next line waiting,
        addresses the history without the last two groups of the previous

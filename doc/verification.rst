@@ -192,7 +192,7 @@ test                   checks
                        small build the model must reach fullness region 15
 ``noise_low_th``       the same with ``RC_TH[14]`` lowered to 6912, so that
                        region 15 is reached on both builds
-``rate_129_narrow``    129/16 bpp over a 240-line slice row at ``W = 192``,
+``rate_129_narrow``    129/16 bpp over a 240-line slice row at ``W = 200``,
                        product timing
 ``zero_blanking``      every slice at ``W = 192`` for 48 lines with no
                        blanking; the decoder output lines must start no
@@ -278,14 +278,54 @@ test                           checks
                                every line
 =============================  ===============================================
 
+The reset tests follow the ``Resets`` section of ``interface.rst``. They run
+on the reset values of the shadowed registers (one slice of 192 pixels, eight
+lines, 8 bpp, BP and ICH on), and every port that can accept a transfer
+(``pready``, ``s_axis_tready``) or offer one (``m_axis_tvalid``, ``irq``) must
+be low while ``rst_n`` is low and at the first three rising edges after it
+rises. ``rst_n`` is changed half a cycle away from the clock edges, so the
+synchronizer adds no cycle.
+
+=============================  ===============================================
+test                           checks
+=============================  ===============================================
+``reset_first_cycle``          frame 0's first beat is offered to both blocks
+                               from three cycles before the release, an ID
+                               read of the decoder is in its access phase
+                               across it and one of the encoder has its setup
+                               cycle in the cycle of the release; the ports
+                               stay closed, each read completes at the fourth
+                               edge (fifth allowed) with the right value, the
+                               shadowed registers read their reset values and
+                               the frame is bit-exact
+``reset_decoder_mid_traffic``  the decoder alone is reset for four cycles half
+                               way through its output of frame 0 and then
+                               programmed again; the rest of frame 0 is
+                               accepted and dropped (``EXTRA_CHUNKS``), frame
+                               1 is bit-exact and ``FRAME_COUNT`` is 1
+``reset_encoder_mid_traffic``  the encoder alone is reset half way through
+                               frame 0 and programmed again, and the source
+                               starts over with frame 1; the link delivers
+                               the part of frame 0 that was sent, the decoder
+                               output of frame 0 may stop anywhere but must
+                               be exact up to there, ``SHORT_FRAME`` must be
+                               set once frame 1 comes out, and frame 1 is
+                               bit-exact on both blocks
+=============================  ===============================================
+
+The source drops its beat when the encoder is reset, as a source on the same
+reset would, so the encoder does not set ``EXTRA_LINES``.
+
 A test can be marked as a known failure while the RTL lacks a mode it needs.
 Such a test runs and its result is listed, but it does not fail ``make test``.
-A known failure that passes is printed as such, so the mark can be removed. No
-test is marked at present.
+A known failure that passes is printed as such, so the mark can be removed.
+``reset_encoder_mid_traffic`` is marked at present. The decoder takes frame
+1's chunks as the rest of the short frame 0, sends wrong lines for it and
+never starts frame 1.
 
 The ``make test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), 129/16 bpp over a
-3840-line slice row of 192 pixels, 64 lines of the product geometry with no
+3840-line slice row of 200 pixels, 64 lines of the product geometry with no
 blanking, 64 lines with backpressure, sixteen larger random runs and every mode
 on wide frames. CI does not run it.
 
@@ -328,7 +368,10 @@ Corner cases
   ``noise_low_th`` lowers ``RC_TH[14]`` to reach it on the large build
   too.
 * A 1/16 bpp fraction over a long slice row. ``rate_129_narrow`` (240 lines)
-  and ``rate_129_3840`` (3840 lines) use one narrow slice. Every chunk length
+  and ``rate_129_3840`` (3840 lines) use one slice of 200 pixels, where
+  ``W x bpp_x16`` is not a multiple of 16, so half a bit carries from line to
+  line and the budgets alternate (at ``W = 192`` the product is a multiple of
+  16 and nothing would carry). Every chunk length
   and ``tkeep`` is compared, and the testbench checks independently of the
   model that the budgets of a slice row add up to ``floor(SH x W x bpp_x16 /
   16)``.

@@ -500,13 +500,183 @@ class Bench {
       simulator_errors_ = context_->errorCount();
     }
     for (int i = 1; i < 8; ++i) tick();
-    enc_.rst_n = 1;
-    dec_.rst_n = 1;
-    for (int i = 0; i < 8; ++i) tick();
+    if (test_.reset_case == ResetCase::kFirstCycle) {
+      release_under_traffic();
+    } else {
+      enc_.rst_n = 1;
+      dec_.rst_n = 1;
+      for (int i = 0; i < 8; ++i) tick();
+    }
     if (simulator_error()) fail("the RTL reported an error during reset");
   }
 
+  // RELEASE UNDER TRAFFIC
+  // Both blocks are offered frame 0's first beat from three cycles before
+  // rst_n rises. The decoder's ID read is in its access phase across the
+  // release, and the encoder's has its setup cycle in the cycle where rst_n
+  // rises. rst_n rises half a cycle from either clock edge, so the
+  // synchronizer adds no cycle and the port opens at the fourth edge.
+  static constexpr int kClosedEdges = 3;
+
+  void release_under_traffic() {
+    early_beats_ = true;
+    LinkBeat first;
+    first.beat = frames_[0].beats[0];
+    first.link_end = frames_[0].beat_link_end[0];
+    first.early = true;
+    link_queue_.push_back(first);
+    release_cycle_ = cycle_ + 3;
+
+    for (int edge = -3; edge <= kClosedEdges + 4; ++edge) {
+      if (edge == -2) dec_apb_.read(kId, released_read("decoder", kDecoderId));
+      if (edge == 0) enc_apb_.read(kId, released_read("encoder", kEncoderId));
+      enc_apb_.drive();
+      dec_apb_.drive();
+      drive_source();
+      drive_link();
+      enc_.m_axis_tready = 1;
+      dec_.m_axis_tready = 1;
+
+      set_clock(0);
+      if (edge == 0) {
+        enc_.rst_n = 1;
+        dec_.rst_n = 1;
+        if (context_) context_->timeInc(1);
+        enc_.eval();
+        dec_.eval();
+      }
+
+      if (edge < kClosedEdges) {
+        check_closed(enc_, "encoder", edge);
+        check_closed(dec_, "decoder", edge);
+      }
+      enc_apb_.sample();
+      dec_apb_.sample();
+      const bool source_fire = enc_.s_axis_tvalid && enc_.s_axis_tready;
+      const bool link_fire = dec_.s_axis_tvalid && dec_.s_axis_tready;
+      if (enc_.m_axis_tvalid || dec_.m_axis_tvalid) fail("output beat offered before any input after reset");
+
+      set_clock(1);
+      enc_apb_.commit();
+      dec_apb_.commit();
+      if (source_fire) advance_source();
+      if (link_fire) advance_link();
+      ++cycle_;
+    }
+    if (released_reads_ != 2) fail("ID reads across the release of rst_n did not complete within 8 cycles of it");
+  }
+
+  // The read completes at the fourth edge, or the fifth if the synchronizer took a cycle more.
+  std::function<void(uint32_t)> released_read(const std::string& block, uint32_t id) {
+    return [this, block, id](uint32_t value) {
+      ++released_reads_;
+      const long edge = cycle_ - release_cycle_ + 1;
+      char text[160];
+      if (value != id) {
+        snprintf(text, sizeof text, "%s ID read across the release of rst_n returned 0x%08x, expected 0x%08x",
+                 block.c_str(), value, id);
+        fail(text);
+      }
+      if (edge <= kClosedEdges || edge > kClosedEdges + 2) {
+        snprintf(text, sizeof text, "%s ID read across the release of rst_n completed at rising edge %ld after it, "
+                 "expected edge %d or %d", block.c_str(), edge, kClosedEdges + 1, kClosedEdges + 2);
+        fail(text);
+      }
+    };
+  }
+
+  // edge counts from 0 for the first rising edge after rst_n rises, below 0 while it is low
+  template <class Top>
+  void check_closed(Top& top, const std::string& block, long edge) {
+    const std::pair<const char*, int> ports[] = {
+        {"pready", top.pready}, {"s_axis_tready", top.s_axis_tready}, {"m_axis_tvalid", top.m_axis_tvalid},
+        {"irq", top.irq}};
+    for (const auto& [port, level] : ports) {
+      if (!level) continue;
+      char text[160];
+      if (edge < 0) snprintf(text, sizeof text, "%s %s high while rst_n is low, expected low", block.c_str(), port);
+      else
+        snprintf(text, sizeof text, "%s %s high before rising edge %ld after rst_n rose, expected low up to edge %d",
+                 block.c_str(), port, edge + 1, kClosedEdges);
+      fail(text);
+    }
+  }
+
+  // RESETS IN TRAFFIC
+  // One block is reset half way through frame 0 and programmed again after
+  // the release. Its frame 0 is lost and frame 1 must come out bit-exact.
+  static constexpr int kResetCycles = 4;
+
+  void reset_in_traffic() {
+    const bool decoder = test_.reset_case == ResetCase::kDecoderMidFrame;
+    if (!decoder && test_.reset_case != ResetCase::kEncoderMidFrame) return;
+    if (decoder) reset_block_in_traffic(dec_, dec_apb_, "decoder");
+    else reset_block_in_traffic(enc_, enc_apb_, "encoder");
+  }
+
+  template <class Top, class Apb>
+  void reset_block_in_traffic(Top& top, Apb& apb, const std::string& block) {
+    if (block_reset_cycle_ < 0) {
+      const int half = frames_[0].config.frame_height / 2;
+      const bool decoder = test_.reset_case == ResetCase::kDecoderMidFrame;
+      const bool middle = decoder ? out_frame_ == 0 && out_line_ >= half && dec_frame_started_ == 1
+                                  : source_frame_ == 0 && source_line_ >= half && enc_frame_ == 0 &&
+                                        link_start_[0] >= 0;
+      if (!middle) return;
+      block_reset_cycle_ = cycle_;
+      printf("%s reset at cycle %ld, %s\n", block.c_str(), cycle_, progress().c_str());
+      if (decoder) lose_decoder_frame();
+      else lose_encoder_frame();
+      top.rst_n = 0;
+      if (context_) context_->timeInc(1);
+      top.eval();
+    }
+    const long since = cycle_ - block_reset_cycle_;
+    if (since == kResetCycles) {
+      top.rst_n = 1;
+      if (context_) context_->timeInc(1);
+      top.eval();
+      apb.program(frames_[1].config);
+      apb.write(kCtrl, 1, "ENABLE after the reset");
+    }
+    if (since < kResetCycles + kClosedEdges) check_closed(top, block, since - kResetCycles);
+  }
+
+  // The decoder ignores the rest of frame 0 and sets EXTRA_CHUNKS for it.
+  void lose_decoder_frame() {
+    out_frame_ = 1;
+    out_line_ = 0;
+    out_beat_ = 0;
+    pixel_held_ = false;
+    dec_lost_frames_ = 1;
+    dec_extra_status_ = kExtraChunks;
+  }
+
+  // The link delivers the part of frame 0 that was sent and the decoder
+  // reports it as a short frame. The source starts over with frame 1.
+  void lose_encoder_frame() {
+    enc_frame_ = 1;
+    enc_beat_ = 0;
+    chunk_held_ = false;
+    frames_[0].link_bits = produced_[0];
+    source_frame_ = 1;
+    source_line_ = 0;
+    source_beat_ = 0;
+    line_slot_ = cycle_ + kResetCycles + 1;
+    source_line_start_ = line_slot_;
+    cut_frame_ = 0;
+    enc_lost_frames_ = 1;
+    dec_lost_frames_ = 1;
+    dec_extra_status_ = kShortFrame;
+  }
+
   void start() {
+    // The frame-start beats offered across the release meet the reset values.
+    if (test_.reset_case == ResetCase::kFirstCycle)
+      both([&](auto& apb) {
+        for (const auto& [address, value] : register_writes(frames_[0].config))
+          if (address != kStartExtra) apb.expect(address, value, ~0u, "reset value");
+      });
     enc_apb_.expect(kId, kEncoderId, ~0u, "ID");
     dec_apb_.expect(kId, kDecoderId, ~0u, "ID");
     both([&](auto& apb) {
@@ -585,6 +755,7 @@ class Bench {
     dec_.m_axis_tready = dec_ready_;
 
     set_clock(0);
+    reset_in_traffic();
 
     enc_apb_.sample();
     dec_apb_.sample();
@@ -653,7 +824,10 @@ class Bench {
 
   // PIXEL SOURCE
   // Frame f + 1 waits for its configuration when it differs from frame f.
-  bool source_may_start_frame() const { return enc_configured_ >= source_frame_ && enc_apb_.idle(); }
+  bool source_may_start_frame() const {
+    if (early_beats_ && source_frame_ == 0) return true;
+    return enc_configured_ >= source_frame_ && enc_apb_.idle();
+  }
 
   int source_active() const { return source_frame_ < int(frames_.size()) ? 1 : 0; }
 
@@ -725,7 +899,8 @@ class Bench {
     link.beat = got;
     link.frame = enc_frame_;
     link.link_end = frame.beat_link_end[enc_beat_];
-    link_queue_.push_back(link);
+    // the link already holds frame 0's first beat, offered across the release of rst_n
+    if (!(early_beats_ && enc_frame_ == 0 && enc_beat_ == 0)) link_queue_.push_back(link);
     produced_[enc_frame_] = link.link_end;
     if (trace_ && want.last) {
       const hsr::Chunk& chunk = frame.expected.chunks[frame.beat_chunk[enc_beat_]];
@@ -779,6 +954,7 @@ class Bench {
     int frame = 0;
     uint64_t link_end = 0;
     bool refused = false;  // stand-in chunks of a refused frame, offered at once
+    bool early = false;    // offered before reset ends
   };
 
   uint64_t delivered(int frame) const {
@@ -794,7 +970,8 @@ class Bench {
     if (!link_presenting_ && !link_queue_.empty()) {
       const LinkBeat& head = link_queue_.front();
       // A frame's first beat waits for the decoder's own configuration writes.
-      if (head.beat.user && !(dec_configured_ >= head.frame && dec_apb_.idle())) link_presenting_ = false;
+      if (head.early) link_presenting_ = true;
+      else if (head.beat.user && !(dec_configured_ >= head.frame && dec_apb_.idle())) link_presenting_ = false;
       else if (head.refused) link_presenting_ = true;
       else if (test_.backpressure) link_presenting_ = chance(test_.link_valid_percent);
       else link_presenting_ = head.frame < link_frame_ || (head.frame == link_frame_ && delivered(head.frame) >= head.link_end);
@@ -870,6 +1047,20 @@ class Bench {
       fail("decoder sent a pixel beat after the last expected frame");
       return;
     }
+    // The output of a frame cut by an encoder reset may stop anywhere.
+    if (out_frame_ == cut_frame_ && dec_.m_axis_tuser && (out_line_ || out_beat_)) {
+      printf("decoder output of frame %d stopped at line %d beat %d, frame %d starts at cycle %ld\n", out_frame_,
+             out_line_, out_beat_, out_frame_ + 1, cycle_);
+      ++out_frame_;
+      out_line_ = 0;
+      out_beat_ = 0;
+      if (out_frame_ >= int(frames_.size())) {
+        fail("decoder started a frame after the last expected frame");
+        return;
+      }
+    }
+    if (test_.reset_case == ResetCase::kEncoderMidFrame && out_frame_ == 1 && out_line_ == 0 && out_beat_ == 0)
+      dec_apb_.expect(kStatus, kShortFrame, kShortFrame, "SHORT_FRAME after the encoder reset");
     FramePlan& frame = frames_[out_frame_];
     const int width = frame.received.width;
     const int beat = build_.pixels_per_beat;
@@ -1059,15 +1250,17 @@ class Bench {
       else refusal = frame.refusal;
     }
     const uint32_t status = (frames ? kFrameDone : 0) | (any_refused_ ? kCfgRefused : 0);
-    both([&](auto& apb) {
-      apb.expect(kStatus, status, 0x3f, "STATUS: frame done, refusals and no error");
-      apb.expect(kFrameCount, frames, ~0u, "FRAME_COUNT");
+    auto closing = [&](auto& apb, uint32_t block_status, uint32_t count) {
+      apb.expect(kStatus, block_status, 0x3f, "STATUS: frame done, refusals, reset effects and no error");
+      apb.expect(kFrameCount, count, ~0u, "FRAME_COUNT");
       apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL");
       apb.expect(kSliceErr, 0, ~0u, "SLICE_ERR");
       apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING with no enable");
-      apb.write(kIrqEnable, status, "IRQ_ENABLE");
-      apb.expect(kIrqPending, status, 0x3f, "IRQ_PENDING");
-    });
+      apb.write(kIrqEnable, block_status, "IRQ_ENABLE");
+      apb.expect(kIrqPending, block_status, 0x3f, "IRQ_PENDING");
+    };
+    closing(enc_apb_, status, frames - enc_lost_frames_);
+    closing(dec_apb_, status | dec_extra_status_, frames - dec_lost_frames_);
     run_until_idle();
     if (!enc_.irq || !dec_.irq) fail("irq low with STATUS bits pending and enabled");
     both([](auto& apb) {
@@ -1093,6 +1286,10 @@ class Bench {
   // REPORT
   bool finish() {
     print_measurements();
+    const bool block_reset = test_.reset_case == ResetCase::kDecoderMidFrame ||
+                             test_.reset_case == ResetCase::kEncoderMidFrame;
+    if (block_reset && block_reset_cycle_ < 0 && !frames_.empty())
+      fail("the block reset was never applied, frame 0 did not reach its middle on both sides at once");
     if (test_.check_targets && errors_.empty()) check_targets();
     if (test_.check_sustained && errors_.empty()) check_sustained();
     if (test_.check_gapless && errors_.empty() &&
@@ -1203,7 +1400,14 @@ class Bench {
   std::string first_data_error_;
   long cycle_ = 0;
 
-  int enc_configured_ = 0, dec_configured_ = 0;  // highest frame whose configuration each block has
+  int enc_configured_ = 0, dec_configured_ = 0;
+
+  bool early_beats_ = false;  // frame 0's first beats offered across the release of rst_n
+  long release_cycle_ = 0;
+  int released_reads_ = 0;
+  long block_reset_cycle_ = -1;
+  int cut_frame_ = -1;  // decoder output frame that may stop early
+  uint32_t enc_lost_frames_ = 0, dec_lost_frames_ = 0, dec_extra_status_ = 0;  // highest frame whose configuration each block has
   bool any_refused_ = false;
   std::vector<long> decoder_beats_;  // chunk beats the decoder has taken, per frame
   long write_cycle_ = -1;

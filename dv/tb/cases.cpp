@@ -104,8 +104,10 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
             low_threshold, "noise", 5)
       .cover_full_region = true;
 
-  suite.add("rate_129_narrow", "129/16 bpp over 240 lines of one 192-pixel slice row",
-            make_config(8, false, 129, 1, 192, 240, 240), "text", 6)
+  suite.add("rate_129_narrow",
+            "129/16 bpp over 240 lines of one 200-pixel slice row, where W x bpp_x16 leaves a "
+            "fraction that carries from line to line",
+            make_config(8, false, 129, 1, 200, 240, 240), "text", 6)
       .timing = LineTiming::kProduct;
 
   suite.add("zero_blanking", "every slice at 192 pixels for 48 lines with no blanking",
@@ -332,6 +334,37 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
   hold.images = {{"text", 76}, {"ui", 77}, {"gradient", 78}};
   hold.hold_frame = 1;
 
+  // RESETS
+  // The first test runs on the reset values, so the frame-start beats offered
+  // before the registers are written need no configuration of their own.
+  hsr::Config reset_values = make_config(8, false, 128, 1, 192, 8, 8);
+  reset_values.bp_en = true;
+  reset_values.ich_en = true;
+  suite.add("reset_first_cycle",
+            "APB reads and frame-start beats offered to both blocks across the release of rst_n: every port closed "
+            "up to the third rising edge, then the reads complete and the frame is bit-exact",
+            reset_values, "text", 80)
+      .reset_case = ResetCase::kFirstCycle;
+
+  TestCase& decoder_reset = suite.add("reset_decoder_mid_traffic",
+                                      "decoder reset alone half way through frame 0, which it drops with "
+                                      "EXTRA_CHUNKS; frame 1 bit-exact",
+                                      reset_values, "text", 81);
+  decoder_reset.configs.push_back(reset_values);
+  decoder_reset.images.push_back({"ui", 82});
+  decoder_reset.reset_case = ResetCase::kDecoderMidFrame;
+
+  TestCase& encoder_reset = suite.add("reset_encoder_mid_traffic",
+                                      "encoder reset alone half way through frame 0, so the decoder gets a short "
+                                      "frame and sets SHORT_FRAME; frame 1 bit-exact. Known failure: the decoder "
+                                      "takes frame 1's chunks as the rest of frame 0, sends wrong lines and never "
+                                      "starts frame 1",
+                                      reset_values, "text", 83);
+  encoder_reset.known_failure = true;
+  encoder_reset.configs.push_back(reset_values);
+  encoder_reset.images.push_back({"ui", 84});
+  encoder_reset.reset_case = ResetCase::kEncoderMidFrame;
+
   // R17
   TestCase& single = suite.add("one_slice_line_timing", "one slice at product timing with START_EXTRA set",
                                make_config(8, false, 128, 1, build.max_slice_width, 4, 4), "text", 79);
@@ -352,8 +385,9 @@ void add_long_suite(SuiteBuilder& suite, const hsr::Build& build) {
                              "text", 200);
   full.timing = LineTiming::kProduct;
 
-  suite.add("rate_129_3840", "129/16 bpp over a 3840-line slice row of 192 pixels",
-            make_config(8, false, 129, 1, 192, 3840, 3840), "text", 201)
+  suite.add("rate_129_3840",
+            "129/16 bpp over a 3840-line slice row of 200 pixels, the fraction carried throughout",
+            make_config(8, false, 129, 1, 200, 3840, 3840), "text", 201)
       .timing = LineTiming::kProduct;
 
   suite.add("zero_blanking_product", "product geometry for 64 lines with no blanking",

@@ -11,6 +11,9 @@ namespace tb {
 
 enum class LineTiming { kZeroBlanking, kProduct };
 
+// kFirstCycle offers traffic across the release of rst_n, the others reset one block half way through frame 0
+enum class ResetCase { kNone, kFirstCycle, kDecoderMidFrame, kEncoderMidFrame };
+
 struct TestCase {
   std::string name;
   std::string purpose;
@@ -33,6 +36,8 @@ struct TestCase {
   int decoder_ready_percent = 60;
   int link_valid_percent = 65;
   long encoder_stall = 0;  // cycles of tready low on the encoder output, then as many of random stalls
+
+  ResetCase reset_case = ResetCase::kNone;
 
   bool exact_start_extra = false;  // START_EXTRA exactly as the decoder start rule gives
 

@@ -48,6 +48,10 @@ enum StatusBit : uint32_t {
   kExtraLines = 1u << 5,
 };
 
+// decoder bits that differ from the encoder
+constexpr uint32_t kShortFrame = 1u << 3;
+constexpr uint32_t kExtraChunks = 1u << 4;
+
 inline uint32_t build_register(const hsr::Build& build) {
   return uint32_t(build.num_slices) | uint32_t(build.pixels_per_beat) << 4 |
          uint32_t(build.max_slice_width) << 16;
