@@ -17,7 +17,7 @@ enum class ResetCase { kNone, kFirstCycle, kDecoderMidFrame, kEncoderMidFrame };
 struct TestCase {
   std::string name;
   std::string purpose;
-  bool known_failure = false;  // listed and not counted while the RTL lacks a mode it needs
+  bool known_failure = false;  // listed in the README and not counted while it fails
 
   std::vector<hsr::Config> configs;  // one per frame
   std::vector<ImageSpec> images;     // one per frame
