@@ -37,12 +37,6 @@ module hsr_dec_back
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [NUM_COMP-1:0][COMP_W-1:0] comp_t;
 
-  typedef enum logic [1:0] {
-    LINE_IDLE,  // waiting for group 0 of a line and an empty pipeline
-    LINE_OPEN,  // configuration latched, line buffer restarting
-    LINE_RUN
-  } line_state_e;
-
   function automatic logic [COMP_W-1:0] clamp_comp(input sum_t value,
                                                    input logic [COMP_W-1:0] limit);
     if (value < 0) begin
@@ -99,41 +93,47 @@ module hsr_dec_back
   end
 
   // LINE CONTROL
-  line_state_e line_state;
+  // A line of the same frame opens behind the last group of the previous one while its pixels
+  // are still in flight, so its first pixel can issue in the next cycle. The first line of a
+  // frame waits for an empty pipeline instead, because it can bring a new configuration.
+  logic line_run;
   logic [INFLIGHT_W-1:0] inflight;
   logic pipe_empty;
-  logic line_open;
+  logic line_end;
+  logic line_open;  // from idle, group 0 held
+  logic line_chain;  // behind the last group, group 0 at the input
+  logic line_start;
+  logic line_start_q;
   logic row_open;
+  logic cfg_load;
   logic [WIDTH_W-1:0] x_q;
   logic pad;
 
   assign pipe_empty = (inflight == '0);
-  assign line_open  = (line_state == LINE_IDLE) && grp_held && pipe_empty;
-  assign row_open   = line_open && grp_q.row_first;
+  assign line_end   = group_done && grp_q.line_last;
+  assign line_open  = !line_run && grp_held && (pipe_empty || !grp_q.frame_first);
+  assign line_chain = line_end && grp_valid && grp.line_first && !grp.frame_first;
+  assign line_start = line_open || line_chain;
+  assign row_open   = (line_open && grp_q.row_first) || (line_chain && grp.row_first);
+  assign cfg_load   = line_open && pipe_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_state <= LINE_IDLE;
+      line_run <= 1'b0;
+      line_start_q <= 1'b0;
     end else begin
-      case (line_state)
-        LINE_IDLE: begin
-          if (line_open) begin
-            line_state <= LINE_OPEN;
-          end
-        end
-        LINE_OPEN: line_state <= LINE_RUN;
-        default: begin
-          if (group_done && grp_q.line_last) begin
-            line_state <= LINE_IDLE;
-          end
-        end
-      endcase
+      if (line_start) begin
+        line_run <= 1'b1;
+      end else if (line_end) begin
+        line_run <= 1'b0;
+      end
+      line_start_q <= line_start;
     end
   end
 
   // LINE CONFIGURATION
-  // The bank of the line's frame is latched while the pipeline is empty, so
-  // every stage behind the issue sees one configuration.
+  // The bank of a frame is latched while the pipeline is empty, so every stage behind the
+  // issue sees one configuration.
   logic       [ WIDTH_W-1:0]      width_q;
   logic       [NUM_COMP-1:0][3:0] bits_q;
   comp_t                          max_q;
@@ -152,7 +152,7 @@ module hsr_dec_back
       bits_q  <= '0;
       max_q   <= '0;
       mid_q   <= '0;
-    end else if (line_open) begin
+    end else if (cfg_load) begin
       width_q <= cfg_bank[parity_s0].slice_width;
       depth_q <= cfg_bank[parity_s0].depth;
       ycbcr_q <= cfg_bank[parity_s0].ycbcr;
@@ -167,7 +167,7 @@ module hsr_dec_back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       x_q <= '0;
-    end else if (line_open) begin
+    end else if (line_start) begin
       x_q <= '0;
     end else if (issue) begin
       x_q <= x_q + 1'b1;
@@ -191,7 +191,7 @@ module hsr_dec_back
   logic      lb_rd_valid;
   hsr_cpix_t lb_rd_pix;
 
-  assign issue = (line_state == LINE_RUN) && grp_held && (credit != '0) && (pad || lb_rd_valid);
+  assign issue = line_run && grp_held && (credit != '0) && (pad || lb_rd_valid);
 
   // ABOVE NEIGHBOURS
   // prev(x) saturates at W - 1, so padding pixels reuse the last one read.
@@ -417,26 +417,50 @@ module hsr_dec_back
   assign pad_s2 = side_s2[4];
 
   // LINE BUFFER
+  // The read side restarts in the first cycle of the new line, after the last read of the old
+  // one. The write side restarts when the first pixel of the new line is in stage 1, where a
+  // write in the same cycle is still the last pixel of the old line.
+  logic lb_wr_line_start;
+
+  assign lb_wr_line_start = valid_s1 && side_s1[2];
+
   hsr_linebuf #(
       .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH)
   ) u_linebuf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .line_start(line_open),
-      .rd_next   (issue && !pad),
-      .rd_pix    (lb_rd_pix),
-      .rd_valid  (lb_rd_valid),
-      .wr_en     (valid_s2 && !pad_s2),
-      .wr_pix    (rec_s2)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .line_start   (1'b0),
+      .rd_line_start(line_start_q),
+      .wr_line_start(lb_wr_line_start),
+      .rd_next      (issue && !pad),
+      .rd_pix       (lb_rd_pix),
+      .rd_valid     (lb_rd_valid),
+      .wr_en        (valid_s2 && !pad_s2),
+      .wr_pix       (rec_s2)
   );
 
   // INDEXED COLOUR HISTORY
+  // A slice row can open while the last two pixels of the previous row are still ahead of the
+  // history, so their pushes are dropped in the two cycles after the clear.
+  logic [1:0] row_open_q;
+  logic ich_push_en;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_open_q <= '0;
+    end else begin
+      row_open_q <= {row_open_q[0], row_open};
+    end
+  end
+
+  assign ich_push_en = valid_s2 && (row_open_q == '0);
+
   hsr_ich u_ich (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (row_open),
       .group_start(group_start),
-      .push_en    (valid_s2),
+      .push_en    (ich_push_en),
       .push_pix   (rec_s2),
       .entry_pix  (ich_entry_pix),
       .entry_valid(ich_entry_valid)

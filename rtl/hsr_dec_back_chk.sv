@@ -14,6 +14,10 @@ module hsr_dec_back_chk
     input logic                      grp_line_first,
     input logic                      grp_line_last,
     input logic                      line_open,
+    input logic                      line_chain,
+    input logic                      line_run,
+    input logic                      grp_frame_first,
+    input logic                      row_open,
     input logic                      group_start,
     input logic                      group_done,
     input logic                      issue,
@@ -45,6 +49,30 @@ module hsr_dec_back_chk
   a_line_first :
   assert property (@(posedge clk) disable iff (!rst_n) line_open |-> grp_line_first)
   else $error("hsr_dec_back: a line starts with a group that is not group 0");
+
+  a_chain_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_chain |-> grp_valid && grp.line_first && !grp.frame_first)
+  else $error("hsr_dec_back: a line chained behind one that is not group 0 of the same frame");
+
+  a_frame_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_open && grp_frame_first |-> inflight == '0)
+  else $error("hsr_dec_back: a frame opens with pixels of the old one in flight");
+
+  a_chain_next :
+  assert property (@(posedge clk) disable iff (!rst_n) line_chain |=> line_run && x_q == '0)
+  else $error("hsr_dec_back: chained line did not start in the next cycle");
+
+  // The history drops pushes in the two cycles after a clear, which must hold only pixels of
+  // the old row, so the new row issues no earlier than the cycle after the clear.
+  a_row_push :
+  assert property (@(posedge clk) disable iff (!rst_n) row_open |=> x_q == '0)
+  else $error("hsr_dec_back: a new slice row issued in the cycle of its clear");
+
+  a_row_no_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) row_open |-> !group_start)
+  else $error("hsr_dec_back: history cleared in the cycle of a lookup");
 
   a_no_early_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,25 +122,29 @@ bind hsr_dec_back hsr_dec_back_chk #(
     .CREDIT_W       (CREDIT_W),
     .PIXELS_PER_BEAT(PIXELS_PER_BEAT)
 ) u_hsr_dec_back_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .grp_valid     (grp_valid),
-    .grp           (grp),
-    .grp_ready     (grp_ready),
-    .grp_line_first(grp_q.line_first),
-    .grp_line_last (grp_q.line_last),
-    .line_open     (line_open),
-    .group_start   (group_start),
-    .group_done    (group_done),
-    .issue         (issue),
-    .pad           (pad),
-    .lb_rd_valid   (lb_rd_valid),
-    .x_q           (x_q),
-    .width_q       (width_q),
-    .credit        (credit),
-    .out_release   (out_release),
-    .inflight      (inflight),
-    .valid_s2      (valid_s2),
-    .pad_s2        (pad_s2),
-    .out_valid     (out_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .grp_valid      (grp_valid),
+    .grp            (grp),
+    .grp_ready      (grp_ready),
+    .grp_line_first (grp_q.line_first),
+    .grp_line_last  (grp_q.line_last),
+    .line_open      (line_open),
+    .line_chain     (line_chain),
+    .line_run       (line_run),
+    .grp_frame_first(grp_q.frame_first),
+    .row_open       (row_open),
+    .group_start    (group_start),
+    .group_done     (group_done),
+    .issue          (issue),
+    .pad            (pad),
+    .lb_rd_valid    (lb_rd_valid),
+    .x_q            (x_q),
+    .width_q        (width_q),
+    .credit         (credit),
+    .out_release    (out_release),
+    .inflight       (inflight),
+    .valid_s2       (valid_s2),
+    .pad_s2         (pad_s2),
+    .out_valid      (out_valid)
 );

@@ -36,7 +36,6 @@ module hsr_dec_front
 
   typedef enum logic [2:0] {
     ST_IDLE,
-    ST_SETUP,
     ST_WAIT,
     ST_COMMIT,  // decide the next group and refill the funnels
     ST_PARSE,
@@ -188,22 +187,23 @@ module hsr_dec_front
       case (state)
         ST_IDLE: begin
           if (chunk_valid) begin
-            line_parity      <= chunk_parity;
-            line_row_first   <= chunk_row_first;
+            line_parity <= chunk_parity;
+            line_row_first <= chunk_row_first;
             line_frame_first <= chunk_frame_first;
-            line_bits        <= chunk_line_bits;
+            line_bits <= chunk_line_bits;
+            start_threshold <= start_bits(
+                cfg_bank[chunk_parity].model_size,
+                cfg_bank[chunk_parity].init_offset,
+                cfg_bank[chunk_parity].flush_bound,
+                cfg_bank[chunk_parity].start_extra,
+                chunk_line_bits
+            );
+            group_index <= '0;
             if (chunk_row_first) begin
               row_error <= 1'b0;
             end
-            state <= ST_SETUP;
+            state <= (row_error && !chunk_row_first) ? ST_ERROR : ST_WAIT;
           end
-        end
-        ST_SETUP: begin
-          start_threshold <= start_bits(
-              cfg.model_size, cfg.init_offset, cfg.flush_bound, cfg.start_extra, line_bits
-          );
-          group_index <= '0;
-          state <= row_error ? ST_ERROR : ST_WAIT;
         end
         ST_WAIT: begin
           if (chunk_bits_arrived >= start_threshold) begin
@@ -242,7 +242,11 @@ module hsr_dec_front
           state <= ST_REPORT;
         end
         ST_REPORT: begin
-          state <= ST_COMMIT;
+          if (!last_group) begin
+            state <= ST_COMMIT;
+          end else begin
+            state <= chunk_done ? ST_IDLE : ST_END;
+          end
         end
         ST_ERROR: begin
           if (!fifo_full && !record_pending) begin
@@ -282,10 +286,15 @@ module hsr_dec_front
     return (need < START_W'(budget)) ? LINE_BITS_W'(need) : budget;
   endfunction
 
-  assign chunk_done = (state == ST_END) && !wordq_busy && !rc_drain;
+  // The last record leaves before the line state of the next chunk is latched. A chunk can end
+  // in the report of its last group, whose record is pushed in the next cycle, while the FIFO
+  // has room, because no other record is pending then.
+  assign chunk_done = !wordq_busy && !rc_drain &&
+      (((state == ST_END) && record_free) || (report_cycle && last_group && !fifo_full));
   assign wordq_clear = chunk_done;
-  assign fetch_en     = (state == ST_SETUP) || (state == ST_WAIT) || (state == ST_COMMIT) || (state == ST_PARSE) ||
-      (state == ST_REPORT);
+  // Words of a chunk are not fetched behind the commit of its last group.
+  assign fetch_en = (state == ST_IDLE) || (state == ST_WAIT) || (state == ST_COMMIT) ||
+      (((state == ST_PARSE) || (state == ST_REPORT)) && !last_group);
   assign funnel_clear = (state == ST_WAIT);
   assign consume_en = report_cycle && !error_s1;
   assign refill_en = commit_next;

@@ -85,9 +85,13 @@ module hsr_raster_out
   // START RULE
   // Slice s must hold W - (s + 1) x W / PIXELS_PER_BEAT + 1 pixels of the line,
   // plus the write-to-read latency and a margin, before the line starts.
+  // A line of the same frame is checked in the cycle of the last beat of the one before, when
+  // the level of the last slice still counts that beat, so its threshold is one beat higher.
   logic [NUM_SLICES-1:0][START_W-1:0] start_thr_q;
+  logic [NUM_SLICES-1:0][START_W-1:0] chain_thr_q;
   logic [NUM_SLICES-1:0] slice_active;
   logic [NUM_SLICES-1:0] slice_ready;
+  logic [NUM_SLICES-1:0] chain_ready;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_start_rule
     logic signed [START_W:0] lead;
@@ -97,12 +101,17 @@ module hsr_raster_out
       if (raster_state == RASTER_THRESH) begin
         start_thr_q[s] <= ((lead < 0) ? '0 : START_W'(lead))
             + START_W'(1 + WRITE_READ_LATENCY + START_MARGIN);
+        chain_thr_q[s] <= ((lead < 0) ? '0 : START_W'(lead))
+            + START_W'(1 + WRITE_READ_LATENCY + START_MARGIN)
+            + ((SLICE_CNT_W'(s + 1) == slices_q) ? START_W'(PIXELS_PER_BEAT) : '0);
       end
     end
 
     assign slice_active[s] = (SLICE_CNT_W'(s) < slices_q);
     assign slice_ready[s] = !slice_active[s]
         || (buf_line_valid[s] && (START_W'(buf_level[s]) >= start_thr_q[s]));
+    assign chain_ready[s] = !slice_active[s]
+        || (buf_line_valid[s] && (START_W'(buf_level[s]) >= chain_thr_q[s]));
   end
 
   // BEAT ISSUE
@@ -119,11 +128,21 @@ module hsr_raster_out
   logic [FIFO_CNT_W-1:0] fifo_count;
   logic read_pending_q;
   logic line_go;
+  logic line_wait_go;  // from the wait state
+  logic line_chain;  // in the cycle of the last beat of the line before
+  logic same_frame;
 
   assign slice_last_beat = (beat_q == slice_beats_q - 1'b1);
   assign line_last_beat = slice_last_beat && (SLICE_CNT_W'(slice_q) == slices_q - 1'b1);
   assign frame_last_line = (line_q == frame_height_q - 1'b1);
-  assign line_go = (raster_state == RASTER_WAIT) && (&slice_ready);
+  assign line_wait_go = (raster_state == RASTER_WAIT) && (&slice_ready);
+  // The next line of an open frame keeps the configuration and thresholds of the last one.
+  // The frame is still open in the last beat of its last line, so a chain also checks the
+  // line count.
+  assign same_frame = frame_open_q && !buf_line_frame_first[0] && (buf_line_parity[0] == parity_q);
+  assign line_chain = issue && line_last_beat && !frame_last_line && buf_line_valid[0]
+      && same_frame && (&chain_ready);
+  assign line_go = line_wait_go || line_chain;
   assign issue = (raster_state == RASTER_SEND) && buf_rd_avail[slice_q]
       && ((fifo_count + FIFO_CNT_W'(read_pending_q)) < FIFO_CNT_W'(FIFO_DEPTH));
 
@@ -146,13 +165,13 @@ module hsr_raster_out
       case (raster_state)
         RASTER_IDLE: begin
           if (buf_line_valid[0]) begin
-            raster_state <= RASTER_CONFIG;
+            raster_state <= same_frame ? RASTER_WAIT : RASTER_CONFIG;
           end
         end
         RASTER_CONFIG: raster_state <= RASTER_THRESH;
         RASTER_THRESH: raster_state <= RASTER_WAIT;
         RASTER_WAIT: begin
-          if (line_go) begin
+          if (line_wait_go) begin
             raster_state <= RASTER_SEND;
             slice_q <= '0;
             beat_q <= '0;
@@ -173,7 +192,10 @@ module hsr_raster_out
             end else begin
               beat_q <= beat_q + 1'b1;
             end
-            if (line_last_beat) begin
+            if (line_chain) begin
+              slice_q <= '0;
+              line_q  <= line_q + 1'b1;
+            end else if (line_last_beat) begin
               raster_state <= RASTER_IDLE;
               line_q <= line_q + 1'b1;
               if (frame_last_line) begin
@@ -234,7 +256,7 @@ module hsr_raster_out
   // A frame start that finds a frame still open abandons it and releases its bank.
   logic abandon;
 
-  assign abandon = line_go && frame_first_q && frame_open_q;
+  assign abandon = line_wait_go && frame_first_q && frame_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,6 +16,9 @@ module hsr_raster_out_chk #(
     input logic                  fifo_full,
     input logic                  read_pending_q,
     input logic                  line_go,
+    input logic                  line_chain,
+    input logic                  line_last_beat,
+    input logic                  frame_open,
     input logic [NUM_SLICES-1:0] slice_active,
     input logic [NUM_SLICES-1:0] buf_line_frame_first,
     input logic [NUM_SLICES-1:0] buf_line_parity,
@@ -62,6 +65,13 @@ module hsr_raster_out_chk #(
                    & slice_active) == '0)
   else $error("hsr_raster_out: slices disagree on the frame of a line");
 
+  // A line started behind the last beat of the one before stays in its frame.
+  a_chain_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_chain |-> line_last_beat && frame_open
+                   && (buf_line_frame_first & slice_active) == '0)
+  else $error("hsr_raster_out: a line of a new frame started without its configuration");
+
   a_release_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(bank_release))
   else $error("hsr_raster_out: bank_release unknown");
@@ -85,6 +95,9 @@ bind hsr_raster_out hsr_raster_out_chk #(
     .fifo_full           (fifo_full),
     .read_pending_q      (read_pending_q),
     .line_go             (line_go),
+    .line_chain          (line_chain),
+    .line_last_beat      (line_last_beat),
+    .frame_open          (frame_open_q),
     .slice_active        (slice_active),
     .buf_line_frame_first(buf_line_frame_first),
     .buf_line_parity     (buf_line_parity),
