@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Summarize the quality suite: median and minimum RGB PSNR per build, depth and rate.
-
-Reads the "quality" lines of the suite's logs. The requirement's points are
-8-bit sources at 8 bpp and 10-bit sources at 10 bpp: median at least 40 dB
-and no image below 30 dB. Every image below 30 dB at any point is printed.
-"""
 import re
 import statistics
 import sys

@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Draw mutant lines with shuf and pick each one's fault from a fixed operator list.
-
-The drawn rows are appended to mutants.tsv; rows already in the table are kept
-as they are, so later draws only add rows.
-"""
 import argparse
 import re
 import subprocess
@@ -89,7 +84,7 @@ def main():
     rows = candidates(files)
     if not TABLE.exists():
         TABLE.write_text(HEADER)
-    existing = TABLE.read_text().splitlines()[1:]
+    existing = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")][1:]
     taken = {(r.split("\t")[3], r.split("\t")[4]) for r in existing}
     next_id = 1 + max([int(r.split("\t")[0][1:]) for r in existing] or [0])
 

@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Apply each mutant of mutants.tsv to a copy of rtl/ and run the test named in its row.
-
-A mutant is killed when its test fails (a failed check, an assertion or the
-cycle watchdog). A build error or a wall-clock time-out is not a kill. The
-table's result column is rewritten with what was seen; nothing in rtl/ is
-touched.
-"""
 import argparse
 import shutil
 import subprocess
@@ -64,6 +57,7 @@ def run_one(row, build, timeout, base):
         result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True,
                                 timeout=timeout)
     except subprocess.TimeoutExpired:
+        # A wall-clock time-out or a build error is never a kill; the cycle watchdog is.
         return "time-out (no kill)"
     log = build / row["id"] / "log.txt"
     log.write_text(result.stdout + result.stderr)
@@ -82,14 +76,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
 
-    text = TABLE.read_text().splitlines()
+    lines = TABLE.read_text().splitlines()
+    comments = [line for line in lines if line.startswith("#")]
+    text = [line for line in lines if not line.startswith("#")]
     header = text[0].split("\t")
     rows = [dict(zip(header, line.split("\t"))) for line in text[1:]]
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
 
     chosen = [r for r in rows if (not args.units or r["unit"] in args.units)
-              and (not args.ids or r["id"] in args.ids)]
+              and (not args.ids or r["id"] in args.ids) and not r["result"].startswith("waived")]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, r, build, args.timeout, Path(args.base)): r for r in chosen}
         for future in as_completed(futures):
@@ -99,7 +95,7 @@ def main():
                   flush=True)
     failures = sum(r["result"] != "killed" for r in chosen)
 
-    TABLE.write_text("\t".join(header) + "\n" +
+    TABLE.write_text("".join(c + "\n" for c in comments) + "\t".join(header) + "\n" +
                      "".join("\t".join(r[h] for h in header) + "\n" for r in rows))
     killed = sum(r["result"] == "killed" for r in chosen)
     print(f"{killed} passed, {len(chosen) - killed} failed")

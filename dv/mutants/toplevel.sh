@@ -3,7 +3,7 @@
 set -u
 rtl=$1
 build=$2
-tests="basic_rgb8 first_line_group backpressure bp_text ich_ui three_frames rgb12_240 ycbcr10_200 rate_129_narrow rate_fraction_3 flat_18bpp noise_8bpp refused_then_three short_frames_backpressure update_hold product_line"
+tests="basic_rgb8 first_line_group backpressure bp_text ich_ui three_frames rgb12_240 ycbcr10_200 rate_129_narrow rate_fraction_3 flat_18bpp noise_8bpp refused_then_three short_frames_backpressure update_hold product_line reset_first_cycle"
 make -C "$(dirname "$0")/.." build CONFIGS=small RTL="$rtl" BUILD="$build/tb" > "$build/build.log" 2>&1 || {
   echo "MUTANT-BUILD-ERROR"
   exit 2
