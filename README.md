@@ -78,7 +78,7 @@ requirements' figures.
 | input ready during active lines, product line timing | 1.0 | 1.0 | 1.0 | `make test` (`product_line`) |
 | decoder output pixels per clock, product line timing | 8.0 | 2.0 | 8 / 2 | `make test` (`product_line`) |
 | decoder line period with zero blanking (W = 192) | 195 cycles | 195 cycles | 192 | `make test` (`zero_blanking`, fails) |
-| latency, encoder input to decoder output | 1.866 lines | 1.677 lines | under 2 | `make test` (`product_line`) |
+| latency, encoder input to decoder output (largest) | 1.865 lines | 1.675 lines | under 2 | `make test` (`product_line`) |
 
 The input-ready figure excludes the hold on each frame's first beat while its
 configuration bank is loaded (18 cycles).
