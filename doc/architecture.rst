@@ -135,6 +135,25 @@ buffer's write-to-read latency and a margin of four pixels. After that it runs
 without a gap, because no engine stalls once started and every engine writes
 one pixel per clock while the output reads its slice later and faster.
 
+Frame abort
+~~~~~~~~~~~
+
+A short frame (``interface.rst``, Stream errors) is abandoned through one
+internal pulse, ``frame_abort``, raised by the chunk demux in the cycle after
+it sees the early frame-start beat:
+
+* the receive buffers drop every chunk of the old frame and the fronts and
+  back ends return to their state at reset, each within two cycles;
+* the output buffers are emptied, and the raster output completes the line it
+  is sending with fill beats (zero samples, ``tlast`` on the last), or sends
+  nothing if no beat of the line has left;
+* the raster output then releases the old frame's bank and raises
+  ``abort_done`` for one cycle.
+
+The demux holds the new frame-start beat until ``abort_done``, so no unit sees
+a beat of the new frame before it has dropped the old one. The register block
+is not reset, and ``SHORT_FRAME`` is set by the demux's pulse.
+
 Shared units
 ------------
 

@@ -337,6 +337,90 @@ that bank holds the reset values. Software sets ``UPDATE_HOLD``, writes any
 number of shadowed registers and clears it again, and no frame starts with
 half an update. The staging copy is not changed by the hold.
 
+Stream errors
+-------------
+
+Both blocks count beats against the frame's configuration and never take
+their framing from a damaged stream. Every error sets its ``STATUS`` bit, and
+the output stream stays well formed: whole lines of pixels with ``tlast`` on
+each line's last beat, and chunks of exactly ``B(L)`` bits.
+
+Encoder input
+~~~~~~~~~~~~~
+
+A line is ``S x W / PIXELS_PER_BEAT`` beats. The encoder counts them and
+checks ``tlast`` and ``tuser`` against the count.
+
+=====================  ========================================================
+error                  what the encoder does
+=====================  ========================================================
+short line             ``tlast`` on a beat before the line's last beat sets
+                       ``SHORT_LINE``. The encoder completes the line with
+                       copies of the last pixel of that beat while
+                       ``s_axis_tready`` is low, and the next beat starts the
+                       next line.
+long line              no ``tlast`` on the line's last beat sets
+                       ``LONG_LINE``. The line ends at its counted last beat.
+                       The beats that follow are accepted and discarded up to
+                       and including the next beat with ``tlast``, or up to a
+                       beat with ``tuser``, which is taken as a frame start.
+early frame start      ``tuser`` before the frame's last line is complete sets
+                       ``EARLY_SOF``. The beat is held with ``s_axis_tready``
+                       low. A line in progress is completed as for a short
+                       line, without setting ``SHORT_LINE``. The frame ends
+                       after that line, its last chunk is sent and
+                       ``FRAME_DONE`` is set. The held beat then starts the
+                       new frame. The chunk stream holds only the lines coded
+                       so far, so the decoder sees a short frame.
+extra lines            beats after the frame's last line and before the next
+                       frame start, and beats after reset before the first
+                       frame start, are accepted and discarded and set
+                       ``EXTRA_LINES``.
+=====================  ========================================================
+
+A beat with both ``tuser`` and ``tlast`` set is a frame start whose first line
+is short, and sets both bits. ``tuser`` on the first beat of a frame is never
+an error.
+
+Decoder input
+~~~~~~~~~~~~~
+
+A frame is ``H x S`` chunks. The decoder checks each chunk's ``tlast`` and
+``tkeep`` against ``B(L)`` and counts chunks against the frame.
+
+=====================  ========================================================
+error                  what the decoder does
+=====================  ========================================================
+damaged chunk          a chunk whose ``tlast`` or ``tkeep`` disagrees with
+                       ``B(L)``, and every syntax error of ``bitstream.rst``
+                       (Slice errors), is a slice error of the chunk's slice.
+                       ``SLICE_ERR[s]`` and ``SLICE_ERROR`` are set, the slice
+                       outputs the fill value (zero samples) from the failing
+                       group to the end of its slice row and decodes normally
+                       from the next slice row. The chunk count goes on by
+                       ``B(L)``, so the other slices stay exact.
+short frame            ``tuser`` before the frame's last chunk sets
+                       ``SHORT_FRAME``. The beat is held with
+                       ``s_axis_tready`` low and the frame in progress is
+                       abandoned. The raster output completes the pixel line
+                       it is sending, if it has sent any beat of it, with fill
+                       pixels and ``tlast``, and sends nothing more of that
+                       frame. ``FRAME_DONE`` is not set for it, and its bank
+                       is released. The held beat then starts the new frame.
+extra chunks           chunk beats after the frame's last chunk and before the
+                       next frame start, and beats after reset before the
+                       first frame start, are accepted and discarded and set
+                       ``EXTRA_CHUNKS``.
+=====================  ========================================================
+
+A frame start in the middle of a chunk cuts that chunk. Its slice is not
+flagged, because the whole frame is abandoned.
+
+Chunks carry no slice number, so a chunk lost or inserted on the link shifts
+the slice of every later chunk of the frame. The decoder finds such a fault
+only through the slice errors and the short or long frame that it causes, and
+it decodes exactly again from the next frame start.
+
 Resets
 ------
 
