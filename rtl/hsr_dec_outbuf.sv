@@ -91,6 +91,7 @@ module hsr_dec_outbuf
       .WIDTH(WORD_W)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (word_done),
       .wr_addr(wr_addr),
       .wr_data(word_data),

@@ -177,6 +177,7 @@ module hsr_dec_rxbuf
       .WIDTH(CHUNK_BUS_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (beat_req || ram_write),
       .we   (ram_write),
       .addr (ram_addr),

@@ -85,6 +85,7 @@ module hsr_enc_balance
       .WIDTH(ENTRY_W)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (wr_en),
       .wr_addr(wr_ptr),
       .wr_data(wr_entry),

@@ -54,6 +54,7 @@ module hsr_enc_infifo
       .WIDTH($bits(beat_t))
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (beat_push),
       .wr_addr(wr_ptr),
       .wr_data(wr_beat),

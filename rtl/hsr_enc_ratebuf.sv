@@ -257,6 +257,7 @@ module hsr_enc_ratebuf
       .WIDTH(CHUNK_BUS_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (queue_pop || ram_read),
       .we   (queue_pop),
       .addr (queue_pop ? wr_line : rd_line),

@@ -205,6 +205,7 @@ module hsr_linebuf
       .WIDTH(WORD_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

@@ -1,9 +1,12 @@
 // One-read one-write RAM, in flops up to 4,096 bits and in ASAP7 register file tiles above.
-module hsr_ram_1r1w #(
+module hsr_ram_1r1w
+  import hsr_ram_pkg::*;
+#(
     parameter int unsigned DEPTH = 128,
     parameter int unsigned WIDTH = 64
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,    // for the bound checker only
     input  logic                     wr_en,
     input  logic [$clog2(DEPTH)-1:0] wr_addr,
     input  logic [        WIDTH-1:0] wr_data,
@@ -12,57 +15,7 @@ module hsr_ram_1r1w #(
     output logic [        WIDTH-1:0] rd_data
 );
 
-  localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam int unsigned MACRO_OVERHEAD_BITS = 8192;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-
-  // MACRO SHAPES
-  localparam int unsigned NUM_SHAPES = 3;
-  localparam int unsigned SHAPE_128X64 = 0;
-  localparam int unsigned SHAPE_64X64 = 1;
-  localparam int unsigned SHAPE_32X46 = 2;
-
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      SHAPE_128X64: return 128;
-      SHAPE_64X64:  return 64;
-      default:      return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      SHAPE_128X64: return 64;
-      SHAPE_64X64:  return 64;
-      default:      return 46;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_tiles(input int unsigned shape);
-    int unsigned rows;
-    int unsigned cols;
-    rows = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
-    cols = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
-    return rows * cols;
-  endfunction
-
-  // Least macro bits for the array, each macro counted as 8,192 extra bits for its ring and
-  // pins, so a few large macros beat many small ones of the same capacity.
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    int unsigned best_bits;
-    int unsigned bits;
-    best = 0;
-    best_bits = shape_tiles(0) * (shape_depth(0) * shape_width(0) + MACRO_OVERHEAD_BITS);
-    for (int unsigned shape = 1; shape < NUM_SHAPES; shape++) begin
-      bits = shape_tiles(shape) * (shape_depth(shape) * shape_width(shape) + MACRO_OVERHEAD_BITS);
-      if (bits < best_bits || (bits == best_bits && shape_tiles(shape) < shape_tiles(best))) begin
-        best = shape;
-        best_bits = bits;
-      end
-    end
-    return best;
-  endfunction
 
   // PARAMETER CHECKS
   if (DEPTH < 2) begin : g_depth_check
@@ -100,9 +53,9 @@ module hsr_ram_1r1w #(
 
   end else begin : g_macros
 
-    localparam int unsigned SHAPE = best_shape();
-    localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+    localparam int unsigned SHAPE = best_shape(1, DEPTH, WIDTH);
+    localparam int unsigned MACRO_DEPTH = shape_depth(1, SHAPE);
+    localparam int unsigned MACRO_WIDTH = shape_width(1, SHAPE);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -144,7 +97,7 @@ module hsr_ram_1r1w #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         case (SHAPE)
-          SHAPE_128X64: begin : g_128x64
+          RF_128X64: begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (rd_row_en[row]),
@@ -157,7 +110,7 @@ module hsr_ram_1r1w #(
                 .wmask_in ({MACRO_WIDTH{1'b1}})
             );
           end
-          SHAPE_64X64: begin : g_64x64
+          RF_64X64: begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (rd_row_en[row]),
@@ -170,7 +123,7 @@ module hsr_ram_1r1w #(
                 .wmask_in ({MACRO_WIDTH{1'b1}})
             );
           end
-          SHAPE_32X46: begin : g_32x46
+          RF_32X46: begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rclk     (clk),
                 .ren_in   (rd_row_en[row]),

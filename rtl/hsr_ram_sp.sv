@@ -1,9 +1,12 @@
 // Single-port RAM, in flops up to 4,096 bits and in ASAP7 macro tiles above.
-module hsr_ram_sp #(
+module hsr_ram_sp
+  import hsr_ram_pkg::*;
+#(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 256
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,  // for the bound checker only
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
@@ -11,63 +14,7 @@ module hsr_ram_sp #(
     output logic [        WIDTH-1:0] rdata
 );
 
-  localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam int unsigned MACRO_OVERHEAD_BITS = 8192;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-
-  // MACRO SHAPES
-  localparam int unsigned NUM_SHAPES = 5;
-  localparam int unsigned SHAPE_256X256 = 0;
-  localparam int unsigned SHAPE_64X256 = 1;
-  localparam int unsigned SHAPE_2048X39 = 2;
-  localparam int unsigned SHAPE_256X32 = 3;
-  localparam int unsigned SHAPE_128X64 = 4;
-
-  function automatic int unsigned shape_depth(input int unsigned shape);
-    case (shape)
-      SHAPE_256X256: return 256;
-      SHAPE_64X256:  return 64;
-      SHAPE_2048X39: return 2048;
-      SHAPE_256X32:  return 256;
-      default:       return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_width(input int unsigned shape);
-    case (shape)
-      SHAPE_256X256: return 256;
-      SHAPE_64X256:  return 256;
-      SHAPE_2048X39: return 39;
-      SHAPE_256X32:  return 32;
-      default:       return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned shape_tiles(input int unsigned shape);
-    int unsigned rows;
-    int unsigned cols;
-    rows = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
-    cols = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
-    return rows * cols;
-  endfunction
-
-  // Least macro bits for the array, each macro counted as 8,192 extra bits for its ring and
-  // pins, so a few large macros beat many small ones of the same capacity.
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    int unsigned best_bits;
-    int unsigned bits;
-    best = 0;
-    best_bits = shape_tiles(0) * (shape_depth(0) * shape_width(0) + MACRO_OVERHEAD_BITS);
-    for (int unsigned shape = 1; shape < NUM_SHAPES; shape++) begin
-      bits = shape_tiles(shape) * (shape_depth(shape) * shape_width(shape) + MACRO_OVERHEAD_BITS);
-      if (bits < best_bits || (bits == best_bits && shape_tiles(shape) < shape_tiles(best))) begin
-        best = shape;
-        best_bits = bits;
-      end
-    end
-    return best;
-  endfunction
 
   // PARAMETER CHECKS
   if (DEPTH < 2) begin : g_depth_check
@@ -105,9 +52,9 @@ module hsr_ram_sp #(
 
   end else begin : g_macros
 
-    localparam int unsigned SHAPE = best_shape();
-    localparam int unsigned MACRO_DEPTH = shape_depth(SHAPE);
-    localparam int unsigned MACRO_WIDTH = shape_width(SHAPE);
+    localparam int unsigned SHAPE = best_shape(0, DEPTH, WIDTH);
+    localparam int unsigned MACRO_DEPTH = shape_depth(0, SHAPE);
+    localparam int unsigned MACRO_WIDTH = shape_width(0, SHAPE);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -141,7 +88,7 @@ module hsr_ram_sp #(
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         case (SHAPE)
-          SHAPE_256X256: begin : g_256x256
+          SP_256X256: begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk    (clk),
                 .ce_in  (row_en[row]),
@@ -151,7 +98,7 @@ module hsr_ram_sp #(
                 .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
             );
           end
-          SHAPE_64X256: begin : g_64x256
+          SP_64X256: begin : g_64x256
             fakeram7_64x256 u_macro (
                 .clk    (clk),
                 .ce_in  (row_en[row]),
@@ -161,7 +108,7 @@ module hsr_ram_sp #(
                 .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
             );
           end
-          SHAPE_2048X39: begin : g_2048x39
+          SP_2048X39: begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
                 .ce_in  (row_en[row]),
@@ -171,7 +118,7 @@ module hsr_ram_sp #(
                 .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
             );
           end
-          SHAPE_256X32: begin : g_256x32
+          SP_256X32: begin : g_256x32
             fakeram7_256x32 u_macro (
                 .clk    (clk),
                 .ce_in  (row_en[row]),
@@ -181,7 +128,7 @@ module hsr_ram_sp #(
                 .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
             );
           end
-          SHAPE_128X64: begin : g_128x64
+          SP_128X64: begin : g_128x64
             fakeram7_128x64 u_macro (
                 .clk    (clk),
                 .ce_in  (row_en[row]),

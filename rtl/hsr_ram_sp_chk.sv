@@ -3,6 +3,7 @@ module hsr_ram_sp_chk #(
     parameter int unsigned DEPTH = 256
 ) (
     input logic                     clk,
+    input logic                     rst_n,
     input logic                     en,
     input logic                     we,
     input logic [$clog2(DEPTH)-1:0] addr
@@ -10,15 +11,13 @@ module hsr_ram_sp_chk #(
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
 
-  // The wrapper has no reset. An enable that is still unknown before reset leaves these
-  // implications vacuous.
 
   // CONTROLS
-  assert property (@(posedge clk) en |-> !$isunknown({we, addr}))
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> !$isunknown({we, addr}))
   else $error("hsr_ram_sp: write enable or address unknown");
 
   if (DEPTH < (2 ** ADDR_W)) begin : g_range
-    assert property (@(posedge clk) en |-> addr < ADDR_W'(DEPTH))
+    assert property (@(posedge clk) disable iff (!rst_n) en |-> addr < ADDR_W'(DEPTH))
     else $error("hsr_ram_sp: address %0d past the end", addr);
   end
 
@@ -27,8 +26,9 @@ endmodule
 bind hsr_ram_sp hsr_ram_sp_chk #(
     .DEPTH(DEPTH)
 ) u_ram_chk (
-    .clk (clk),
-    .en  (en),
-    .we  (we),
+    .clk(clk),
+    .rst_n(rst_n),
+    .en(en),
+    .we(we),
     .addr(addr)
 );

@@ -1,3 +1,5 @@
+macro_models/hsr_sim_ram_sp.sv
+macro_models/hsr_sim_regfile.sv
 macro_models/fakeram7_128x64.sv
 macro_models/fakeram7_2048x39.sv
 macro_models/fakeram7_256x256.sv

@@ -10,3 +10,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'"
 // The last stage of the reset synchronizer is the asynchronous reset of the block and is also
 // shifted on the clock, by design.
 lint_off -rule SYNCASYNCNET -file "*/hsr_reset_sync.sv" -match "*sync_q'"
+
+// The RAM wrappers take the reset of the unit around them only for their bound checkers.
+lint_off -rule UNUSEDSIGNAL -file "*/hsr_ram_sp.sv" -match "*rst_n*"
+lint_off -rule UNUSEDSIGNAL -file "*/hsr_ram_1r1w.sv" -match "*rst_n*"

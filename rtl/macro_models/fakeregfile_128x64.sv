@@ -1,42 +1,29 @@
 // Simulation model of the ASAP7 one-read one-write macro fakeregfile_128x64.
 module fakeregfile_128x64 (
-    input logic rclk,
-    input logic ren_in,
-    input logic [6:0] raddr_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
     output logic [63:0] rdata_out,
-    input logic wclk,
-    input logic wen_in,
-    input logic [6:0] waddr_in,
-    input logic [63:0] wdata_in,
-    input logic [63:0] wmask_in
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
 );
 
-  localparam int unsigned DEPTH = 128;
-
-  logic [63:0] mem[DEPTH];
-
-  // WRITE PORT
-  always_ff @(posedge wclk) begin
-    if ($isunknown(wen_in) || (wen_in && $isunknown(waddr_in))) begin
-      for (int unsigned word = 0; word < DEPTH; word++) begin
-        mem[word] <= 'x;
-      end
-    end else if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // READ PORT
-  // A read of the word being written in the same cycle returns X, because the macro gives no
-  // defined value for it.
-  always_ff @(posedge rclk) begin
-    if ($isunknown(ren_in) || (ren_in && $isunknown(raddr_in))) begin
-      rdata_out <= 'x;
-    end else if (ren_in && wen_in === 1'b1 && waddr_in == raddr_in) begin
-      rdata_out <= 'x;
-    end else if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  hsr_sim_regfile #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule

@@ -23,8 +23,10 @@ OWN_SOURCES := \
 USED_SOURCES := \
 	$(RTL)/hsr_fifo.sv \
 	$(RTL)/hsr_fifo_chk.sv \
+	$(RTL)/hsr_ram_pkg.sv \
 	$(RTL)/hsr_ram_sp.sv \
 	$(RTL)/hsr_ram_sp_chk.sv \
+	$(RTL)/macro_models/hsr_sim_ram_sp.sv \
 	$(RTL)/macro_models/fakeram7_256x256.sv \
 	$(RTL)/hsr_rate_ctrl.sv \
 	$(RTL)/hsr_rate_ctrl_chk.sv

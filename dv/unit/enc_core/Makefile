@@ -7,6 +7,7 @@ SEEDS     ?= 1 2 3 4 5 6 7 8
 CORE_SRCS := \
   $(RTL)/hsr_pkg.sv \
   $(RTL)/hsr_enc_core_pkg.sv \
+  $(RTL)/hsr_ram_pkg.sv \
   $(RTL)/hsr_ram_sp.sv \
   $(addprefix $(RTL)/,$(shell cat $(RTL)/macro_models.f)) \
   $(RTL)/hsr_color_fwd.sv \
@@ -24,7 +25,7 @@ CORE_SRCS := \
   $(RTL)/hsr_enc_core.sv \
   $(RTL)/hsr_enc_core_chk.sv
 
-LINEBUF_SRCS := $(RTL)/hsr_pkg.sv $(RTL)/hsr_ram_sp.sv \
+LINEBUF_SRCS := $(RTL)/hsr_pkg.sv $(RTL)/hsr_ram_pkg.sv $(RTL)/hsr_ram_sp.sv \
   $(addprefix $(RTL)/,$(shell cat $(RTL)/macro_models.f)) \
   $(RTL)/hsr_linebuf.sv $(RTL)/hsr_linebuf_chk.sv
 
@@ -71,7 +72,7 @@ trace: $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp tb_config.h
 
 lint:
 	$(VERILATOR) --lint-only -Wall $(RTL)/lint/verilator.vlt --top-module hsr_rate_ctrl $(RTL)/hsr_pkg.sv $(RTL)/hsr_rate_ctrl.sv $(RTL)/hsr_rate_ctrl_chk.sv
-	$(VERILATOR) --lint-only -Wall $(RTL)/lint/verilator.vlt --top-module hsr_linebuf $(RTL)/hsr_pkg.sv $(RTL)/hsr_ram_sp.sv $(addprefix $(RTL)/,$(shell cat $(RTL)/macro_models.f)) $(RTL)/hsr_linebuf.sv $(RTL)/hsr_linebuf_chk.sv
+	$(VERILATOR) --lint-only -Wall $(RTL)/lint/verilator.vlt --top-module hsr_linebuf $(RTL)/hsr_pkg.sv $(RTL)/hsr_ram_pkg.sv $(RTL)/hsr_ram_sp.sv $(addprefix $(RTL)/,$(shell cat $(RTL)/macro_models.f)) $(RTL)/hsr_linebuf.sv $(RTL)/hsr_linebuf_chk.sv
 	$(VERILATOR) --lint-only -Wall $(RTL)/lint/verilator.vlt --top-module hsr_enc_core $(CORE_SRCS)
 	slang -F $(RTL)/lint/slang.f --top hsr_enc_core $(CORE_SRCS)
 

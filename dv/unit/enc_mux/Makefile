@@ -1,8 +1,8 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/encbits/enc_mux
 RTL := $(ROOT)/rtl
-INFRA_SRCS ?= $(RTL)/hsr_ram_1r1w.sv $(RTL)/hsr_ram_1r1w_chk.sv $(RTL)/hsr_fifo.sv $(RTL)/hsr_fifo_chk.sv \
-              $(wildcard $(RTL)/macro_models/fakeregfile_*.sv)
+INFRA_SRCS ?= $(RTL)/hsr_ram_pkg.sv $(RTL)/hsr_ram_1r1w.sv $(RTL)/hsr_ram_1r1w_chk.sv $(RTL)/hsr_fifo.sv $(RTL)/hsr_fifo_chk.sv \
+              $(RTL)/macro_models/hsr_sim_regfile.sv $(wildcard $(RTL)/macro_models/fakeregfile_*.sv)
 SRCS := $(RTL)/hsr_pkg.sv $(INFRA_SRCS) \
         $(RTL)/hsr_enc_balance.sv $(RTL)/hsr_enc_muxmodel.sv \
         $(RTL)/hsr_enc_balance_chk.sv $(RTL)/hsr_enc_muxmodel_chk.sv \
