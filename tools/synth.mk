@@ -23,7 +23,8 @@ SYNTH_CELL_LIBS ?= $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
   INVBUF_RVT_SS_nldm_220122.lib.gz \
   SEQ_RVT_SS_nldm_220123.lib)
 SYNTH_MACRO_LIST ?= rtl/macro_models.f
-SYNTH_MACROS = $(basename $(notdir $(shell cat $(SYNTH_MACRO_LIST))))
+# The shared simulation bodies of the macro models are not macros.
+SYNTH_MACROS = $(filter-out hsr_sim_%,$(basename $(notdir $(shell cat $(SYNTH_MACRO_LIST)))))
 SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
