@@ -715,27 +715,45 @@ class SliceEncoder {
 // DECODER
 struct SliceError {
   std::string reason;
+  bool lenient = false;
 };
 
 class Funnel {
  public:
   void clear() {
     bits_.clear();
+    positions_.clear();
     head_ = 0;
   }
   int fill() const { return int(bits_.size() - head_); }
-  void push(int bit) { bits_.push_back(uint8_t(bit)); }
+  void push(int bit, uint32_t position) {
+    bits_.push_back(uint8_t(bit));
+    positions_.push_back(position);
+  }
 
   uint32_t read(int count) {
     if (count > fill()) throw SliceError{"funnel underflow"};
     uint32_t value = 0;
-    for (int i = 0; i < count; ++i) value = (value << 1) | bits_[head_++];
+    for (int i = 0; i < count; ++i) {
+      if (tracing_) taken_.push_back(positions_[head_]);
+      value = (value << 1) | bits_[head_++];
+    }
     return value;
   }
 
   void skip(int count) {
     if (count > fill()) throw SliceError{"funnel underflow"};
+    if (tracing_)
+      for (int i = 0; i < count; ++i) taken_.push_back(positions_[head_ + size_t(i)]);
     head_ += size_t(count);
+  }
+
+  // chunk positions of the bits read since the last call
+  void trace(bool on) { tracing_ = on; }
+  std::vector<uint32_t> take() {
+    std::vector<uint32_t> taken;
+    taken.swap(taken_);
+    return taken;
   }
 
   int read_signed(int count) {
@@ -747,7 +765,9 @@ class Funnel {
 
  private:
   std::vector<uint8_t> bits_;
+  std::vector<uint32_t> positions_, taken_;
   size_t head_ = 0;
+  bool tracing_ = false;
 };
 
 // The decoder keeps its own rate model, history and predictor, written as running
@@ -866,9 +886,11 @@ class RowHistory {
 class SliceDecoder {
  public:
   SliceDecoder(const Config& cfg, const Derived& derived, int slice,
-               const std::map<std::pair<int, int>, const Chunk*>& chunks, DecodeResult& result)
+               const std::map<std::pair<int, int>, const Chunk*>& chunks, DecodeResult& result, bool trace)
       : cfg_(cfg), derived_(derived), slice_(slice), chunks_(chunks), result_(result),
-        rate_(cfg, derived) {}
+        rate_(cfg, derived), trace_(trace) {
+    for (Funnel& funnel : funnel_) funnel.trace(trace);
+  }
 
   void decode_row(int row) {
     rate_.start_row();
@@ -877,11 +899,12 @@ class SliceDecoder {
     int l = 0;
     try {
       for (; l < derived_.slice_height; ++l) decode_line(row * derived_.slice_height + l, l);
-    } catch (const SliceError&) {
+    } catch (const SliceError& error) {
       // Groups decoded before the failing one keep their pixels. The failing group and the
       // rest of the slice row are the zero fill.
       result_.slice_error_rows[size_t(row * derived_.slices + slice_)] = true;
       const int line = row * derived_.slice_height + l;
+      result_.faults.push_back({line, slice_, group_, error.lenient, error.reason});
       for (int x = group_ * 3; x < derived_.width; ++x) result_.decoded.pix[raster(line, x)] = 0;
       for (int rest = line + 1; rest < (row + 1) * derived_.slice_height; ++rest)
         for (int x = 0; x < derived_.width; ++x) result_.decoded.pix[raster(rest, x)] = 0;
@@ -900,8 +923,13 @@ class SliceDecoder {
   Funnel funnel_[3];
   const Chunk* chunk_ = nullptr;
   uint32_t chunk_limit_ = 0, chunk_position_ = 0;
-  int group_ = 0, line_in_row_ = 0;
+  int group_ = 0, line_in_row_ = 0, line_ = 0;
   int size_last_[3] = {0, 0, 0}, shift_last_[3] = {0, 0, 0};
+  bool trace_ = false;
+
+  void note(int stream, FieldKind kind) {
+    if (trace_) result_.fields.push_back({line_, slice_, group_, kind, funnel_[stream].take()});
+  }
 
   size_t raster(int line, int x) const {
     return size_t(line) * size_t(derived_.slices * derived_.width) + size_t(slice_ * derived_.width + x);
@@ -911,7 +939,8 @@ class SliceDecoder {
   // never requests one, and the specification does not name this case.
   void request(int s) {
     if (chunk_position_ + kWordBits > chunk_limit_) throw SliceError{"request past the chunk"};
-    for (int b = 0; b < kWordBits; ++b) funnel_[s].push(chunk_bit(*chunk_, chunk_position_++));
+    for (int b = 0; b < kWordBits; ++b, ++chunk_position_)
+      funnel_[s].push(chunk_bit(*chunk_, chunk_position_), chunk_position_);
   }
 
   // prediction
@@ -946,9 +975,11 @@ class SliceDecoder {
     int ones = 0;
     while (funnel_[k].read(1) == 1)
       if (++ones > 2 * limit + 1) throw SliceError{"prefix too long"};
+    note(k, kFieldPrefix);
     const int size = ones % 2 == 0 ? pred + ones / 2 : pred - (ones + 1) / 2;
     if (size < 0 || size > limit) throw SliceError{"size out of range"};
     for (int i = 0; i < 3; ++i) values[i] = funnel_[k].read_signed(size);
+    note(k, kFieldSuffix);
     size_last_[k] = size;
     shift_last_[k] = shift;
     return size;
@@ -957,8 +988,11 @@ class SliceDecoder {
   void decode_line(int line, int l) {
     const int groups = derived_.groups;
     line_in_row_ = l;
+    line_ = line;
+    group_ = 0;
     const auto found = chunks_.find({line, slice_});
     chunk_ = found == chunks_.end() ? nullptr : found->second;
+    if (chunk_ && chunk_->damaged) throw SliceError{"tlast or tkeep against B(L)", true};
     rate_.start_line(l);
     chunk_limit_ = chunk_ ? std::min(chunk_->bits, uint32_t(rate_.budget())) : 0;
     chunk_position_ = 0;
@@ -982,6 +1016,7 @@ class SliceDecoder {
           const int shift = derived_.bits[k] - 1;
           for (int i = 0; i < 3; ++i) {
             const uint32_t code = funnel_[k].read(2);
+            note(k, kFieldCoarse);
             if (code == 2) throw SliceError{"coarse code 10"};
             const int x = 3 * n + i;
             current_[x].c[k] = reconstruct(median(x, k), code == 3 ? -1 : int(code), shift, k);
@@ -999,17 +1034,21 @@ class SliceDecoder {
         if (first.read(1) == 1) {
           if (first.read(1) == 0) {
             mode = kModeBp;
+            note(0, kFieldHeader);
             offset = int(first.read(4)) + 1;
+            note(0, kFieldBpOffset);
             if (offset > kBpOffsetMax) throw SliceError{"BP offset above 9"};
           } else {
             mode = kModeIch;
           }
         }
         flat_next = first.read(1) == 1 && n < groups - 1;
+        note(0, kFieldHeader);
 
         if (mode == kModeIch) {
           for (int i = 0; i < 3; ++i) {
             const Pixel* entry = history_.lookup(int(funnel_[i].read(kIndexBits)));
+            note(i, kFieldIchIndex);
             if (entry == nullptr) throw SliceError{"ICH index to an invalid entry"};
             current_[3 * n + i] = *entry;
           }
@@ -1034,6 +1073,7 @@ class SliceDecoder {
       funnel_[0].skip(stuffing - 2 * share);
       funnel_[1].skip(share);
       funnel_[2].skip(share);
+      for (int s = 0; s < 3 && stuffing > 0; ++s) note(s, kFieldStuffing);
 
       GroupPixels pixels;
       for (int i = 0; i < 3; ++i) {
@@ -1046,6 +1086,11 @@ class SliceDecoder {
       flat = flat_next;
     }
     std::copy(current_.begin(), current_.begin() + derived_.width, above_.begin());
+    if (trace_) {
+      FieldBits padding{line, slice_, groups - 1, kFieldPadding, {}};
+      for (uint32_t i = chunk_position_; i < chunk_limit_; ++i) padding.bits.push_back(i);
+      result_.fields.push_back(std::move(padding));
+    }
   }
 };
 
@@ -1075,15 +1120,14 @@ uint32_t Config::refusal(const Build& build) const {
   if (bpp_x16 < 128 || bpp_x16 > 288) reasons |= kRefuseRate;
   if (slice_height < 1 || frame_height < 1 || frame_height % slice_height != 0)
     reasons |= kRefuseHeight;
-  if (depth_of(*this) == 0) {
-    reasons |= kRefuseDepth;
-    return reasons;
-  }
+  if (depth_of(*this) == 0) reasons |= kRefuseDepth;
 
   // The line-fit bound c x G + f <= Bmin has no reason bit of its own, so it is refused
-  // under the rate-model reason. With an invalid depth the rate-model reason is not judged.
-  const int flush = flush_bound(*this);
-  const int worst = worst_group(*this);
+  // under the rate-model reason. BIT_DEPTH 3 is judged with the 8-bit X and f.
+  Config judged = *this;
+  if (depth_of(*this) == 0) judged.bit_depth = 8;
+  const int flush = flush_bound(judged);
+  const int worst = worst_group(judged);
   const int groups = (slice_width + 2) / 3;
   const long minimum_budget = long(slice_width) * bpp_x16 / 16;
   if (init_offset < flush + kCoarseCost || model_size < init_offset + worst ||
@@ -1212,7 +1256,7 @@ EncodeResult encode(const Config& cfg, const Frame& src) {
   return result;
 }
 
-DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks) {
+DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks, bool trace) {
   check_config(cfg);
   const Derived derived = derive(cfg);
   DecodeResult result;
@@ -1225,7 +1269,7 @@ DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks) {
   for (const Chunk& chunk : chunks) index.emplace(std::make_pair(chunk.line, chunk.slice), &chunk);
 
   for (int s = 0; s < derived.slices; ++s) {
-    SliceDecoder decoder(cfg, derived, s, index, result);
+    SliceDecoder decoder(cfg, derived, s, index, result, trace);
     for (int row = 0; row < derived.rows; ++row) decoder.decode_row(row);
   }
   return result;

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <string>
 #include <vector>
 
 namespace hsr {
@@ -47,6 +48,7 @@ struct Chunk {
   int line = 0, slice = 0;  // line of the picture
   uint32_t bits = 0;
   std::vector<uint8_t> bytes;  // ceil(bits/8); chunk bit i is bit 7-(i&7) of bytes[i>>3]
+  bool damaged = false;        // its tlast or tkeep disagreed with B(L) on the link
 };
 
 enum Mode { kModeDpcm = 0, kModeBp = 1, kModeIch = 2, kModeCoarse = 3 };
@@ -70,13 +72,40 @@ struct EncodeResult {
 
 EncodeResult encode(const Config& cfg, const Frame& src);
 
+// Syntax fields as the decoder reads them, for placing faults.
+enum FieldKind {
+  kFieldHeader,
+  kFieldBpOffset,
+  kFieldIchIndex,
+  kFieldPrefix,
+  kFieldSuffix,
+  kFieldCoarse,
+  kFieldStuffing,
+  kFieldPadding,  // chunk bits after the last requested word
+};
+
+struct FieldBits {
+  int line, slice, group, kind;
+  std::vector<uint32_t> bits;  // chunk bit positions in reading order
+};
+
+// First slice error of a slice row. A damaged chunk gives no failing group, so its fill may
+// start at any group of its line; the model fills the whole line.
+struct SliceFault {
+  int line, slice, group;
+  bool lenient;
+  std::string reason;
+};
+
 struct DecodeResult {
   Frame decoded;
   std::vector<bool> slice_error_rows;  // index row * slices + slice
+  std::vector<SliceFault> faults;
+  std::vector<FieldBits> fields;       // with trace set
 };
 
 // A slice error stops that slice for the rest of its slice row, whose pixels are then zero.
-DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks);
+DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks, bool trace = false);
 
 // HELPERS
 uint32_t line_budget(const Config& cfg, int line_in_row);  // B(L)

@@ -279,6 +279,8 @@ void test_tables() {
   bad = cfg;
   bad.bit_depth = 14;
   ok = ok && refused(bad, hsr::kLargeBuild, hsr::kRefuseDepth);
+  bad.init_offset = 303 + 18 - 1;  // judged with the 8-bit f
+  ok = ok && refused(bad, hsr::kLargeBuild, hsr::kRefuseDepth | hsr::kRefuseRateModel);
   bad = cfg;
   bad.init_offset = 303 + 18 - 1;
   ok = ok && refused(bad, hsr::kLargeBuild, hsr::kRefuseRateModel);
