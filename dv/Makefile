@@ -42,7 +42,7 @@ VFLAGS := --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lin
 PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 MACROS := $(wildcard $(RTL)/macro_models.f)
 
-TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h
+TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
 # RTL_DEPENDS= keeps existing models while the RTL is being edited
 RTL_DEPENDS ?= $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/macro_models/*.sv)
 
@@ -58,11 +58,16 @@ $(BUILD)/common/hsr_model.o: $(MODEL)/hsr_model.cpp $(MODEL)/hsr_model.h
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS) -c -o $@ $<
 
+$(BUILD)/common/hsr_model_errors.o: $(MODEL)/hsr_model_errors.cpp $(MODEL)/hsr_model_errors.h $(MODEL)/hsr_model.h
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS) -c -o $@ $<
+
 $(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS) -I$(MODEL) -c -o $@ $<
 
-COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/images.o $(BUILD)/common/cases.o
+COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/hsr_model_errors.o $(BUILD)/common/images.o \
+                  $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o
 
 # VERILATED TOPS
 # $(1) config, $(2) block (enc or dec)

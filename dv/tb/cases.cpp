@@ -1,5 +1,7 @@
 #include "cases.h"
 
+#include "stream_errors.h"
+
 #include <algorithm>
 #include <random>
 #include <stdexcept>
@@ -455,7 +457,9 @@ std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
   else if (name == "long") add_long_suite(builder, build);
   else if (name == "quality") add_quality_suite(builder, build);
   else throw std::invalid_argument("unknown suite " + name);
-  return builder.take();
+  std::vector<TestCase> tests = builder.take();
+  if (name == "test") add_stream_error_cases(tests, build);
+  return tests;
 }
 
 }  // namespace tb

@@ -9,6 +9,7 @@
 #include "bench.h"
 #include "cases.h"
 #include "hsr_model.h"
+#include "inject.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -141,16 +142,25 @@ int main(int argc, char** argv) {
     auto dec_model = std::make_unique<Vhsr_dec>(context.get(), "dec");
     Vhsr_dec& dec = *dec_model;
 #endif
-    tb::Bench<std::remove_reference_t<decltype(enc)>, std::remove_reference_t<decltype(dec)>> bench(
-        enc, dec, kBuild, *chosen, arguments.workdir, context.get());
-    if (arguments.trace) bench.trace();
+    if (!chosen->stream.empty()) {
+      tb::StreamBench<std::remove_reference_t<decltype(enc)>, std::remove_reference_t<decltype(dec)>> bench(
+          enc, dec, kBuild, *chosen, context.get());
+      pass = bench.run();
+      if (!bench.errors().empty()) first_error = bench.errors().front();
+      if (!bench.first_data_error().empty() && bench.first_data_error() != first_error)
+        first_error += "; first data difference: " + bench.first_data_error();
+    } else {
+      tb::Bench<std::remove_reference_t<decltype(enc)>, std::remove_reference_t<decltype(dec)>> bench(
+          enc, dec, kBuild, *chosen, arguments.workdir, context.get());
+      if (arguments.trace) bench.trace();
 #ifdef HSR_STANDIN_ENC
-    bench.skip_link_bound();
+      bench.skip_link_bound();
 #endif
-    pass = bench.run();
-    if (!bench.errors().empty()) first_error = bench.errors().front();
-    if (!bench.first_data_error().empty() && bench.first_data_error() != first_error)
-      first_error += "; first data difference: " + bench.first_data_error();
+      pass = bench.run();
+      if (!bench.errors().empty()) first_error = bench.errors().front();
+      if (!bench.first_data_error().empty() && bench.first_data_error() != first_error)
+        first_error += "; first data difference: " + bench.first_data_error();
+    }
 #ifndef HSR_STANDIN_ENC
     enc_model->final();
 #endif

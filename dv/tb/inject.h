@@ -1,0 +1,1187 @@
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "cases.h"
+#include "hsr_model.h"
+#include "hsr_model_errors.h"
+#include "registers.h"
+#include "signals.h"
+#include "stream_errors.h"
+
+namespace tb {
+
+// APB4 PORT WITH STROBES AND PAUSES
+template <class Top>
+class ApbPort {
+ public:
+  struct Operation {
+    enum Kind { kWrite, kRead, kPause } kind = kRead;
+    uint32_t address = 0, data = 0, mask = 0xffffffff;
+    uint8_t strobe = 0xf;
+    bool check = false, expect_error = false;
+    long cycles = 0;
+    std::string what;
+    std::function<void(uint32_t)> done;
+  };
+
+  ApbPort(Top& top, const std::string& name, std::function<void(const std::string&)> error)
+      : top_(top), name_(name), error_(std::move(error)) {}
+
+  void write(uint32_t address, uint32_t data, const std::string& what = "", uint8_t strobe = 0xf,
+             bool expect_error = false) {
+    Operation op;
+    op.kind = Operation::kWrite;
+    op.address = address;
+    op.data = data;
+    op.strobe = strobe;
+    op.expect_error = expect_error;
+    op.what = what;
+    queue_.push_back(op);
+  }
+
+  void expect(uint32_t address, uint32_t data, uint32_t mask, const std::string& what) {
+    Operation op;
+    op.address = address;
+    op.data = data;
+    op.mask = mask;
+    op.check = true;
+    op.what = what;
+    queue_.push_back(op);
+  }
+
+  void expect_error(uint32_t address, const std::string& what) {
+    Operation op;
+    op.address = address;
+    op.data = 0;
+    op.check = true;
+    op.expect_error = true;
+    op.what = what;
+    queue_.push_back(op);
+  }
+
+  void read(uint32_t address, std::function<void(uint32_t)> done) {
+    Operation op;
+    op.address = address;
+    op.done = std::move(done);
+    queue_.push_back(op);
+  }
+
+  void pause(long cycles) {
+    Operation op;
+    op.kind = Operation::kPause;
+    op.cycles = cycles;
+    queue_.push_back(op);
+  }
+
+  void program(const hsr::Config& config) {
+    for (const auto& [address, value] : register_writes(config)) write(address, value);
+  }
+
+  bool idle() const { return queue_.empty() && phase_ == 0; }
+  bool in_access() const { return phase_ == 2; }  // after drive()
+  bool reading() const { return phase_ == 2 && !queue_.empty() && queue_.front().kind == Operation::kRead; }
+
+  void drive() {
+    while (phase_ == 0 && !queue_.empty() && queue_.front().kind == Operation::kPause &&
+           queue_.front().cycles <= 0)
+      queue_.pop_front();
+    if (phase_ == 0 && !queue_.empty() && queue_.front().kind != Operation::kPause) phase_ = 1;
+    top_.psel = phase_ != 0;
+    top_.penable = phase_ == 2;
+    top_.pprot = 0;
+    if (phase_ != 0) {
+      const Operation& op = queue_.front();
+      top_.pwrite = op.kind == Operation::kWrite;
+      top_.paddr = op.address;
+      top_.pwdata = op.kind == Operation::kWrite ? op.data : 0;
+      top_.pstrb = op.kind == Operation::kWrite ? op.strobe : 0;
+    } else {
+      top_.pwrite = 0;
+      top_.paddr = 0;
+      top_.pwdata = 0;
+      top_.pstrb = 0;
+    }
+  }
+
+  void sample() {
+    completes_ = phase_ == 2 && top_.pready;
+    if (phase_ == 0 && top_.prdata != 0) error_(name_ + " prdata nonzero outside an access cycle");
+    if (!completes_) return;
+    const Operation& op = queue_.front();
+    if (bool(top_.pslverr) != op.expect_error) error_(message(op, "pslverr " + std::to_string(int(top_.pslverr))));
+    if (op.kind == Operation::kRead && op.check && (uint32_t(top_.prdata) & op.mask) != (op.data & op.mask)) {
+      char text[96];
+      snprintf(text, sizeof text, "read 0x%08x, expected 0x%08x (mask 0x%08x)", uint32_t(top_.prdata), op.data,
+               op.mask);
+      error_(message(op, text));
+    }
+    read_data_ = uint32_t(top_.prdata);
+  }
+
+  void commit() {
+    if (phase_ == 0 && !queue_.empty() && queue_.front().kind == Operation::kPause) {
+      --queue_.front().cycles;
+      return;
+    }
+    if (completes_) {
+      Operation op = queue_.front();
+      queue_.pop_front();
+      phase_ = 0;
+      wait_cycles_ = 0;
+      if (op.done) op.done(read_data_);
+    } else if (phase_ == 1) {
+      phase_ = 2;
+    } else if (phase_ == 2 && ++wait_cycles_ > 64) {
+      error_(message(queue_.front(), "no pready within 64 cycles"));
+      wait_cycles_ = 0;
+    }
+  }
+
+ private:
+  std::string message(const Operation& op, const std::string& text) const {
+    char where[64];
+    snprintf(where, sizeof where, "%s APB %s 0x%03x", name_.c_str(),
+             op.kind == Operation::kWrite ? "write" : "read", op.address);
+    return std::string(where) + (op.what.empty() ? "" : " (" + op.what + ")") + ": " + text;
+  }
+
+  Top& top_;
+  std::string name_;
+  std::function<void(const std::string&)> error_;
+  std::deque<Operation> queue_;
+  int phase_ = 0;  // 0 idle, 1 setup, 2 access
+  bool completes_ = false;
+  uint32_t read_data_ = 0;
+  int wait_cycles_ = 0;
+};
+
+inline ChunkBeat to_chunk_beat(const hsr::StreamBeat& beat) {
+  ChunkBeat result;
+  for (int i = 0; i < 8; ++i) result.data[i] = beat.data[i];
+  result.keep = beat.keep;
+  result.last = beat.last;
+  result.user = beat.user;
+  return result;
+}
+
+// EXPECTED DECODER OUTPUT OF ONE FRAME
+struct ExpectedOutput {
+  hsr::Config config;
+  hsr::Frame model;      // decoded with the containment of every slice error
+  hsr::Frame reference;  // decoded with damaged chunks taken as they came
+  std::map<std::pair<int, int>, std::pair<int, int>> lenient;  // (row, slice) -> (line, last group the fill may start at)
+  int full_lines = 0;          // lines that must come out
+  bool partial_line = false;   // one more line may come out, cut by fill pixels
+  uint32_t slice_errors = 0;   // SLICE_ERR bits of faults in chunks that arrived
+};
+
+// TESTBENCH OF STREAM ERRORS, REGISTERS AND RESETS
+// Each block gets its own scripted input. The decoder takes either its own
+// script or the encoder's output. Expected outputs come from the model's
+// handling of the damaged streams.
+template <class Enc, class Dec>
+class StreamBench {
+ public:
+  StreamBench(Enc& enc, Dec& dec, const hsr::Build& build, const TestCase& test, VerilatedContext* context)
+      : enc_(enc), dec_(dec), build_(build), test_(test), context_(context), random_(test.seed * 7919u + 29),
+        enc_apb_(enc, "encoder", [this](const std::string& text) { fail(text); }),
+        dec_apb_(dec, "decoder", [this](const std::string& text) { fail(text); }) {}
+
+  bool run() {
+    try {
+      plan_ = plan_stream_test(test_, build_);
+      expect();
+    } catch (const std::exception& caught) {
+      fail(std::string("plan: ") + caught.what());
+      return false;
+    }
+    printf("%s\n", plan_.description.c_str());
+    reset();
+    start();
+    if (plan_.directed == "register_meet") register_meet();
+    else if (plan_.directed == "reset_encoder_alone" || plan_.directed == "reset_decoder_alone") block_reset();
+    else loop();
+    if (errors_.empty()) close_out();
+    printf("cycles %ld\n", cycle_);
+    return errors_.empty();
+  }
+
+  const std::vector<std::string>& errors() const { return errors_; }
+  const std::string& first_data_error() const { return first_data_error_; }
+
+ private:
+  static constexpr int kMaxErrors = 8;
+  static constexpr int kBeatPixels = 36;
+  static constexpr int kClosedEdges = 3;
+
+  // EXPECTATIONS
+  void expect() {
+    const hsr::RepairedInput repaired = hsr::repair_input(build_, plan_.enc_banks, plan_.enc_script);
+    enc_status_ = repaired.status;
+    std::vector<hsr::Config> sent_configs;
+    for (const hsr::RepairedFrame& frame : repaired.frames) {
+      if (frame.refusal != 0) {
+        enc_refusal_ = frame.refusal;
+        continue;
+      }
+      if (frame.lines == 0) continue;
+      std::vector<hsr::StreamBeat> beats = hsr::stream_beats(hsr::repaired_chunks(frame));
+      for (const hsr::StreamBeat& beat : beats) enc_expected_.push_back(to_chunk_beat(beat));
+      sent_configs.push_back(frame.config);
+      enc_status_ |= hsr::kStatusFrameDone;
+      ++enc_frames_;
+    }
+    if (plan_.dec_from_encoder) {
+      plan_.dec_banks = sent_configs;
+      plan_.dec_script = plan_.dec_stray;
+      for (const hsr::StreamBeat& beat : plan_.dec_stray) pipe_.push_back(to_chunk_beat(beat));
+      for (const ChunkBeat& beat : enc_expected_) {
+        hsr::StreamBeat copy;
+        for (int i = 0; i < 8; ++i) copy.data[i] = beat.data[i];
+        copy.keep = beat.keep;
+        copy.last = beat.last;
+        copy.user = beat.user;
+        plan_.dec_script.push_back(copy);
+      }
+    }
+
+    const hsr::ReceivedStream received = hsr::receive_stream(build_, plan_.dec_banks, plan_.dec_script);
+    dec_status_ = received.status;
+    for (const hsr::ReceivedFrame& frame : received.frames) {
+      if (frame.refusal != 0) {
+        dec_refusal_ = frame.refusal;
+        continue;
+      }
+      ExpectedOutput out = expected_output(frame);
+      dec_slice_err_ |= out.slice_errors;
+      if (frame.complete) {
+        dec_status_ |= hsr::kStatusFrameDone;
+        ++dec_frames_;
+      }
+      if (out.full_lines > 0 || out.partial_line) outputs_.push_back(std::move(out));
+    }
+    if (dec_slice_err_) dec_status_ |= hsr::kStatusSliceError;
+    for (size_t i = 0; i < plan_.enc_script.size(); ++i)
+      if (plan_.enc_script[i].user) enc_starts_.push_back(i);
+    for (size_t i = 0; i < plan_.dec_script.size(); ++i)
+      if (plan_.dec_script[i].user) dec_starts_.push_back(i);
+
+    printf("expected: encoder STATUS 0x%02x, %d frames, %zu chunk beats; decoder STATUS 0x%02x, SLICE_ERR 0x%02x, "
+           "%d frames done, %zu frames with output\n",
+           enc_status_, enc_frames_, enc_expected_.size(), dec_status_, dec_slice_err_, dec_frames_, outputs_.size());
+  }
+
+  ExpectedOutput expected_output(const hsr::ReceivedFrame& frame) {
+    ExpectedOutput out;
+    out.config = frame.config;
+    const hsr::Config& config = frame.config;
+    const hsr::DecodeResult model = hsr::decode(config, frame.chunks);
+    std::vector<hsr::Chunk> taken = frame.chunks;
+    for (hsr::Chunk& chunk : taken) chunk.damaged = false;
+    const hsr::DecodeResult reference = hsr::decode(config, taken);
+    out.model = model.decoded;
+    out.reference = reference.decoded;
+    const int groups = (config.slice_width + 2) / 3;
+    for (const hsr::SliceFault& fault : model.faults) {
+      const size_t arrived = size_t(fault.line) * config.slices + fault.slice;
+      if (arrived >= frame.chunks.size()) continue;  // never arrived, abandoned with the frame
+      out.slice_errors |= 1u << fault.slice;
+      printf("model: slice error at line %d slice %d group %d: %s%s\n", fault.line, fault.slice, fault.group,
+             fault.reason.c_str(), fault.lenient ? " (fill from any group of the line)" : "");
+      if (!fault.lenient) continue;
+      int last_group = groups - 1;
+      for (const hsr::SliceFault& other : reference.faults)
+        if (other.slice == fault.slice && other.line == fault.line) last_group = std::min(last_group, other.group);
+      out.lenient[{fault.line / config.slice_height, fault.slice}] = {fault.line, last_group};
+    }
+    if (frame.complete) {
+      out.full_lines = config.frame_height;
+    } else {
+      out.full_lines = int(frame.chunks.size()) / config.slices;
+      out.partial_line = frame.chunks.size() % config.slices != 0 || frame.cut_beats > 0;
+      if (out.full_lines >= config.frame_height) out.partial_line = false;
+    }
+    return out;
+  }
+
+  // RESET AND SET-UP
+  void idle_inputs() {
+    enc_.s_axis_tvalid = 0;
+    enc_.s_axis_tuser = 0;
+    enc_.s_axis_tlast = 0;
+    enc_.m_axis_tready = 0;
+    dec_.s_axis_tvalid = 0;
+    dec_.s_axis_tuser = 0;
+    dec_.s_axis_tlast = 0;
+    dec_.s_axis_tkeep = 0;
+    dec_.m_axis_tready = 0;
+    enc_apb_.drive();
+    dec_apb_.drive();
+  }
+
+  void set_clock(int level) {
+    if (context_) context_->timeInc(5);
+    enc_.clk = level;
+    dec_.clk = level;
+    enc_.eval();
+    dec_.eval();
+  }
+
+  void tick() {
+    set_clock(0);
+    set_clock(1);
+    ++cycle_;
+  }
+
+  bool simulator_error() {
+    if (!context_ || context_->errorCount() == simulator_errors_) return false;
+    if (!simulator_error_reported_)
+      fail("assertion or $error in the RTL at cycle " + std::to_string(cycle_) + " (simulator message above)");
+    simulator_errors_ = context_->errorCount();
+    simulator_error_reported_ = true;
+    return true;
+  }
+
+  // As the main bench: rst_n falls before the first edge, and assertions at that edge are not counted.
+  void reset() {
+    idle_inputs();
+    enc_.clk = 0;
+    dec_.clk = 0;
+    for (int level : {1, 0}) {
+      enc_.rst_n = level;
+      dec_.rst_n = level;
+      if (context_) context_->timeInc(1);
+      enc_.eval();
+      dec_.eval();
+    }
+    tick();
+    if (context_ && context_->errorCount() > 0) {
+      printf("NOTE: %d assertion failures at the first clock edge of reset are not counted (time-zero state)\n",
+             context_->errorCount());
+      simulator_errors_ = context_->errorCount();
+    }
+    for (int i = 1; i < 8; ++i) tick();
+    enc_.rst_n = 1;
+    dec_.rst_n = 1;
+    for (int i = 0; i < 8; ++i) tick();
+    if (simulator_error()) fail("the RTL reported an error during reset");
+  }
+
+  void start() {
+    both([&](auto& apb, const std::vector<hsr::Config>& banks) {
+      if (!banks.empty()) apb.program(banks[0]);
+      apb.write(kCtrl, 1, "ENABLE");
+    });
+  }
+
+  template <class Action>
+  void both(Action action) {
+    action(enc_apb_, plan_.enc_banks);
+    action(dec_apb_, plan_.dec_banks);
+  }
+
+  // MAIN LOOP
+  void loop() {
+    long budget = 40000;
+    for (const hsr::Config& config : plan_.enc_banks)
+      budget += 12L * config.frame_height * (config.slices * config.slice_width / build_.pixels_per_beat + config.slice_width);
+    for (const hsr::Config& config : plan_.dec_banks)
+      budget += 12L * config.frame_height * (config.slices * config.slice_width / build_.pixels_per_beat + config.slice_width);
+    budget += long(plan_.dec_script.size()) * 8 + long(plan_.enc_script.size()) * 8 +
+              plan_.frame_gap * long(dec_starts_.size() + 1);
+    while (!finished()) {
+      if (cycle_ > budget) {
+        fail("watchdog: " + std::to_string(budget) + " cycles passed; " + progress());
+        return;
+      }
+      if (int(errors_.size()) >= kMaxErrors) return;
+      // A failed run goes on for a while to show more of what follows, then stops.
+      if (!errors_.empty() && first_error_cycle_ < 0) first_error_cycle_ = cycle_;
+      if (first_error_cycle_ >= 0 && cycle_ > first_error_cycle_ + 20000) return;
+      step();
+    }
+  }
+
+  bool finished() const {
+    return enc_next_ >= plan_.enc_script.size() && enc_taken_ >= enc_expected_.size() &&
+           dec_next_ >= plan_.dec_script.size() && out_frame_ >= outputs_.size() && enc_apb_.idle() &&
+           dec_apb_.idle();
+  }
+
+  std::string progress() const {
+    std::ostringstream text;
+    text << "encoder input beat " << enc_next_ << " of " << plan_.enc_script.size() << ", encoder output beat "
+         << enc_taken_ << " of " << enc_expected_.size() << ", decoder input beat " << dec_next_ << " of "
+         << plan_.dec_script.size() << ", decoder output frame " << out_frame_ << " of " << outputs_.size()
+         << " line " << out_line_ << " beat " << out_beat_;
+    return text.str();
+  }
+
+  // One clock cycle. Directed tests can hold the outputs' tready low.
+  void step() {
+    enc_apb_.drive();
+    dec_apb_.drive();
+    drive_encoder_input();
+    drive_decoder_input();
+    if (gate_) gate_();
+    enc_.m_axis_tready = enc_ready_ && !hold_enc_output_;
+    dec_.m_axis_tready = dec_ready_ && !hold_dec_output_;
+    set_clock(0);
+    if (before_edge_) before_edge_();
+    check_irq();
+
+    enc_apb_.sample();
+    dec_apb_.sample();
+    const bool source_fire = enc_.s_axis_tvalid && enc_.s_axis_tready;
+    const bool link_fire = dec_.s_axis_tvalid && dec_.s_axis_tready;
+    enc_output_fire_ = enc_.m_axis_tvalid && enc_.m_axis_tready;
+    dec_output_fire_ = dec_.m_axis_tvalid && dec_.m_axis_tready;
+    check_stable();
+    if (enc_output_fire_) take_chunk_beat();
+    if (dec_output_fire_) take_pixel_beat();
+
+    set_clock(1);
+    simulator_error();
+    enc_apb_.commit();
+    dec_apb_.commit();
+    if (source_fire) advance_encoder_input();
+    if (link_fire) advance_decoder_input();
+    schedule_writes();
+    choose_ready();
+    ++cycle_;
+  }
+
+  void choose_ready() {
+    if (!test_.backpressure) {
+      enc_ready_ = dec_ready_ = true;
+      enc_offer_ = dec_offer_ = true;
+      return;
+    }
+    enc_ready_ = chance(test_.encoder_ready_percent);
+    dec_ready_ = chance(test_.decoder_ready_percent);
+    enc_offer_ = chance(test_.link_valid_percent);
+    dec_offer_ = chance(test_.link_valid_percent);
+  }
+
+  bool chance(int percent) { return int(random_() % 100) < percent; }
+
+  // REGISTER WRITES BETWEEN FRAMES
+  // A block gets frame f + 1's configuration once it has taken frame f's
+  // start, and frame f + 1's start waits for those writes. A refused frame is
+  // checked and its CFG_REFUSED cleared in the same way.
+  void schedule_writes() {
+    schedule(enc_apb_, plan_.enc_banks, enc_started_, enc_configured_);
+    schedule(dec_apb_, plan_.dec_banks, dec_started_, dec_configured_);
+  }
+
+  template <class Apb>
+  void schedule(Apb& apb, const std::vector<hsr::Config>& banks, int started, int& configured) {
+    if (started <= configured || configured + 1 >= int(banks.size())) return;
+    const hsr::Config& current = banks[configured];
+    const uint32_t refusal = current.refusal(build_);
+    if (refusal != 0) {
+      apb.pause(48);
+      apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL of the refused frame");
+      apb.expect(kStatus, kCfgRefused, kCfgRefused, "CFG_REFUSED after the refused frame");
+      apb.write(kStatus, kCfgRefused, "clear CFG_REFUSED");
+      apb.expect(kStatus, 0, kCfgRefused, "CFG_REFUSED cleared");
+    }
+    ++configured;
+    if (!same_config(banks[configured], banks[configured - 1])) apb.program(banks[configured]);
+  }
+
+  // ENCODER INPUT
+  void drive_encoder_input() {
+    enc_.s_axis_tvalid = 0;
+    enc_.s_axis_tuser = 0;
+    enc_.s_axis_tlast = 0;
+    if (enc_next_ >= plan_.enc_script.size() || hold_enc_input_) return;
+    const hsr::PixelBeat& beat = plan_.enc_script[enc_next_];
+    if (!enc_presenting_) {
+      if (beat.user && !(enc_configured_ >= enc_started_ && enc_apb_.idle())) return;
+      if (!enc_offer_) return;
+      enc_presenting_ = true;
+    }
+    for (int i = 0; i < build_.pixels_per_beat; ++i) set_bits(enc_.s_axis_tdata, kBeatPixels * i, kBeatPixels, beat.pixels[i]);
+    enc_.s_axis_tvalid = 1;
+    enc_.s_axis_tuser = beat.user;
+    enc_.s_axis_tlast = beat.last;
+  }
+
+  void advance_encoder_input() {
+    if (plan_.enc_script[enc_next_].user) ++enc_started_;
+    ++enc_next_;
+    enc_presenting_ = false;
+  }
+
+  // ENCODER OUTPUT
+  void take_chunk_beat() {
+    ChunkBeat got;
+    read_words(enc_.m_axis_tdata, got.data);
+    got.keep = uint32_t(enc_.m_axis_tkeep);
+    got.last = enc_.m_axis_tlast;
+    got.user = enc_.m_axis_tuser;
+    if (plan_.dec_from_encoder) pipe_.push_back(got);
+    if (enc_taken_ >= enc_expected_.size()) {
+      fail("encoder sent a beat after the last expected chunk");
+      return;
+    }
+    const ChunkBeat& want = enc_expected_[enc_taken_];
+    if (!(got == want)) {
+      std::ostringstream text;
+      text << "encoder output beat " << enc_taken_ << " differs:";
+      if (got.keep != want.keep) text << " tkeep 0x" << std::hex << got.keep << " expected 0x" << want.keep << std::dec;
+      if (got.last != want.last) text << " tlast " << got.last << " expected " << want.last;
+      if (got.user != want.user) text << " tuser " << got.user << " expected " << want.user;
+      for (int lane = 0; lane < 32; ++lane)
+        if (got.byte(lane) != want.byte(lane)) {
+          char mismatch[96];
+          snprintf(mismatch, sizeof mismatch, " byte lane %d 0x%02x expected 0x%02x", lane, got.byte(lane), want.byte(lane));
+          text << mismatch;
+          break;
+        }
+      data_error(text.str());
+    }
+    ++enc_taken_;
+  }
+
+  // DECODER INPUT
+  void drive_decoder_input() {
+    dec_.s_axis_tvalid = 0;
+    dec_.s_axis_tuser = 0;
+    dec_.s_axis_tlast = 0;
+    dec_.s_axis_tkeep = 0;
+    ChunkBeat beat;
+    write_words(dec_.s_axis_tdata, beat.data);
+    if (hold_dec_input_) return;
+    const bool available = plan_.dec_from_encoder ? !pipe_.empty() : dec_next_ < plan_.dec_script.size();
+    if (!available) return;
+    beat = plan_.dec_from_encoder ? pipe_.front() : to_chunk_beat(plan_.dec_script[dec_next_]);
+    if (!dec_presenting_) {
+      if (beat.user && !(dec_configured_ >= dec_started_ && dec_apb_.idle())) return;
+      if (beat.user && cycle_ - dec_last_beat_ < plan_.frame_gap) return;
+      if (!dec_offer_) return;
+      dec_presenting_ = true;
+    }
+    write_words(dec_.s_axis_tdata, beat.data);
+    dec_.s_axis_tvalid = 1;
+    dec_.s_axis_tkeep = beat.keep;
+    dec_.s_axis_tlast = beat.last;
+    dec_.s_axis_tuser = beat.user;
+  }
+
+  void advance_decoder_input() {
+    const bool user = plan_.dec_from_encoder ? pipe_.front().user : plan_.dec_script[dec_next_].user;
+    if (user) ++dec_started_;
+    if (plan_.dec_from_encoder) pipe_.pop_front();
+    ++dec_next_;
+    dec_presenting_ = false;
+    dec_last_beat_ = cycle_;
+  }
+
+  // Output payloads must hold while stalled.
+  void check_stable() {
+    ChunkBeat chunk;
+    read_words(enc_.m_axis_tdata, chunk.data);
+    chunk.keep = uint32_t(enc_.m_axis_tkeep);
+    chunk.last = enc_.m_axis_tlast;
+    chunk.user = enc_.m_axis_tuser;
+    if (chunk_held_ && !(enc_.m_axis_tvalid && chunk == held_chunk_))
+      fail("encoder m_axis dropped or changed a stalled beat at cycle " + std::to_string(cycle_));
+    chunk_held_ = enc_.m_axis_tvalid && !enc_.m_axis_tready;
+    held_chunk_ = chunk;
+
+    std::vector<uint64_t> pixels(build_.pixels_per_beat);
+    for (int i = 0; i < build_.pixels_per_beat; ++i) pixels[i] = get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels);
+    const int flags = (dec_.m_axis_tuser ? 1 : 0) | (dec_.m_axis_tlast ? 2 : 0);
+    if (pixel_held_ && !(dec_.m_axis_tvalid && pixels == held_pixels_ && flags == held_flags_))
+      fail("decoder m_axis dropped or changed a stalled beat at cycle " + std::to_string(cycle_));
+    pixel_held_ = dec_.m_axis_tvalid && !dec_.m_axis_tready;
+    held_pixels_ = pixels;
+    held_flags_ = flags;
+  }
+
+  // DECODER OUTPUT
+  // Lines are gathered and judged whole. A frame that was cut by the next
+  // frame start must show its full lines and may add one line that ends in
+  // fill pixels.
+  void take_pixel_beat() {
+    const bool user = dec_.m_axis_tuser, last = dec_.m_axis_tlast;
+    if (user && out_frame_started_) {
+      const ExpectedOutput& current = outputs_[out_frame_];
+      if (out_beat_ != 0 || out_line_ < current.full_lines)
+        fail_frame("decoder started a new frame after " + std::to_string(out_line_) + " lines and " +
+                   std::to_string(out_beat_) + " beats of frame " + std::to_string(out_frame_) + ", expected " +
+                   std::to_string(current.full_lines) + " lines");
+      next_frame();
+    }
+    if (out_frame_ >= outputs_.size()) {
+      fail("decoder sent a pixel beat after the last expected frame");
+      return;
+    }
+    const ExpectedOutput& frame = outputs_[out_frame_];
+    if (!out_frame_started_) {
+      if (!user) fail_frame("decoder frame " + std::to_string(out_frame_) + " began without tuser");
+      out_frame_started_ = true;
+    }
+    const int width = frame.model.width;
+    const int beats = width / build_.pixels_per_beat;
+    const bool want_last = out_beat_ == beats - 1;
+    if (last != want_last) {
+      char text[160];
+      snprintf(text, sizeof text, "pixel framing at frame %zu line %d beat %d: tlast %d, expected %d", out_frame_,
+               out_line_, out_beat_, int(last), int(want_last));
+      fail(text);
+    }
+    if (out_line_ >= frame.full_lines + (frame.partial_line ? 1 : 0)) {
+      fail_frame("decoder sent line " + std::to_string(out_line_) + " of frame " + std::to_string(out_frame_) +
+                 ", which ends after " + std::to_string(frame.full_lines) + " lines");
+      return;
+    }
+    for (int i = 0; i < build_.pixels_per_beat; ++i) line_.push_back(get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels));
+    if (++out_beat_ < beats) return;
+    check_line(frame);
+    line_.clear();
+    out_beat_ = 0;
+    ++out_line_;
+    if (out_line_ == frame.config.frame_height || (frame.full_lines < frame.config.frame_height &&
+                                                   out_line_ == frame.full_lines + (frame.partial_line ? 1 : 0)))
+      next_frame();
+  }
+
+  void next_frame() {
+    ++out_frame_;
+    out_line_ = 0;
+    out_beat_ = 0;
+    out_frame_started_ = false;
+    line_.clear();
+  }
+
+  void fail_frame(const std::string& text) { data_error(text); }
+
+  void check_line(const ExpectedOutput& frame) {
+    const hsr::Config& config = frame.config;
+    const int width = frame.model.width, y = out_line_;
+    const int row = y / config.slice_height;
+    auto model = [&](int x) { return frame.model.pix[size_t(y) * width + x]; };
+    if (y >= frame.full_lines) {
+      // the cut line: exact up to a point, fill pixels from there
+      int x = 0;
+      while (x < width && line_[x] == model(x)) ++x;
+      for (int rest = x; rest < width; ++rest)
+        if (line_[rest] != 0) {
+          report_pixel(frame, y, rest, line_[rest], rest == x ? model(rest) : 0, "cut line: exact, then fill pixels");
+          return;
+        }
+      printf("decoder frame %zu cut at line %d, fill from picture x %d\n", out_frame_, y, x);
+      return;
+    }
+    for (int slice = 0; slice < config.slices; ++slice) {
+      const int base = slice * config.slice_width;
+      const auto found = frame.lenient.find({row, slice});
+      if (found != frame.lenient.end() && found->second.first == y) {
+        const int last_group = found->second.second;
+        int match = 0, zero = config.slice_width;
+        while (match < config.slice_width && line_[base + match] == frame.reference.pix[size_t(y) * width + base + match]) ++match;
+        while (zero > 0 && line_[base + zero - 1] == 0) --zero;
+        const int low = (zero + 2) / 3, high = std::min(match / 3, last_group);
+        if (low > high) {
+          char text[240];
+          snprintf(text, sizeof text,
+                   "damaged chunk at frame %zu line %d slice %d: output matches the stream's decode up to x %d and is "
+                   "fill from x %d, expected fill from one group (0 .. %d) on",
+                   out_frame_, y, slice, match, zero, last_group);
+          data_error(text);
+        } else {
+          printf("decoder frame %zu line %d slice %d: fill from group %d (allowed %d .. %d)\n", out_frame_, y, slice,
+                 low, 0, last_group);
+        }
+        continue;
+      }
+      for (int x = base; x < base + config.slice_width; ++x)
+        if (line_[x] != model(x)) {
+          report_pixel(frame, y, x, line_[x], model(x), "");
+          break;
+        }
+    }
+  }
+
+  void report_pixel(const ExpectedOutput& frame, int y, int x, uint64_t got, uint64_t want, const std::string& note) {
+    if (pixel_errors_++ >= 4) return;
+    char text[240];
+    snprintf(text, sizeof text, "sample mismatch at frame %zu line %d slice %d x %d: got 0x%09llx expected 0x%09llx%s%s",
+             out_frame_, y, x / frame.config.slice_width, x % frame.config.slice_width, (unsigned long long)got,
+             (unsigned long long)want, note.empty() ? "" : ", ", note.c_str());
+    data_error(text);
+  }
+
+  // CLOSING CHECKS
+  void close_out() {
+    long quiet = 600;
+    for (const hsr::Config& config : plan_.dec_banks)
+      quiet = std::max<long>(quiet, 3L * (config.slices * config.slice_width / build_.pixels_per_beat + config.slice_width));
+    for (long i = 0; i < quiet && errors_.empty(); ++i) step();
+    if (!errors_.empty()) return;
+
+    auto closing = [&](auto& apb, uint32_t status, int frames, uint32_t refusal, uint32_t slice_err) {
+      apb.expect(kStatus, status, 0x3f, "STATUS");
+      apb.expect(kFrameCount, uint32_t(frames), ~0u, "FRAME_COUNT");
+      apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL");
+      apb.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR");
+      apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING with no enable");
+      apb.write(kIrqEnable, 0x3f, "IRQ_ENABLE");
+      apb.expect(kIrqPending, status, 0x3f, "IRQ_PENDING");
+    };
+    closing(enc_apb_, enc_status_ & ~cleared_status(plan_.enc_banks), enc_frames_, enc_refusal_, 0);
+    closing(dec_apb_, dec_status_ & ~cleared_status(plan_.dec_banks), dec_frames_, dec_refusal_, dec_slice_err_);
+    run_until_idle();
+    const bool enc_pending = (enc_status_ & ~cleared_status(plan_.enc_banks)) != 0;
+    const bool dec_pending = (dec_status_ & ~cleared_status(plan_.dec_banks)) != 0;
+    for (int i = 0; i < 2; ++i) step();
+    if (bool(enc_.irq) != enc_pending || bool(dec_.irq) != dec_pending)
+      fail("irq does not follow IRQ_PENDING: encoder " + std::to_string(int(enc_.irq)) + ", decoder " +
+           std::to_string(int(dec_.irq)));
+    enc_apb_.write(kStatus, 0x3f, "clear STATUS");
+    dec_apb_.write(kStatus, 0x3f, "clear STATUS");
+    enc_apb_.expect(kStatus, 0, 0x3f, "STATUS after clear");
+    dec_apb_.expect(kStatus, 0, 0x3f, "STATUS after clear");
+    dec_apb_.expect(kSliceErr, dec_slice_err_, ~0u, "SLICE_ERR is not cleared through STATUS");
+    dec_apb_.write(kSliceErr, 0xff, "clear SLICE_ERR");
+    dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after clear");
+    run_until_idle();
+    for (int i = 0; i < 3; ++i) step();
+    if (enc_.irq || dec_.irq) fail("irq high after STATUS was cleared");
+  }
+
+  // Refused frames have CFG_REFUSED cleared once checked, unless another refused frame ends the run.
+  uint32_t cleared_status(const std::vector<hsr::Config>& banks) const {
+    for (size_t f = 0; f + 1 < banks.size(); ++f)
+      if (banks[f].refusal(build_) != 0 && banks.back().refusal(build_) == 0) return kCfgRefused;
+    return 0;
+  }
+
+  void run_until_idle() {
+    for (int i = 0; i < 4000 && !(enc_apb_.idle() && dec_apb_.idle()); ++i) step();
+    if (!(enc_apb_.idle() && dec_apb_.idle())) fail("APB accesses did not finish");
+  }
+
+  void data_error(const std::string& text) {
+    if (first_data_error_.empty()) first_data_error_ = text;
+    fail(text);
+  }
+
+  void fail(const std::string& text) {
+    if (int(errors_.size()) < kMaxErrors) printf("ERROR cycle %ld: %s\n", cycle_, text.c_str());
+    errors_.push_back(text);
+  }
+
+  // DIRECTED: REQUESTS THAT MEET
+  // Each block's FRAME_DONE event is placed in the access cycle of an APB
+  // access: the frame's last output beat is held with tready low until the
+  // access reaches its access cycle, then it moves in that cycle.
+  struct IrqCheck {
+    long cycle;
+    bool encoder, level;
+    std::string what;
+  };
+
+  struct Meet {
+    int frame = 0;
+    int state = 0;  // 0 waiting, 1 holding, 2 armed, 3 done
+    long event = -1;
+  };
+
+  // A check of a cycle that has passed is judged from the recorded levels.
+  void expect_irq(long cycle, bool encoder, bool level, const std::string& what) {
+    irq_checks_.push_back({cycle, encoder, level, what});
+    if (cycle <= cycle_ && irq_history_.count(cycle)) judge_irq(irq_checks_.back(), irq_history_[cycle]);
+  }
+
+  void check_irq() {
+    const int levels = (enc_.irq ? 1 : 0) | (dec_.irq ? 2 : 0);
+    if (!irq_checks_.empty()) irq_history_[cycle_] = levels;
+    watch_irq(levels);
+    for (const IrqCheck& check : irq_checks_)
+      if (check.cycle == cycle_) judge_irq(check, levels);
+  }
+
+  void judge_irq(const IrqCheck& check, int levels) {
+    const bool level = (levels >> (check.encoder ? 0 : 1)) & 1;
+    if (level != check.level) {
+      fail(std::string(check.encoder ? "encoder" : "decoder") + " irq " + std::to_string(int(level)) + " in cycle " +
+           std::to_string(check.cycle) + ", expected " + std::to_string(int(check.level)) + " (" + check.what + ")");
+      irq_watch_ = {check.cycle, check.encoder ? 1 : 2, levels};
+    }
+  }
+
+  // After a failed irq check, the next change of that irq is printed.
+  void watch_irq(int levels) {
+    if (irq_watch_.mask == 0 || ((levels ^ irq_watch_.levels) & irq_watch_.mask) == 0) return;
+    printf("irq of the %s changed to %d in cycle %ld, %ld cycles after the failed check\n",
+           irq_watch_.mask == 1 ? "encoder" : "decoder", (levels & irq_watch_.mask) ? 1 : 0, cycle_,
+           cycle_ - irq_watch_.cycle);
+    irq_watch_.mask = 0;
+  }
+
+  struct IrqWatch {
+    long cycle = 0;
+    int mask = 0, levels = 0;
+  } irq_watch_;
+
+  // Index of the last beat of encoder frame f in its expected output.
+  size_t last_chunk_beat(int frame) const {
+    int seen = -1;
+    for (size_t i = 0; i < enc_expected_.size(); ++i) {
+      if (enc_expected_[i].user) ++seen;
+      if (seen == frame && (i + 1 == enc_expected_.size() || enc_expected_[i + 1].user)) return i;
+    }
+    return enc_expected_.size();
+  }
+
+  bool last_pixel_beat_next(int frame) const {
+    if (out_frame_ != size_t(frame) || out_frame_ >= outputs_.size()) return false;
+    const ExpectedOutput& out = outputs_[out_frame_];
+    return out_line_ == out.config.frame_height - 1 && out_beat_ == out.model.width / build_.pixels_per_beat - 1;
+  }
+
+  template <class Apb>
+  void meet_actions(Apb& apb, bool encoder, int frame, long event) {
+    const std::string block = encoder ? "encoder" : "decoder";
+    const uint32_t other = encoder ? kExtraLines : kExtraChunks;
+    switch (frame) {
+      case 0:
+        expect_irq(event + 1, encoder, false, "one cycle after FRAME_DONE");
+        expect_irq(event + 2, encoder, true, "two cycles after FRAME_DONE");
+        apb.write(kStatus, kFrameDone, "clear FRAME_DONE");
+        apb.read(kStatus, [this, encoder](uint32_t) {
+          // the clear's access cycle was two cycles before this read's
+          expect_irq(cycle_ - 1, encoder, true, "one cycle after the access cycle of the clearing write");
+          expect_irq(cycle_, encoder, false, "two cycles after the access cycle of the clearing write");
+        });
+        apb.expect(kStatus, 0, kFrameDone, "FRAME_DONE cleared");
+        break;
+      case 1:
+        apb.expect(kStatus, kFrameDone, kFrameDone, "FRAME_DONE after the read that met it");
+        break;
+      case 2:
+        apb.expect(kStatus, kFrameDone, 0x3f, "event wins over W1C, the other bit cleared");
+        apb.write(kIrqEnable, 0, "IRQ_ENABLE off");
+        apb.write(kStatus, kFrameDone, "clear FRAME_DONE");
+        apb.expect(kStatus, 0, 0x3f, "STATUS clear");
+        break;
+      case 3:
+        expect_irq(event + 1, encoder, false, "one cycle after IRQ_ENABLE met FRAME_DONE");
+        expect_irq(event + 2, encoder, true, "IRQ_ENABLE written in the cycle of FRAME_DONE");
+        apb.expect(kIrqPending, kFrameDone, 0x3f, "IRQ_PENDING after IRQ_ENABLE met FRAME_DONE");
+        break;
+      default:
+        apb.expect(kFrameCount, 5, ~0u, "FRAME_COUNT after the read that met it");
+        break;
+    }
+    (void)other;
+    (void)block;
+  }
+
+  // The access placed in the event cycle of each frame.
+  template <class Apb>
+  void meet_access(Apb& apb, bool encoder, int frame) {
+    const uint32_t other = encoder ? kExtraLines : kExtraChunks;
+    switch (frame) {
+      case 1: apb.expect(kStatus, 0, kFrameDone, "read in the cycle of FRAME_DONE returns the old value"); break;
+      case 2: apb.write(kStatus, kFrameDone | other, "W1C of FRAME_DONE and another bit in the cycle of FRAME_DONE"); break;
+      case 3: apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE in the cycle of FRAME_DONE"); break;
+      default: apb.expect(kFrameCount, 4, ~0u, "FRAME_COUNT read in the cycle of FRAME_DONE returns the old value"); break;
+    }
+  }
+
+  template <class Apb>
+  void meet_gate(Apb& apb, Meet& meet, bool encoder, bool& hold) {
+    const int frames = 5;
+    if (meet.frame >= frames) {
+      hold = false;
+      return;
+    }
+    const bool next = encoder ? enc_taken_ == last_chunk_beat(meet.frame) : last_pixel_beat_next(meet.frame);
+    const bool valid = encoder ? bool(enc_.m_axis_tvalid) : bool(dec_.m_axis_tvalid);
+    if (meet.state == 0 && next) meet.state = 1;
+    if (meet.state == 1) {
+      hold = true;
+      if (valid && apb.idle()) {
+        // frame 0's IRQ_ENABLE goes ahead of the event, so its access is the event's setup
+        if (meet.frame == 0) {
+          apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE ahead of FRAME_DONE");
+          apb.pause(2);
+          apb.read(kId, [](uint32_t) {});
+        } else {
+          meet_access(apb, encoder, meet.frame);
+        }
+        meet.state = 2;
+      }
+      return;
+    }
+    if (meet.state == 2) {
+      hold = !(apb.in_access() && (meet.frame != 0 || apb.reading()));
+      if (!hold) {
+        meet.event = cycle_;
+        meet.state = 3;
+      }
+      return;
+    }
+    hold = false;
+    if (meet.state == 3) {
+      meet_actions(apb, encoder, meet.frame, meet.event);
+      printf("%s FRAME_DONE of frame %d placed in the access cycle %ld\n", encoder ? "encoder" : "decoder", meet.frame,
+             meet.event);
+      ++meet.frame;
+      meet.state = 0;
+    }
+  }
+
+  void register_meet() {
+    Meet enc_meet, dec_meet;
+    gate_ = [&]() {
+      meet_gate(enc_apb_, enc_meet, true, hold_enc_output_);
+      meet_gate(dec_apb_, dec_meet, false, hold_dec_output_);
+    };
+    loop();
+    for (int i = 0; i < 4; ++i) step();
+    gate_ = nullptr;
+    hold_enc_output_ = hold_dec_output_ = false;
+    if (enc_meet.frame < 5 || dec_meet.frame < 5)
+      fail("the FRAME_DONE events were not all placed: encoder " + std::to_string(enc_meet.frame) + ", decoder " +
+           std::to_string(dec_meet.frame));
+    both([&](auto& apb, const std::vector<hsr::Config>&) {
+      apb.write(kId, 0, "ID is read-only");
+      apb.write(kVersion, 0, "VERSION is read-only");
+      apb.write(kFrameCount, 0, "FRAME_COUNT is read-only");
+      apb.expect(kFrameCount, 5, ~0u, "FRAME_COUNT after writes");
+      apb.expect(0x001, apb_id(apb), ~0u, "paddr[1:0] ignored");
+      apb.write(kStatus, kFrameDone, "W1C with the strobe low", 0x0);
+      apb.expect(kStatus, kFrameDone, kFrameDone, "FRAME_DONE kept by a W1C write without strobe");
+      apb.write(kIrqEnable, 0x3f, "IRQ_ENABLE with strobe 0x2", 0x2);
+      apb.expect(kIrqEnable, kFrameDone, ~0u, "IRQ_ENABLE unchanged by a write to lane 1");
+      apb.write(kRamp, 0x12345678, "RAMP through lane 0 only", 0x1);
+      apb.expect(kRamp, 0x78, ~0u, "RAMP_STEP from lane 0");
+      apb.write(kGeometry, 0x01230004, "GEOMETRY through lanes 2 and 3", 0xc);
+      apb.expect(kGeometry, (0x0123u << 16) | uint32_t(plan_.enc_banks[0].slices), ~0u, "GEOMETRY from lanes 2 and 3");
+      for (uint32_t address : {0x00Cu, 0x02Cu, 0x03Cu, 0x064u, 0x07Cu, 0x0C0u, 0xFFCu}) {
+        apb.expect_error(address, "outside the map");
+        apb.write(address, 0xffffffff, "outside the map", 0xf, true);
+      }
+      apb.expect(kId, apb_id(apb), ~0u, "ID");
+      apb.expect(kVersion, kVersionValue, ~0u, "VERSION");
+      apb.write(kIrqEnable, 0, "IRQ_ENABLE off");
+    });
+    run_until_idle();
+    // the closing checks see the bits left by the sequence
+    enc_status_ = dec_status_ = kFrameDone;
+    enc_frames_ = dec_frames_ = 5;
+    for (int i = 0; i < 2; ++i) step();
+  }
+
+  template <class Apb>
+  uint32_t apb_id(Apb& apb) const {
+    return static_cast<const void*>(&apb) == static_cast<const void*>(&enc_apb_) ? kEncoderId : kDecoderId;
+  }
+
+  // DIRECTED: ONE BLOCK RESET IN TRAFFIC
+  // The block is reset for four cycles half way through frame 0 while the
+  // other block and the source go on. An ID read is set up in the first cycle
+  // after the release and every port stays closed up to the third edge.
+  static constexpr int kResetCycles = 4;
+
+  void block_reset() {
+    const bool encoder = plan_.directed == "reset_encoder_alone";
+    const hsr::Config& config = plan_.enc_banks[0];
+    const long line_beats = long(config.slices) * config.slice_width / build_.pixels_per_beat;
+    long reset_cycle = -1, extra_after_reset = 0;
+    bool first_user_after = false;
+    before_edge_ = [&]() {
+      if (reset_cycle < 0) {
+        const bool middle = encoder ? enc_next_ >= size_t(line_beats * (config.frame_height / 2)) && enc_taken_ > 0
+                                    : out_frame_ == 0 && out_line_ >= config.frame_height / 2;
+        if (!middle) return;
+        reset_cycle = cycle_;
+        printf("%s reset at cycle %ld, %s\n", encoder ? "encoder" : "decoder", cycle_, progress().c_str());
+        set_block_reset(encoder, 0);
+        if (encoder) lose_encoder_frame();
+        else lose_decoder_frame();
+        return;
+      }
+      const long since = cycle_ - reset_cycle;
+      if (since == kResetCycles) {
+        set_block_reset(encoder, 1);
+        auto read = [&, encoder](uint32_t value) {
+          const long edge = cycle_ - reset_cycle - kResetCycles + 1;
+          if (value != (encoder ? kEncoderId : kDecoderId)) fail("ID read after the block reset returned a wrong value");
+          if (edge <= kClosedEdges || edge > kClosedEdges + 2)
+            fail("ID read set up in the first cycle after the block reset completed at edge " + std::to_string(edge) +
+                 ", expected " + std::to_string(kClosedEdges + 1) + " or " + std::to_string(kClosedEdges + 2));
+          released_read_ = true;
+        };
+        if (encoder) {
+          enc_apb_.read(kId, read);
+          queue_reset_values(enc_apb_);
+          enc_apb_.program(plan_.enc_banks[1]);
+          enc_apb_.write(kCtrl, 1, "ENABLE after the reset");
+        } else {
+          dec_apb_.read(kId, read);
+          queue_reset_values(dec_apb_);
+          dec_apb_.program(plan_.dec_banks[1]);
+          dec_apb_.write(kCtrl, 1, "ENABLE after the reset");
+        }
+      }
+      if (since >= kResetCycles && since < kResetCycles + kClosedEdges) check_closed(encoder, since - kResetCycles);
+      if (since > kResetCycles && !encoder && dec_.s_axis_tvalid && dec_.s_axis_tready && !first_user_after) {
+        if (dec_.s_axis_tuser) first_user_after = true;
+        else ++extra_after_reset;
+      }
+    };
+    loop();
+    before_edge_ = nullptr;
+    if (reset_cycle < 0) fail("the block reset was never applied");
+    if (!released_read_) fail("the ID read after the block reset did not complete");
+    if (!encoder) {
+      dec_status_ = kFrameDone | (extra_after_reset ? kExtraChunks : 0);
+      printf("decoder took %ld chunk beats of frame 0 after its reset\n", extra_after_reset);
+    }
+  }
+
+  void set_block_reset(bool encoder, int level) {
+    if (encoder) enc_.rst_n = level;
+    else dec_.rst_n = level;
+    if (context_) context_->timeInc(1);
+    enc_.eval();
+    dec_.eval();
+  }
+
+  void check_closed(bool encoder, long edge) {
+    const int ports[4] = {encoder ? enc_.pready : dec_.pready, encoder ? enc_.s_axis_tready : dec_.s_axis_tready,
+                          encoder ? enc_.m_axis_tvalid : dec_.m_axis_tvalid, encoder ? enc_.irq : dec_.irq};
+    const char* names[4] = {"pready", "s_axis_tready", "m_axis_tvalid", "irq"};
+    for (int i = 0; i < 4; ++i)
+      if (ports[i])
+        fail(std::string(encoder ? "encoder " : "decoder ") + names[i] + " high before rising edge " +
+             std::to_string(edge + 1) + " after the block reset, expected low up to edge 3");
+  }
+
+  template <class Apb>
+  void queue_reset_values(Apb& apb) {
+    apb.expect(kCtrl, 0, ~0u, "CTRL reset value");
+    apb.expect(kStatus, 0, ~0u, "STATUS reset value");
+    apb.expect(kIrqEnable, 0, ~0u, "IRQ_ENABLE reset value");
+    apb.expect(kFrameCount, 0, ~0u, "FRAME_COUNT reset value");
+    apb.expect(kSliceErr, 0, ~0u, "SLICE_ERR reset value");
+    apb.expect(kCfgRefusal, 0, ~0u, "CFG_REFUSAL reset value");
+    for (const auto& [address, value] : register_writes(hsr::Config()))
+      apb.expect(address, value, ~0u, "reset value of a shadowed register");
+  }
+
+  // The encoder loses frame 0 from the reset on. The source goes on with
+  // frame 0's beats, which the encoder drops as beats without a frame start.
+  void lose_encoder_frame() {
+    const size_t sent = enc_taken_;
+    const size_t frame1 = last_chunk_beat(0) + 1;
+    std::vector<ChunkBeat> expected(enc_expected_.begin(), enc_expected_.begin() + sent);
+    expected.insert(expected.end(), enc_expected_.begin() + frame1, enc_expected_.end());
+    enc_expected_ = expected;
+    chunk_held_ = false;
+    std::vector<hsr::PixelBeat> rest;
+    for (size_t i = enc_next_; i < plan_.enc_script.size(); ++i) rest.push_back(plan_.enc_script[i]);
+    enc_status_ = hsr::repair_input(build_, {plan_.enc_banks[1]}, rest).status | kFrameDone;
+    enc_frames_ = 1;
+    enc_presenting_ = false;
+
+    std::vector<hsr::StreamBeat> script;
+    for (const ChunkBeat& beat : enc_expected_) {
+      hsr::StreamBeat copy;
+      for (int i = 0; i < 8; ++i) copy.data[i] = beat.data[i];
+      copy.keep = beat.keep;
+      copy.last = beat.last;
+      copy.user = beat.user;
+      script.push_back(copy);
+    }
+    plan_.dec_script = script;
+    const hsr::ReceivedStream received = hsr::receive_stream(build_, plan_.dec_banks, script);
+    dec_status_ = received.status | kFrameDone;
+    dec_frames_ = 1;
+    outputs_.clear();
+    for (const hsr::ReceivedFrame& frame : received.frames) {
+      ExpectedOutput out = expected_output(frame);
+      if (out.full_lines > 0 || out.partial_line) outputs_.push_back(std::move(out));
+    }
+  }
+
+  // The decoder loses frame 0 from the reset on.
+  void lose_decoder_frame() {
+    outputs_.erase(outputs_.begin());
+    out_frame_ = 0;
+    out_line_ = 0;
+    out_beat_ = 0;
+    out_frame_started_ = false;
+    line_.clear();
+    pixel_held_ = false;
+    dec_frames_ = 1;
+  }
+
+  std::vector<IrqCheck> irq_checks_;
+  std::map<long, int> irq_history_;
+  std::function<void()> gate_;
+  bool released_read_ = false;
+
+  Enc& enc_;
+  Dec& dec_;
+  hsr::Build build_;
+  TestCase test_;
+  VerilatedContext* context_;
+  int simulator_errors_ = 0;
+  bool simulator_error_reported_ = false;
+  std::mt19937 random_;
+  ApbPort<Enc> enc_apb_;
+  ApbPort<Dec> dec_apb_;
+  StreamPlan plan_;
+  std::vector<std::string> errors_;
+  std::string first_data_error_;
+  long cycle_ = 0, first_error_cycle_ = -1;
+
+  // expectations
+  std::vector<ChunkBeat> enc_expected_;
+  uint32_t enc_status_ = 0, enc_refusal_ = 0, dec_status_ = 0, dec_refusal_ = 0, dec_slice_err_ = 0;
+  int enc_frames_ = 0, dec_frames_ = 0;
+  std::vector<ExpectedOutput> outputs_;
+  std::vector<size_t> enc_starts_, dec_starts_;
+
+  // stimulus state
+  size_t enc_next_ = 0, dec_next_ = 0, enc_taken_ = 0;
+  int enc_started_ = 0, dec_started_ = 0, enc_configured_ = 0, dec_configured_ = 0;
+  bool enc_presenting_ = false, dec_presenting_ = false;
+  bool enc_ready_ = true, dec_ready_ = true, enc_offer_ = true, dec_offer_ = true;
+  bool hold_enc_output_ = false, hold_dec_output_ = false, hold_enc_input_ = false, hold_dec_input_ = false;
+  bool enc_output_fire_ = false, dec_output_fire_ = false;
+  long dec_last_beat_ = -1000000;
+  std::deque<ChunkBeat> pipe_;
+  std::function<void()> before_edge_;
+
+  // output state
+  bool chunk_held_ = false, pixel_held_ = false;
+  ChunkBeat held_chunk_;
+  std::vector<uint64_t> held_pixels_;
+  int held_flags_ = 0;
+  size_t out_frame_ = 0;
+  int out_line_ = 0, out_beat_ = 0;
+  bool out_frame_started_ = false;
+  std::vector<uint64_t> line_;
+  long pixel_errors_ = 0;
+};
+
+}  // namespace tb

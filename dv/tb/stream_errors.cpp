@@ -1,0 +1,630 @@
+#include "stream_errors.h"
+
+#include <algorithm>
+#include <map>
+#include <random>
+#include <stdexcept>
+
+#include "images.h"
+
+namespace tb {
+
+namespace {
+
+hsr::Config make_config(int bit_depth, int bpp_x16, int slices, int width, int slice_height, int height,
+                        bool modes) {
+  hsr::Config config = hsr::Config::defaults(bit_depth, false, bpp_x16);
+  config.bp_en = modes;
+  config.ich_en = modes;
+  config.slices = slices;
+  config.slice_width = width;
+  config.slice_height = slice_height;
+  config.frame_height = height;
+  return config;
+}
+
+hsr::Frame image_of(const TestCase& test, const hsr::Config& config, int frame) {
+  ImageSpec spec = test.images[std::min<size_t>(size_t(frame), test.images.size() - 1)];
+  spec.seed += uint32_t(frame) * 17u;
+  spec.slice_width = config.slice_width;
+  return make_image(spec, config.slices * config.slice_width, config.frame_height, config.bit_depth, config.ycbcr);
+}
+
+// PIXEL SCRIPTS
+std::vector<std::vector<hsr::PixelBeat>> pixel_lines(const hsr::Build& build, const hsr::Frame& frame) {
+  const int beat = build.pixels_per_beat, beats = frame.width / beat;
+  std::vector<std::vector<hsr::PixelBeat>> lines(frame.height);
+  for (int y = 0; y < frame.height; ++y)
+    for (int b = 0; b < beats; ++b) {
+      hsr::PixelBeat pixels;
+      for (int i = 0; i < beat; ++i) pixels.pixels.push_back(frame.pix[size_t(y) * frame.width + b * beat + i]);
+      pixels.user = y == 0 && b == 0;
+      pixels.last = b == beats - 1;
+      lines[y].push_back(pixels);
+    }
+  return lines;
+}
+
+void append(std::vector<hsr::PixelBeat>& script, const std::vector<std::vector<hsr::PixelBeat>>& lines) {
+  for (const auto& line : lines) script.insert(script.end(), line.begin(), line.end());
+}
+
+// CHUNK SCRIPTS
+std::vector<hsr::Chunk> chunks_of(const TestCase& test, const hsr::Config& config, int frame) {
+  return hsr::encode(config, image_of(test, config, frame)).chunks;
+}
+
+void flip(hsr::Chunk& chunk, uint32_t bit) { chunk.bytes[bit >> 3] ^= uint8_t(0x80 >> (bit & 7)); }
+
+void append(std::vector<hsr::StreamBeat>& script, const std::vector<hsr::StreamBeat>& beats) {
+  script.insert(script.end(), beats.begin(), beats.end());
+}
+
+// Index of the first beat of every chunk in a frame's beats.
+std::vector<size_t> chunk_starts(const std::vector<hsr::Chunk>& chunks) {
+  std::vector<size_t> starts;
+  size_t at = 0;
+  for (const hsr::Chunk& chunk : chunks) {
+    starts.push_back(at);
+    at += size_t(hsr::chunk_beats(chunk.bits));
+  }
+  return starts;
+}
+
+// A bit flip in a field of the first slice row of one slice, chosen so that
+// the model finds the slice error it is meant to cause (any error when reason
+// is empty, none asked for when require is false).
+struct Flip {
+  int chunk = -1;
+  std::vector<uint32_t> bits;
+  std::string found;
+};
+
+int chunk_bit(const hsr::Chunk& chunk, uint32_t bit) { return chunk.bytes[bit >> 3] >> (7 - (bit & 7)) & 1; }
+
+// A BP offset field is overwritten with a value from 9 to 15, all other fields take single flips.
+std::vector<std::vector<uint32_t>> changes_of(const hsr::FieldBits& field, const hsr::Chunk& chunk, int kind,
+                                              uint32_t seed) {
+  std::vector<std::vector<uint32_t>> changes;
+  if (kind != hsr::kFieldBpOffset) {
+    for (uint32_t bit : field.bits) changes.push_back({bit});
+    return changes;
+  }
+  const int value = 9 + int(seed % 7);
+  std::vector<uint32_t> change;
+  for (size_t i = 0; i < field.bits.size(); ++i)
+    if (chunk_bit(chunk, field.bits[i]) != (value >> (field.bits.size() - 1 - i) & 1)) change.push_back(field.bits[i]);
+  changes.push_back(change);
+  return changes;
+}
+
+Flip find_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunks, int kind, int first_slice,
+               uint32_t seed, bool require, const std::string& reason, bool same_group) {
+  const hsr::DecodeResult traced = hsr::decode(config, chunks, true);
+  std::vector<const hsr::FieldBits*> fields;
+  for (int offset = 0; offset < config.slices && fields.empty(); ++offset)
+    for (const hsr::FieldBits& field : traced.fields)
+      if (field.kind == kind && field.slice == (first_slice + offset) % config.slices &&
+          field.line < config.slice_height && !field.bits.empty())
+        fields.push_back(&field);
+  if (fields.empty()) throw std::runtime_error("no field of the wanted kind in the first slice row");
+  const int slice = fields.front()->slice;
+  std::mt19937 random(seed);
+  std::shuffle(fields.begin(), fields.end(), random);
+  int tries = 0;
+  for (const hsr::FieldBits* field : fields) {
+    const int index = field->line * config.slices + field->slice;
+    for (const std::vector<uint32_t>& change : changes_of(*field, chunks[index], kind, seed)) {
+      if (++tries > 2000) break;
+      std::vector<hsr::Chunk> damaged = chunks;
+      for (uint32_t bit : change) flip(damaged[index], bit);
+      const hsr::DecodeResult result = hsr::decode(config, damaged);
+      const hsr::SliceFault* fault = nullptr;
+      for (const hsr::SliceFault& candidate : result.faults)
+        if (candidate.slice == slice && candidate.line < config.slice_height) fault = &candidate;
+      if (require) {
+        if (!fault || (!reason.empty() && fault->reason != reason) ||
+            (same_group && (fault->line != field->line || fault->group != field->group)))
+          continue;
+      }
+      Flip chosen;
+      chosen.chunk = index;
+      chosen.bits = change;
+      char text[200];
+      snprintf(text, sizeof text, "%zu bit(s) from bit %u of the chunk of line %d slice %d (group %d field)",
+               change.size(), change.empty() ? 0u : change[0], field->line, field->slice, field->group);
+      chosen.found = text;
+      if (fault) chosen.found += ", model: " + fault->reason + " at line " + std::to_string(fault->line) + " group " +
+                                 std::to_string(fault->group);
+      else chosen.found += ", model: no slice error";
+      return chosen;
+    }
+  }
+  throw std::runtime_error("no bit flip of this field gives the wanted slice error");
+}
+
+Flip random_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunks, uint32_t seed) {
+  std::mt19937 random(seed);
+  for (int tries = 0; tries < 600; ++tries) {
+    const int line = int(random() % uint32_t(config.slice_height));
+    const int slice = int(random() % uint32_t(config.slices));
+    const int index = line * config.slices + slice;
+    const uint32_t bit = random() % chunks[index].bits;
+    std::vector<hsr::Chunk> damaged = chunks;
+    flip(damaged[index], bit);
+    const hsr::DecodeResult result = hsr::decode(config, damaged);
+    for (const hsr::SliceFault& fault : result.faults)
+      if (fault.slice == slice && fault.line < config.slice_height) {
+        Flip chosen;
+        chosen.chunk = index;
+        chosen.bits = {bit};
+        chosen.found = "bit " + std::to_string(bit) + " of the chunk of line " + std::to_string(line) + " slice " +
+                       std::to_string(slice) + ", model: " + fault.reason + " at line " + std::to_string(fault.line) +
+                       " group " + std::to_string(fault.group);
+        return chosen;
+      }
+  }
+  throw std::runtime_error("no random bit flip gave a slice error");
+}
+
+// SCENARIOS
+struct Scenario {
+  const TestCase& test;
+  const hsr::Build& build;
+  StreamPlan plan;
+
+  const hsr::Config& config() const { return test.configs[0]; }
+  long line_cycles(const hsr::Config& c) const {
+    return std::max(long(c.slices) * c.slice_width / build.pixels_per_beat, long(c.slice_width));
+  }
+  long gap() const { return 4 * line_cycles(config()) * std::max(1, config().slice_height) + 1000; }
+
+  // The decoder's frame 0 is damaged by edit, frame 1 is clean.
+  template <class Edit>
+  void decoder_frames(Edit edit) {
+    const hsr::Config& c = config();
+    std::vector<hsr::Chunk> chunks = chunks_of(test, c, 0);
+    std::vector<hsr::StreamBeat> beats;
+    edit(chunks, beats);
+    append(plan.dec_script, beats);
+    append(plan.dec_script, hsr::stream_beats(chunks_of(test, c, 1)));
+    plan.dec_banks = {c, c};
+  }
+
+  void field_flip(int kind, const std::string& reason, bool require, bool same_group) {
+    const hsr::Config& c = config();
+    decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+      const int slice = int(test.seed % uint32_t(c.slices));
+      const Flip chosen = find_flip(c, chunks, kind, slice, test.seed, require, reason, same_group);
+      for (uint32_t bit : chosen.bits) flip(chunks[chosen.chunk], bit);
+      plan.description = "flip " + chosen.found;
+      beats = hsr::stream_beats(chunks);
+    });
+  }
+
+  // beat edits on one chunk of frame 0, line 1 of the first slice row
+  template <class Edit>
+  void beat_edit(const std::string& what, Edit edit) {
+    const hsr::Config& c = config();
+    decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+      beats = hsr::stream_beats(chunks);
+      const int slice = int(test.seed % uint32_t(c.slices));
+      const int index = (c.slice_height > 1 ? 1 : 0) * c.slices + slice;
+      const size_t first = chunk_starts(chunks)[index];
+      edit(beats, first, hsr::chunk_beats(chunks[index].bits));
+      plan.description = what + " on the chunk of line " + std::to_string(index / c.slices) + " slice " +
+                         std::to_string(slice);
+    });
+  }
+
+  void make() {
+    const std::string& name = test.stream;
+    const hsr::Config& c = config();
+    if (name == "field_header") field_flip(hsr::kFieldHeader, "", true, false);
+    else if (name == "field_prefix") field_flip(hsr::kFieldPrefix, "", true, false);
+    else if (name == "field_suffix") field_flip(hsr::kFieldSuffix, "", false, false);
+    else if (name == "field_bp_offset") field_flip(hsr::kFieldBpOffset, "BP offset above 9", true, true);
+    else if (name == "field_ich_index") field_flip(hsr::kFieldIchIndex, "ICH index to an invalid entry", true, true);
+    else if (name == "field_coarse") field_flip(hsr::kFieldCoarse, "coarse code 10", true, true);
+    else if (name == "field_padding") field_flip(hsr::kFieldPadding, "", false, false);
+    else if (name == "random_flips") {
+      decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+        const Flip chosen = random_flip(c, chunks, test.seed);
+        for (uint32_t bit : chosen.bits) flip(chunks[chosen.chunk], bit);
+        plan.description = "flip " + chosen.found;
+        beats = hsr::stream_beats(chunks);
+      });
+    } else if (name == "tlast_early") {
+      beat_edit("tlast on the first beat", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
+        if (count < 2) throw std::runtime_error("the chunk has one beat");
+        beats[first].last = true;
+      });
+    } else if (name == "tlast_missing") {
+      beat_edit("no tlast on the last beat", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
+        beats[first + count - 1].last = false;
+      });
+    } else if (name == "tkeep_extra") {
+      beat_edit("one byte lane too many in tkeep", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
+        hsr::StreamBeat& beat = beats[first + count - 1];
+        if (beat.keep == 0xffffffffu) throw std::runtime_error("the last beat is full");
+        beat.keep = beat.keep << 1 | 1;
+      });
+    } else if (name == "tkeep_hole") {
+      // The lane is the chunk's last byte and holds only padding, so the data means the same read or not.
+      beat_edit("tkeep clear on the last byte lane of the chunk", [&](std::vector<hsr::StreamBeat>& beats, size_t first,
+                                                                     int count) {
+        hsr::StreamBeat& beat = beats[first + count - 1];
+        int lane = 31;
+        while (!(beat.keep >> lane & 1)) --lane;
+        if (beat.byte(lane) != 0) throw std::runtime_error("the chunk's last byte is not padding");
+        beat.keep &= ~(1u << lane);
+      });
+    } else if (name == "chunk_missing") {
+      decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+        const int index = c.slices + int(test.seed % uint32_t(c.slices));
+        plan.description = "chunk " + std::to_string(index) + " of frame 0 lost on the link";
+        std::vector<hsr::Chunk> sent = chunks;
+        sent.erase(sent.begin() + index);
+        beats = hsr::stream_beats(sent);
+      });
+      plan.frame_gap = gap();
+    } else if (name == "chunk_inserted") {
+      decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+        const int index = c.slices + int(test.seed % uint32_t(c.slices));
+        plan.description = "chunk " + std::to_string(index) + " of frame 0 sent twice";
+        std::vector<hsr::Chunk> sent = chunks;
+        sent.insert(sent.begin() + index, chunks[index]);
+        beats = hsr::stream_beats(sent);
+      });
+      plan.frame_gap = gap();
+    } else if (name == "short_frame_line") {
+      decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+        const int lines = c.frame_height / 2 + 1;
+        plan.description = "frame 0 ends after " + std::to_string(lines) + " lines and one chunk";
+        std::vector<hsr::Chunk> sent(chunks.begin(), chunks.begin() + lines * c.slices + 1);
+        beats = hsr::stream_beats(sent);
+      });
+      plan.frame_gap = gap();
+    } else if (name == "short_frame_mid_chunk") {
+      decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+        const int index = c.slices * (c.frame_height / 2);
+        plan.description = "frame 0 ends after the first beat of chunk " + std::to_string(index);
+        beats = hsr::stream_beats(chunks);
+        beats.resize(chunk_starts(chunks)[index] + 1);
+      });
+      plan.frame_gap = gap();
+    } else if (name == "extra_chunks_after") {
+      decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+        plan.description = "two chunks of frame 0 sent again after its last chunk";
+        beats = hsr::stream_beats(chunks);
+        std::vector<hsr::StreamBeat> again = hsr::stream_beats({chunks[0], chunks[1 % chunks.size()]});
+        again[0].user = false;
+        append(beats, again);
+      });
+    } else if (name == "chunks_before_start") {
+      plan.description = "chunk beats without a frame start after reset, then two frames";
+      std::vector<hsr::Chunk> chunks = chunks_of(test, c, 0);
+      std::vector<hsr::StreamBeat> early = hsr::stream_beats({chunks[0], chunks[1 % chunks.size()]});
+      early[0].user = false;
+      append(plan.dec_script, early);
+      append(plan.dec_script, hsr::stream_beats(chunks));
+      append(plan.dec_script, hsr::stream_beats(chunks_of(test, c, 1)));
+      plan.dec_banks = {c, c};
+    } else if (name.rfind("enc_", 0) == 0) {
+      encoder(name);
+    } else if (name.rfind("refused_", 0) == 0) {
+      refused();
+    } else {
+      plan.directed = name;
+      plan.description = "directed sequence " + name;
+      const int frames = name == "register_meet" ? 5 : 2;
+      plan.enc_banks.assign(frames, c);
+      plan.dec_from_encoder = true;
+      if (name == "register_meet") {
+        // a stray line and stray chunk beats ahead of frame 0 set EXTRA_LINES and EXTRA_CHUNKS
+        auto stray = pixel_lines(build, image_of(test, c, 9));
+        stray.resize(1);
+        stray[0][0].user = false;
+        append(plan.enc_script, stray);
+        plan.dec_stray = hsr::stream_beats({chunks_of(test, c, 9)[0]});
+        plan.dec_stray[0].user = false;
+      }
+      for (int f = 0; f < frames; ++f) append(plan.enc_script, pixel_lines(build, image_of(test, c, f)));
+      plan.frame_gap = gap();
+    }
+  }
+
+  // ENCODER INPUT ERRORS
+  // Frame 0 carries the error, frame 1 is clean. The decoder takes the encoder's output.
+  void encoder(const std::string& name) {
+    const hsr::Config& c = config();
+    const hsr::Frame image = image_of(test, c, 0);
+    auto lines = pixel_lines(build, image);
+    auto next = pixel_lines(build, image_of(test, c, 1));
+    const int beats = int(lines[0].size());
+    const int line = std::min(1, c.frame_height - 1);
+    plan.enc_banks = {c, c};
+    plan.dec_from_encoder = true;
+    plan.frame_gap = gap();
+    if (name == "enc_short_line") {
+      const int keep = beats / 2 + 1;
+      plan.description = "line 1 of frame 0 ends with tlast on beat " + std::to_string(keep - 1);
+      lines[line].resize(keep);
+      lines[line].back().last = true;
+    } else if (name == "enc_long_line") {
+      plan.description = "line 1 of frame 0 has no tlast on its last beat, three more beats follow, the last with tlast";
+      lines[line].back().last = false;
+      for (int i = 0; i < 3; ++i) {
+        hsr::PixelBeat extra = lines[line][i];
+        extra.last = i == 2;
+        lines[line].push_back(extra);
+      }
+    } else if (name == "enc_long_line_into_start") {
+      plan.description = "line 1 of frame 0 has no tlast and runs on without tlast up to frame 1's start";
+      lines[line].back().last = false;
+      for (int i = 0; i < 5; ++i) {
+        hsr::PixelBeat extra = lines[line][i];
+        extra.last = false;
+        lines[line].push_back(extra);
+      }
+      lines.resize(line + 1);
+    } else if (name == "enc_early_start_mid_line") {
+      const int stop = c.frame_height / 2;
+      plan.description = "frame 1 starts after " + std::to_string(beats / 2) + " beats of frame 0's line " +
+                         std::to_string(stop);
+      lines[stop].resize(beats / 2);
+      lines.resize(stop + 1);
+    } else if (name == "enc_early_start_line_boundary") {
+      const int stop = c.frame_height / 2;
+      plan.description = "frame 1 starts after " + std::to_string(stop) + " whole lines of frame 0";
+      lines.resize(stop);
+    } else if (name == "enc_extra_lines") {
+      plan.description = "two lines without a frame start before frame 0, one line after it";
+      std::vector<std::vector<hsr::PixelBeat>> before = {next[1], next[0]};
+      for (auto& l : before)
+        for (auto& b : l) b.user = false;
+      std::vector<hsr::PixelBeat> script;
+      append(script, before);
+      append(script, lines);
+      append(script, {before[0]});
+      append(script, next);
+      plan.enc_script = script;
+      return;
+    } else if (name == "enc_start_with_tlast") {
+      plan.description = "frame 1's first beat carries tuser and tlast";
+      next[0].resize(1);
+      next[0][0].last = true;
+    } else if (name == "enc_start_with_tlast_early") {
+      const int stop = c.frame_height / 2;
+      plan.description = "frame 1's first beat carries tuser and tlast and comes in frame 0's line " +
+                         std::to_string(stop);
+      lines[stop].resize(beats / 2);
+      lines.resize(stop + 1);
+      next[0].resize(1);
+      next[0][0].last = true;
+    } else {
+      throw std::invalid_argument("unknown encoder scenario " + name);
+    }
+    append(plan.enc_script, lines);
+    append(plan.enc_script, next);
+  }
+
+  // REFUSED FRAMES
+  // Good, refused, good, refused, good, on both blocks. The encoder gets the
+  // good geometry's beats for a refused frame, the decoder random chunk beats.
+  void refused() {
+    const hsr::Config& good = config();
+    std::vector<hsr::Config> frames = {good};
+    for (size_t i = 1; i < test.configs.size(); ++i) {
+      frames.push_back(test.configs[i]);
+      frames.push_back(good);
+    }
+    plan.enc_banks = plan.dec_banks = frames;
+    plan.description = "refused frames between good ones, reasons";
+    std::mt19937 random(test.seed);
+    for (size_t f = 0; f < frames.size(); ++f) {
+      const uint32_t refusal = frames[f].refusal(build);
+      if (refusal == 0) {
+        append(plan.enc_script, pixel_lines(build, image_of(test, good, int(f))));
+        append(plan.dec_script, hsr::stream_beats(chunks_of(test, good, int(f))));
+        continue;
+      }
+      char text[16];
+      snprintf(text, sizeof text, " 0x%02x", refusal);
+      plan.description += text;
+      hsr::Frame noise = image_of(test, good, int(f));
+      for (uint64_t& pixel : noise.pix) pixel = uint64_t(random()) << 4 ^ random();
+      append(plan.enc_script, pixel_lines(build, noise));
+      const int beats = 3 * hsr::chunk_beats(hsr::line_budget(good, 0)) + 1;
+      for (int b = 0; b < beats; ++b) {
+        hsr::StreamBeat beat;
+        for (uint32_t& word : beat.data) word = random();
+        beat.keep = b % 3 == 2 ? 0xffu : 0xffffffffu;
+        beat.last = b % 3 == 2;
+        beat.user = b == 0;
+        plan.dec_script.push_back(beat);
+      }
+    }
+  }
+};
+
+}  // namespace
+
+StreamPlan plan_stream_test(const TestCase& test, const hsr::Build& build) {
+  Scenario scenario{test, build, {}};
+  scenario.make();
+  return scenario.plan;
+}
+
+// TEST CASES
+void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& build) {
+  const int all = build.num_slices;
+  const int beat = build.pixels_per_beat;
+  const int width = 264 / beat * beat;
+  auto add = [&](const std::string& name, const std::string& stream, const std::string& purpose,
+                 const hsr::Config& config, const std::string& image, uint32_t seed) -> TestCase& {
+    TestCase test;
+    test.name = name;
+    test.purpose = purpose;
+    test.stream = stream;
+    test.configs = {config};
+    test.images = {{image, seed}};
+    test.seed = seed;
+    test.measure = false;
+    tests.push_back(test);
+    return tests.back();
+  };
+
+  // slice errors
+  const hsr::Config modes = make_config(8, 160, all, width, 2, 4, true);
+  const hsr::Config coarse = make_config(8, 128, all, 192, 2, 4, false);
+  add("err_field_header", "field_header", "bit flip in a group header: slice error, fill, next row exact", modes,
+      "text", 600);
+  add("err_field_prefix", "field_prefix", "bit flip in a size prefix: slice error, fill, next row exact", modes, "ui",
+      601);
+  add("err_field_suffix", "field_suffix",
+      "bit flip in a residual suffix, which is no syntax error: the damaged stream decoded exactly", modes, "ui", 602);
+  add("err_field_bp_offset", "field_bp_offset", "BP offset field of 9 to 15: slice error from that group", modes,
+      "text", 603);
+  add("err_field_ich_index", "field_ich_index", "ICH index to an invalid entry: slice error from that group", modes,
+      "ui", 604);
+  add("err_field_coarse", "field_coarse", "coarse code 10: slice error from that group", coarse, "noise", 605);
+  add("err_field_padding", "field_padding", "bit flip in the chunk padding, which is not read: output exact",
+      modes, "text", 606);
+  for (int i = 0; i < 3; ++i)
+    add("err_random_flip_" + std::to_string(i), "random_flips",
+        "bit flip at a random position that the model finds to be a slice error", modes,
+        generated_kinds()[size_t(i) % generated_kinds().size()], 610 + i)
+        .backpressure = i == 2;
+  add("err_tlast_early", "tlast_early", "tlast on the first beat of a longer chunk: slice error, count by B(L)",
+      modes, "ui", 620);
+  add("err_tlast_missing", "tlast_missing", "no tlast on a chunk's last beat: slice error, count by B(L)", modes,
+      "text", 621);
+  add("err_tkeep_extra", "tkeep_extra", "one byte lane too many on a chunk's last beat: slice error", modes, "ui",
+      622);
+  add("err_tkeep_hole", "tkeep_hole", "a byte lane clear on a full beat: slice error", modes, "text", 623);
+
+  // chunk counts
+  const hsr::Config count = make_config(8, 160, all, width, 2, 4, true);
+  add("err_chunk_missing", "chunk_missing",
+      "a chunk lost on the link: later chunks shift slice, SHORT_FRAME at the next start, next frame exact", count,
+      "ui", 630);
+  add("err_chunk_inserted", "chunk_inserted",
+      "a chunk sent twice: later chunks shift slice, the last is extra (EXTRA_CHUNKS), next frame exact", count,
+      "text", 631);
+  add("err_short_frame_line", "short_frame_line",
+      "frame start after half the frame and one chunk: SHORT_FRAME, whole lines out, next frame exact", count, "ui",
+      632);
+  add("err_short_frame_mid_chunk", "short_frame_mid_chunk",
+      "frame start in the middle of a chunk: SHORT_FRAME, the cut chunk not flagged", count, "text", 633);
+  add("err_extra_chunks", "extra_chunks_after", "chunks after a frame's last chunk: EXTRA_CHUNKS", count, "ui", 634);
+  add("err_chunks_before_start", "chunks_before_start", "chunk beats after reset before a frame start: EXTRA_CHUNKS",
+      count, "text", 635);
+
+  // encoder input
+  const hsr::Config input = make_config(8, 160, all, width, 2, 4, true);
+  const char* encoder_cases[][2] = {
+      {"enc_short_line", "tlast before a line's last beat: SHORT_LINE, the line completed with its last pixel"},
+      {"enc_long_line", "no tlast on a line's last beat: LONG_LINE, beats up to the next tlast dropped"},
+      {"enc_long_line_into_start", "a line without tlast running into the next frame start: LONG_LINE and EARLY_SOF"},
+      {"enc_early_start_mid_line", "frame start in the middle of a line: EARLY_SOF, short frame at the decoder"},
+      {"enc_early_start_line_boundary", "frame start after a whole line: EARLY_SOF, short frame at the decoder"},
+      {"enc_extra_lines", "lines before the first frame start and after a frame's last line: EXTRA_LINES"},
+      {"enc_start_with_tlast", "a frame start with tlast, in time: SHORT_LINE"},
+      {"enc_start_with_tlast_early", "a frame start with tlast in the middle of a line: EARLY_SOF and SHORT_LINE"},
+  };
+  uint32_t seed = 640;
+  for (const auto& [stream, purpose] : encoder_cases) add(std::string("err_") + stream, stream, purpose, input, "ui", seed++);
+
+  // refused frames
+  const hsr::Config good = make_config(8, 128, all, 192, 2, 2, false);
+  struct Refusal {
+    const char* name;
+    std::vector<hsr::Config> configs;
+  };
+  auto with = [&](auto change) {
+    hsr::Config config = good;
+    change(config);
+    return config;
+  };
+  std::vector<Refusal> refusals = {
+      {"slices", {with([](hsr::Config& c) { c.slices = 0; }),
+                  with([&](hsr::Config& c) { c.slices = std::min(15, build.num_slices + 1); })}},
+      {"width", {with([](hsr::Config& c) { c.slice_width = 184; }),
+                 with([&](hsr::Config& c) { c.slice_width = build.max_slice_width + beat; })}},
+      {"rate", {with([](hsr::Config& c) { c.bpp_x16 = 127; }), with([](hsr::Config& c) { c.bpp_x16 = 289; })}},
+      {"height", {with([](hsr::Config& c) { c.slice_height = 0; }), with([](hsr::Config& c) { c.frame_height = 3; }),
+                  with([](hsr::Config& c) { c.frame_height = 0; })}},
+      {"depth", {with([](hsr::Config& c) { c.bit_depth = 3; }), with([](hsr::Config& c) {
+                   c.init_offset = hsr::flush_bound(c) + 17;  // the 8-bit f
+                   c.bit_depth = 3;
+                 })}},
+      {"rate_model", {with([](hsr::Config& c) { c.init_offset = hsr::flush_bound(c) + 17; }),
+                      with([](hsr::Config& c) { c.model_size = c.init_offset + hsr::worst_group(c) - 1; }),
+                      with([](hsr::Config& c) { c.model_size = 32768; })}},
+      {"several", {with([](hsr::Config& c) {
+         c.slices = 0;
+         c.bpp_x16 = 300;
+         c.bit_depth = 3;
+         c.model_size = 40000;
+       })}},
+  };
+  if (beat > 1) refusals.push_back({"width_align", {with([&](hsr::Config& c) { c.slice_width = 192 + beat / 2 * 2 + 1; })}});
+  seed = 660;
+  for (const Refusal& refusal : refusals) {
+    TestCase& test = add(std::string("err_refused_") + refusal.name, "refused",
+                         std::string("refused frames (") + refusal.name +
+                             "): CFG_REFUSED, exact CFG_REFUSAL, frame dropped on both blocks, next frame exact",
+                         good, "text", seed++);
+    for (const hsr::Config& config : refusal.configs) {
+      test.configs.push_back(config);
+      test.images.push_back(test.images[0]);
+    }
+    test.expect_refusal = true;
+  }
+
+  // registers and resets
+  const hsr::Config small = make_config(8, 160, all, width, 2, 2, true);
+  add("err_register_meet", "register_meet",
+      "W1C write, read and IRQ_ENABLE write in the cycle of a FRAME_DONE event, irq timing, strobes, read-only "
+      "registers",
+      small, "ui", 680);
+  const hsr::Config tall = make_config(8, 160, all, width, 2, 6, true);
+  add("err_reset_encoder_alone", "reset_encoder_alone",
+      "encoder reset alone mid-frame while the source goes on: ports closed, registers at reset, EXTRA_LINES, "
+      "SHORT_FRAME at the decoder, APB access and beat in the first open cycle, next frame exact",
+      tall, "text", 681);
+  add("err_reset_decoder_alone", "reset_decoder_alone",
+      "decoder reset alone mid-frame: ports closed, registers at reset, EXTRA_CHUNKS, APB access and beat in the "
+      "first open cycle, next frame exact",
+      tall, "text", 682);
+
+  // Error handling that the RTL of this branch does not have yet. Each entry
+  // says what the test saw on the small build.
+  const std::map<std::string, std::string> known = {
+      {"err_tlast_early", "a damaged chunk is not flagged, its line is decoded in full"},
+      {"err_tlast_missing", "a damaged chunk is not flagged, its line is decoded in full"},
+      {"err_tkeep_extra", "a damaged chunk is not flagged, its line is decoded in full"},
+      {"err_tkeep_hole", "a damaged chunk is not flagged, its line is decoded in full"},
+      {"err_chunk_missing", "no SHORT_FRAME handling, frame 1 never comes out"},
+      {"err_short_frame_line", "no SHORT_FRAME handling, frame 1's chunks complete frame 0"},
+      {"err_short_frame_mid_chunk", "no SHORT_FRAME handling, frame 1's chunks complete frame 0"},
+      {"err_enc_short_line", "the short line is not completed with its last pixel"},
+      {"err_enc_long_line", "the beats after the counted last beat are coded"},
+      {"err_enc_long_line_into_start", "encoder core assertion a_group_at_line_start"},
+      {"err_enc_early_start_mid_line", "the line cut by the frame start is not completed"},
+      {"err_enc_early_start_line_boundary", "the decoder has no SHORT_FRAME handling"},
+      {"err_enc_start_with_tlast", "the short first line is not completed"},
+      {"err_enc_start_with_tlast_early", "the cut line and the short first line are not completed"},
+      {"err_register_meet", "irq rises three cycles after FRAME_DONE's beat, one late"},
+      {"err_reset_encoder_alone", "the decoder has no SHORT_FRAME handling"},
+  };
+  for (TestCase& test : tests) {
+    const auto found = known.find(test.name);
+    if (found == known.end()) continue;
+    test.known_failure = true;
+    test.purpose += ". Known failure: " + found->second;
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,33 @@
+#pragma once
+
+#include <string>
+#include <vector>
+
+#include "cases.h"
+#include "hsr_model.h"
+#include "hsr_model_errors.h"
+
+namespace tb {
+
+// Stimulus of a stream-error test. Each block takes a frame start only once
+// the staging copy holds its bank's configuration.
+struct StreamPlan {
+  std::string description;
+  std::string directed;  // a directed sequence of the stream bench, empty for scripted streams
+
+  std::vector<hsr::Config> enc_banks;  // one per frame start of the encoder script
+  std::vector<hsr::PixelBeat> enc_script;
+
+  std::vector<hsr::Config> dec_banks;  // one per frame start of the decoder script
+  std::vector<hsr::StreamBeat> dec_script;
+  bool dec_from_encoder = false;  // the decoder takes the encoder's output instead of its script
+  std::vector<hsr::StreamBeat> dec_stray;  // offered to the decoder ahead of the encoder's output
+  long frame_gap = 0;             // idle cycles on the decoder input before a frame start
+};
+
+StreamPlan plan_stream_test(const TestCase& test, const hsr::Build& build);
+
+// Tests of stream errors, refused frames, registers and resets, appended to the test suite.
+void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& build);
+
+}  // namespace tb
