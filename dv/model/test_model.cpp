@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "hsr_model.h"
+#include "hsr_model_errors.h"
 
 namespace {
 
@@ -489,6 +490,116 @@ void test_errors() {
   std::printf("corrupted chunks: %d of 150 flagged as slice errors\n", flagged);
 }
 
+// STREAM HANDLING AND FAULT REPORTS
+void test_stream_handling() {
+  const hsr::Build build = hsr::kSmallBuild;
+  hsr::Config cfg = geometry(hsr::Config::defaults(8, false, 160), 264, 2, 2, 4);
+  const hsr::Frame frame = make_image(kText, 528, 4, 8, 7);
+  const hsr::EncodeResult enc = hsr::encode(cfg, frame);
+
+  // every traced field lies inside its chunk's budget and no two fields share a bit
+  const hsr::DecodeResult traced = hsr::decode(cfg, enc.chunks, true);
+  std::vector<std::vector<int>> owner(enc.chunks.size());
+  for (size_t c = 0; c < enc.chunks.size(); ++c) owner[c].assign(enc.chunks[c].bits, 0);
+  bool fields_ok = !traced.fields.empty() && traced.faults.empty();
+  for (const hsr::FieldBits& field : traced.fields)
+    for (uint32_t bit : field.bits) {
+      std::vector<int>& bits = owner[size_t(field.line * cfg.slices + field.slice)];
+      fields_ok = fields_ok && bit < bits.size() && bits[bit]++ == 0;
+    }
+  record(fields_ok, "traced fields are disjoint and inside B(L)");
+
+  // a damaged chunk fails at group 0 of its line and is reported as lenient
+  std::vector<hsr::Chunk> marked = enc.chunks;
+  marked[3].damaged = true;
+  const hsr::DecodeResult damaged = hsr::decode(cfg, marked);
+  record(damaged.faults.size() == 1 && damaged.faults[0].lenient && damaged.faults[0].line == 1 &&
+             damaged.faults[0].slice == 1 && damaged.faults[0].group == 0,
+         "a damaged chunk is a lenient fault at group 0 of its line");
+
+  // clean stream
+  const std::vector<hsr::StreamBeat> beats = hsr::stream_beats(enc.chunks);
+  hsr::ReceivedStream clean = hsr::receive_stream(build, {cfg}, beats);
+  bool same = clean.frames.size() == 1 && clean.frames[0].complete && clean.status == 0 &&
+              clean.frames[0].chunks.size() == enc.chunks.size();
+  for (size_t c = 0; same && c < enc.chunks.size(); ++c)
+    same = clean.frames[0].chunks[c].bytes == enc.chunks[c].bytes && !clean.frames[0].chunks[c].damaged;
+  record(same, "a clean chunk stream is received as sent");
+
+  // a missing tlast damages one chunk and the count goes on
+  std::vector<hsr::StreamBeat> no_last = beats;
+  const int per_chunk = hsr::chunk_beats(enc.chunks[0].bits);
+  no_last[size_t(per_chunk - 1)].last = false;
+  hsr::ReceivedStream cut = hsr::receive_stream(build, {cfg}, no_last);
+  record(cut.frames[0].complete && cut.frames[0].chunks[0].damaged && !cut.frames[0].chunks[1].damaged,
+         "a missing tlast damages its chunk only");
+
+  // a lost chunk, then the next frame: short frame
+  std::vector<hsr::StreamBeat> short_frame(beats.begin() + per_chunk, beats.end());
+  short_frame[0].user = true;
+  short_frame.insert(short_frame.end(), beats.begin(), beats.end());
+  hsr::ReceivedStream lost = hsr::receive_stream(build, {cfg, cfg}, short_frame);
+  record(lost.status == hsr::kStatusShortFrame && !lost.frames[0].complete &&
+             lost.frames[0].chunks.size() == enc.chunks.size() - 1 && lost.frames[1].complete,
+         "a lost chunk gives SHORT_FRAME at the next frame start");
+
+  // chunks after the last one and before the first frame start
+  std::vector<hsr::StreamBeat> extra = beats;
+  extra.insert(extra.end(), beats.begin() + 1, beats.begin() + per_chunk);
+  record(hsr::receive_stream(build, {cfg}, extra).status == hsr::kStatusExtraChunks, "extra chunks after the frame");
+  std::vector<hsr::StreamBeat> early(beats.begin() + 1, beats.begin() + per_chunk);
+  early.insert(early.end(), beats.begin(), beats.end());
+  const hsr::ReceivedStream before = hsr::receive_stream(build, {cfg}, early);
+  record(before.status == hsr::kStatusExtraChunks && before.frames[0].complete, "chunks before the first start");
+
+  // pixel beats
+  const int per_line = 528 / build.pixels_per_beat;
+  std::vector<hsr::PixelBeat> pixels;
+  for (int y = 0; y < 4; ++y)
+    for (int b = 0; b < per_line; ++b) {
+      hsr::PixelBeat beat;
+      for (int i = 0; i < build.pixels_per_beat; ++i)
+        beat.pixels.push_back(frame.pix[size_t(y) * 528 + size_t(b * build.pixels_per_beat + i)]);
+      beat.user = y == 0 && b == 0;
+      beat.last = b == per_line - 1;
+      pixels.push_back(beat);
+    }
+  const hsr::RepairedInput intact = hsr::repair_input(build, {cfg}, pixels);
+  record(intact.status == 0 && intact.frames.size() == 1 && intact.frames[0].lines == 4 &&
+             intact.frames[0].source.pix == frame.pix && hsr::repaired_chunks(intact.frames[0]).size() == 8,
+         "a clean pixel stream is taken as sent");
+
+  std::vector<hsr::PixelBeat> short_line = pixels;
+  short_line.erase(short_line.begin() + per_line + 10, short_line.begin() + 2 * per_line);
+  short_line[size_t(per_line + 9)].last = true;
+  const hsr::RepairedInput shortened = hsr::repair_input(build, {cfg}, short_line);
+  const uint64_t last_pixel = frame.pix[size_t(528 + 10 * build.pixels_per_beat - 1)];
+  record(shortened.status == hsr::kStatusShortLine && shortened.frames[0].lines == 4 &&
+             shortened.frames[0].source.pix[528 + 527] == last_pixel &&
+             shortened.frames[0].source.pix[2 * 528] == frame.pix[2 * 528],
+         "a short line is completed with its last pixel");
+
+  std::vector<hsr::PixelBeat> long_line = pixels;
+  long_line[size_t(per_line - 1)].last = false;
+  long_line.insert(long_line.begin() + per_line, pixels.begin() + per_line, pixels.begin() + 2 * per_line);
+  const hsr::RepairedInput lengthened = hsr::repair_input(build, {cfg}, long_line);
+  record(lengthened.status == hsr::kStatusLongLine && lengthened.frames[0].source.pix == frame.pix,
+         "a long line is cut and its extra beats dropped up to tlast");
+
+  std::vector<hsr::PixelBeat> early_start(pixels.begin(), pixels.begin() + per_line + 5);
+  early_start.insert(early_start.end(), pixels.begin(), pixels.end());
+  const hsr::RepairedInput restarted = hsr::repair_input(build, {cfg, cfg}, early_start);
+  record(restarted.status == hsr::kStatusEarlySof && restarted.frames.size() == 2 &&
+             restarted.frames[0].lines == 2 && restarted.frames[1].lines == 4 &&
+             hsr::repaired_chunks(restarted.frames[0]).size() == 4,
+         "an early frame start ends the frame after the cut line");
+
+  std::vector<hsr::PixelBeat> stray(pixels.begin() + 1, pixels.begin() + per_line);
+  stray.insert(stray.end(), pixels.begin(), pixels.end());
+  stray.insert(stray.end(), pixels.begin() + 1, pixels.begin() + 3);
+  record(hsr::repair_input(build, {cfg}, stray).status == hsr::kStatusExtraLines, "beats without a frame start");
+}
+
 // QUALITY
 void report_psnr() {
   std::printf("PSNR (RGB domain), W960 x 2 slices, 16 lines:\n");
@@ -524,6 +635,7 @@ int main() {
               modes[1], modes[2], modes[3], coarse_groups, stuffing);
   test_random_registers();
   test_errors();
+  test_stream_handling();
   report_psnr();
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
