@@ -113,9 +113,16 @@ class ApbPort {
     }
   }
 
+  // prdata must be zero outside the access cycle of a read.
+  void check_idle_data(bool on) { check_idle_data_ = on; }
+
   void sample() {
     completes_ = phase_ == 2 && top_.pready;
-    if (phase_ == 0 && top_.prdata != 0) error_(name_ + " prdata nonzero outside an access cycle");
+    const bool read_access = phase_ == 2 && queue_.front().kind == Operation::kRead;
+    if (check_idle_data_ && !read_access && top_.prdata != 0 && !idle_data_reported_) {
+      idle_data_reported_ = true;
+      error_(name_ + " prdata nonzero outside the access cycle of a read");
+    }
     if (!completes_) return;
     const Operation& op = queue_.front();
     if (bool(top_.pslverr) != op.expect_error) error_(message(op, "pslverr " + std::to_string(int(top_.pslverr))));
@@ -160,7 +167,7 @@ class ApbPort {
   std::function<void(const std::string&)> error_;
   std::deque<Operation> queue_;
   int phase_ = 0;  // 0 idle, 1 setup, 2 access
-  bool completes_ = false;
+  bool completes_ = false, check_idle_data_ = false, idle_data_reported_ = false;
   uint32_t read_data_ = 0;
   int wait_cycles_ = 0;
 };
@@ -949,6 +956,8 @@ class StreamBench {
 
   void register_meet() {
     Meet enc_meet, dec_meet;
+    enc_apb_.check_idle_data(true);
+    dec_apb_.check_idle_data(true);
     gate_ = [&]() {
       meet_gate(enc_apb_, enc_meet, true, hold_enc_output_);
       meet_gate(dec_apb_, dec_meet, false, hold_dec_output_);
@@ -1019,8 +1028,9 @@ class StreamBench {
         return;
       }
       const long since = cycle_ - reset_cycle;
-      if (since == kResetCycles) {
-        set_block_reset(encoder, 1);
+      if (since == kResetCycles) set_block_reset(encoder, 1);
+      if (since == kResetCycles - 1) {
+        // queued here, the read has its setup cycle in the cycle where rst_n rises
         auto read = [&, encoder](uint32_t value) {
           const long edge = cycle_ - reset_cycle - kResetCycles + 1;
           if (value != (encoder ? kEncoderId : kDecoderId)) fail("ID read after the block reset returned a wrong value");

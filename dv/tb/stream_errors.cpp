@@ -143,18 +143,20 @@ Flip find_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunks,
   throw std::runtime_error("no bit flip of this field gives the wanted slice error");
 }
 
-Flip random_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunks, uint32_t seed) {
+// A flip in the first slice row, or in the given slice and row.
+Flip random_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunks, uint32_t seed, int only_slice = -1,
+                 int row = 0) {
   std::mt19937 random(seed);
   for (int tries = 0; tries < 600; ++tries) {
-    const int line = int(random() % uint32_t(config.slice_height));
-    const int slice = int(random() % uint32_t(config.slices));
+    const int line = row * config.slice_height + int(random() % uint32_t(config.slice_height));
+    const int slice = only_slice >= 0 ? only_slice : int(random() % uint32_t(config.slices));
     const int index = line * config.slices + slice;
     const uint32_t bit = random() % chunks[index].bits;
     std::vector<hsr::Chunk> damaged = chunks;
     flip(damaged[index], bit);
     const hsr::DecodeResult result = hsr::decode(config, damaged);
     for (const hsr::SliceFault& fault : result.faults)
-      if (fault.slice == slice && fault.line < config.slice_height) {
+      if (fault.slice == slice && fault.line / config.slice_height == row) {
         Flip chosen;
         chosen.chunk = index;
         chosen.bits = {bit};
@@ -232,6 +234,19 @@ struct Scenario {
         const Flip chosen = random_flip(c, chunks, test.seed);
         for (uint32_t bit : chosen.bits) flip(chunks[chosen.chunk], bit);
         plan.description = "flip " + chosen.found;
+        beats = hsr::stream_beats(chunks);
+      });
+    } else if (name == "random_flips_all") {
+      decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+        plan.description = "flips in every slice of the first row and in slice 0 of the second:";
+        std::vector<std::pair<int, int>> places;
+        for (int slice = 0; slice < c.slices; ++slice) places.push_back({slice, 0});
+        places.push_back({0, 1});
+        for (const auto& [slice, row] : places) {
+          const Flip chosen = random_flip(c, chunks, test.seed + uint32_t(17 * slice + row), slice, row);
+          for (uint32_t bit : chosen.bits) flip(chunks[chosen.chunk], bit);
+          plan.description += " " + chosen.found + ";";
+        }
         beats = hsr::stream_beats(chunks);
       });
     } else if (name == "tlast_early") {
@@ -312,8 +327,8 @@ struct Scenario {
       plan.dec_banks = {c, c};
     } else if (name.rfind("enc_", 0) == 0) {
       encoder(name);
-    } else if (name.rfind("refused_", 0) == 0) {
-      refused();
+    } else if (name == "frame_sequence") {
+      frame_sequence();
     } else {
       plan.directed = name;
       plan.description = "directed sequence " + name;
@@ -409,10 +424,11 @@ struct Scenario {
     append(plan.enc_script, next);
   }
 
-  // REFUSED FRAMES
-  // Good, refused, good, refused, good, on both blocks. The encoder gets the
-  // good geometry's beats for a refused frame, the decoder random chunk beats.
-  void refused() {
+  // FRAME SEQUENCES
+  // The first configuration alternates with each of the others, on both
+  // blocks. The encoder gets random pixels of the first geometry for a refused
+  // frame, the decoder random chunk beats.
+  void frame_sequence() {
     const hsr::Config& good = config();
     std::vector<hsr::Config> frames = {good};
     for (size_t i = 1; i < test.configs.size(); ++i) {
@@ -420,13 +436,13 @@ struct Scenario {
       frames.push_back(good);
     }
     plan.enc_banks = plan.dec_banks = frames;
-    plan.description = "refused frames between good ones, reasons";
+    plan.description = "frames written right after the previous frame start; refusal reasons";
     std::mt19937 random(test.seed);
     for (size_t f = 0; f < frames.size(); ++f) {
       const uint32_t refusal = frames[f].refusal(build);
       if (refusal == 0) {
-        append(plan.enc_script, pixel_lines(build, image_of(test, good, int(f))));
-        append(plan.dec_script, hsr::stream_beats(chunks_of(test, good, int(f))));
+        append(plan.enc_script, pixel_lines(build, image_of(test, frames[f], int(f))));
+        append(plan.dec_script, hsr::stream_beats(chunks_of(test, frames[f], int(f))));
         continue;
       }
       char text[16];
@@ -496,6 +512,9 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
         "bit flip at a random position that the model finds to be a slice error", modes,
         generated_kinds()[size_t(i) % generated_kinds().size()], 610 + i)
         .backpressure = i == 2;
+  add("err_random_flips_all_slices", "random_flips_all",
+      "bit flips in every slice of the first slice row and again in the second: SLICE_ERR per slice", modes, "text",
+      613);
   add("err_tlast_early", "tlast_early", "tlast on the first beat of a longer chunk: slice error, count by B(L)",
       modes, "ui", 620);
   add("err_tlast_missing", "tlast_missing", "no tlast on a chunk's last beat: slice error, count by B(L)", modes,
@@ -572,7 +591,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   if (beat > 1) refusals.push_back({"width_align", {with([&](hsr::Config& c) { c.slice_width = 192 + beat / 2 * 2 + 1; })}});
   seed = 660;
   for (const Refusal& refusal : refusals) {
-    TestCase& test = add(std::string("err_refused_") + refusal.name, "refused",
+    TestCase& test = add(std::string("err_refused_") + refusal.name, "frame_sequence",
                          std::string("refused frames (") + refusal.name +
                              "): CFG_REFUSED, exact CFG_REFUSAL, frame dropped on both blocks, next frame exact",
                          good, "text", seed++);
@@ -582,6 +601,17 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
     }
     test.expect_refusal = true;
   }
+
+  // A frame whose registers were written in the cycles right after the previous frame start.
+  hsr::Config other = make_config(10, 200, std::max(1, all - 1), 232 / beat * beat, 1, 3, true);
+  other.qp_base += 1;
+  other.flat_th = 5;
+  TestCase& after_start = add("err_write_after_start", "frame_sequence",
+                              "registers written right after a frame start act from the next frame only, three "
+                              "frames of two configurations on both blocks",
+                              make_config(8, 160, all, width, 2, 4, true), "ui", 670);
+  after_start.configs.push_back(other);
+  after_start.images.push_back(after_start.images[0]);
 
   // registers and resets
   const hsr::Config small = make_config(8, 160, all, width, 2, 2, true);
