@@ -216,7 +216,8 @@ class StreamBench {
     reset();
     start();
     if (plan_.directed == "register_meet") register_meet();
-    else if (plan_.directed == "reset_encoder_alone" || plan_.directed == "reset_decoder_alone") block_reset();
+    else if (plan_.directed == "register_access") register_access();
+    else if (plan_.directed.rfind("reset_", 0) == 0) block_reset();
     else loop();
     if (errors_.empty()) close_out();
     printf("cycles %ld\n", cycle_);
@@ -406,12 +407,18 @@ class StreamBench {
       budget += 12L * config.frame_height * (config.slices * config.slice_width / build_.pixels_per_beat + config.slice_width);
     budget += long(plan_.dec_script.size()) * 8 + long(plan_.enc_script.size()) * 8 +
               plan_.frame_gap * long(dec_starts_.size() + 1);
+    const long stall_limit = std::max<long>(20000, 3 * plan_.frame_gap);
+    last_progress_ = cycle_;
     while (!finished()) {
       if (cycle_ > budget) {
         fail("watchdog: " + std::to_string(budget) + " cycles passed; " + progress());
         return;
       }
       if (int(errors_.size()) >= kMaxErrors) return;
+      if (cycle_ - last_progress_ > stall_limit) {
+        fail("no beat moved on any stream for " + std::to_string(stall_limit) + " cycles; " + progress());
+        return;
+      }
       // A failed run goes on for a while to show more of what follows, then stops.
       if (!errors_.empty() && first_error_cycle_ < 0) first_error_cycle_ = cycle_;
       if (first_error_cycle_ >= 0 && cycle_ > first_error_cycle_ + 20000) return;
@@ -463,6 +470,7 @@ class StreamBench {
     dec_apb_.commit();
     if (source_fire) advance_encoder_input();
     if (link_fire) advance_decoder_input();
+    if (source_fire || link_fire || enc_output_fire_ || dec_output_fire_) last_progress_ = cycle_;
     schedule_writes();
     choose_ready();
     ++cycle_;
@@ -802,6 +810,8 @@ class StreamBench {
     std::string what;
   };
 
+  static constexpr int kMeetFrames = 6;
+
   struct Meet {
     int frame = 0;
     int state = 0;  // 0 waiting, 1 holding, 2 armed, 3 done
@@ -863,8 +873,6 @@ class StreamBench {
 
   template <class Apb>
   void meet_actions(Apb& apb, bool encoder, int frame, long event) {
-    const std::string block = encoder ? "encoder" : "decoder";
-    const uint32_t other = encoder ? kExtraLines : kExtraChunks;
     switch (frame) {
       case 0:
         expect_irq(event + 1, encoder, false, "one cycle after FRAME_DONE");
@@ -891,12 +899,15 @@ class StreamBench {
         expect_irq(event + 2, encoder, true, "IRQ_ENABLE written in the cycle of FRAME_DONE");
         apb.expect(kIrqPending, kFrameDone, 0x3f, "IRQ_PENDING after IRQ_ENABLE met FRAME_DONE");
         break;
-      default:
+      case 4:
         apb.expect(kFrameCount, 5, ~0u, "FRAME_COUNT after the read that met it");
+        apb.write(kStatus, kFrameDone, "clear FRAME_DONE");
+        apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING clear");
+        break;
+      default:
+        apb.expect(kIrqPending, kFrameDone, 0x3f, "IRQ_PENDING after the read that met it");
         break;
     }
-    (void)other;
-    (void)block;
   }
 
   // The access placed in the event cycle of each frame.
@@ -907,14 +918,14 @@ class StreamBench {
       case 1: apb.expect(kStatus, 0, kFrameDone, "read in the cycle of FRAME_DONE returns the old value"); break;
       case 2: apb.write(kStatus, kFrameDone | other, "W1C of FRAME_DONE and another bit in the cycle of FRAME_DONE"); break;
       case 3: apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE in the cycle of FRAME_DONE"); break;
-      default: apb.expect(kFrameCount, 4, ~0u, "FRAME_COUNT read in the cycle of FRAME_DONE returns the old value"); break;
+      case 4: apb.expect(kFrameCount, 4, ~0u, "FRAME_COUNT read in the cycle of FRAME_DONE returns the old value"); break;
+      default: apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING read in the cycle of FRAME_DONE returns the old value"); break;
     }
   }
 
   template <class Apb>
   void meet_gate(Apb& apb, Meet& meet, bool encoder, bool& hold) {
-    const int frames = 5;
-    if (meet.frame >= frames) {
+    if (meet.frame >= kMeetFrames) {
       hold = false;
       return;
     }
@@ -966,17 +977,40 @@ class StreamBench {
     for (int i = 0; i < 4; ++i) step();
     gate_ = nullptr;
     hold_enc_output_ = hold_dec_output_ = false;
-    if (enc_meet.frame < 5 || dec_meet.frame < 5)
+    if (enc_meet.frame < kMeetFrames || dec_meet.frame < kMeetFrames)
       fail("the FRAME_DONE events were not all placed: encoder " + std::to_string(enc_meet.frame) + ", decoder " +
            std::to_string(dec_meet.frame));
+    both([&](auto& apb, const std::vector<hsr::Config>&) { apb.write(kIrqEnable, 0, "IRQ_ENABLE off"); });
+    run_until_idle();
+    // the closing checks see the bits left by the sequence
+    enc_status_ = dec_status_ = kFrameDone;
+    enc_frames_ = dec_frames_ = kMeetFrames;
+    for (int i = 0; i < 2; ++i) step();
+  }
+
+  // DIRECTED: REGISTER ACCESS
+  // After the frames, read-only registers, strobes, paddr[1:0] and addresses
+  // outside the map, with prdata checked outside the access cycles of reads.
+  void register_access() {
+    enc_apb_.check_idle_data(true);
+    dec_apb_.check_idle_data(true);
+    loop();
     both([&](auto& apb, const std::vector<hsr::Config>&) {
+      const uint32_t frames = uint32_t(static_cast<const void*>(&apb) == static_cast<const void*>(&enc_apb_)
+                                           ? enc_frames_ : dec_frames_);
       apb.write(kId, 0, "ID is read-only");
       apb.write(kVersion, 0, "VERSION is read-only");
+      apb.write(kBuild, 0, "BUILD is read-only");
       apb.write(kFrameCount, 0, "FRAME_COUNT is read-only");
-      apb.expect(kFrameCount, 5, ~0u, "FRAME_COUNT after writes");
+      apb.write(kIrqPending, 0x3f, "IRQ_PENDING is read-only");
+      apb.expect(kFrameCount, frames, ~0u, "FRAME_COUNT after writes");
+      apb.expect(kBuild, build_register(build_), 0x07ff00ff, "BUILD after writes");
+      apb.expect(kIrqPending, 0, ~0u, "IRQ_PENDING after writes");
       apb.expect(0x001, apb_id(apb), ~0u, "paddr[1:0] ignored");
+      apb.expect(0x007, kVersionValue, ~0u, "paddr[1:0] ignored");
       apb.write(kStatus, kFrameDone, "W1C with the strobe low", 0x0);
       apb.expect(kStatus, kFrameDone, kFrameDone, "FRAME_DONE kept by a W1C write without strobe");
+      apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE");
       apb.write(kIrqEnable, 0x3f, "IRQ_ENABLE with strobe 0x2", 0x2);
       apb.expect(kIrqEnable, kFrameDone, ~0u, "IRQ_ENABLE unchanged by a write to lane 1");
       apb.write(kRamp, 0x12345678, "RAMP through lane 0 only", 0x1);
@@ -992,10 +1026,6 @@ class StreamBench {
       apb.write(kIrqEnable, 0, "IRQ_ENABLE off");
     });
     run_until_idle();
-    // the closing checks see the bits left by the sequence
-    enc_status_ = dec_status_ = kFrameDone;
-    enc_frames_ = dec_frames_ = 5;
-    for (int i = 0; i < 2; ++i) step();
   }
 
   template <class Apb>
@@ -1010,7 +1040,7 @@ class StreamBench {
   static constexpr int kResetCycles = 4;
 
   void block_reset() {
-    const bool encoder = plan_.directed == "reset_encoder_alone";
+    const bool encoder = plan_.directed != "reset_decoder_alone";
     const hsr::Config& config = plan_.enc_banks[0];
     const long line_beats = long(config.slices) * config.slice_width / build_.pixels_per_beat;
     long reset_cycle = -1, extra_after_reset = 0;
@@ -1111,6 +1141,7 @@ class StreamBench {
     enc_status_ = hsr::repair_input(build_, {plan_.enc_banks[1]}, rest).status | kFrameDone;
     enc_frames_ = 1;
     enc_presenting_ = false;
+    if (!plan_.dec_from_encoder) return;
 
     std::vector<hsr::StreamBeat> script;
     for (const ChunkBeat& beat : enc_expected_) {
@@ -1162,7 +1193,7 @@ class StreamBench {
   StreamPlan plan_;
   std::vector<std::string> errors_;
   std::string first_data_error_;
-  long cycle_ = 0, first_error_cycle_ = -1;
+  long cycle_ = 0, first_error_cycle_ = -1, last_progress_ = 0;
 
   // expectations
   std::vector<ChunkBeat> enc_expected_;

@@ -332,9 +332,9 @@ struct Scenario {
     } else {
       plan.directed = name;
       plan.description = "directed sequence " + name;
-      const int frames = name == "register_meet" ? 5 : 2;
+      const int frames = name == "register_meet" ? 6 : 2;
       plan.enc_banks.assign(frames, c);
-      plan.dec_from_encoder = true;
+      plan.dec_from_encoder = name != "reset_encoder_alone_encoder_side";
       if (name == "register_meet") {
         // a stray line and stray chunk beats ahead of frame 0 set EXTRA_LINES and EXTRA_CHUNKS
         auto stray = pixel_lines(build, image_of(test, c, 9));
@@ -616,14 +616,19 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   // registers and resets
   const hsr::Config small = make_config(8, 160, all, width, 2, 2, true);
   add("err_register_meet", "register_meet",
-      "W1C write, read and IRQ_ENABLE write in the cycle of a FRAME_DONE event, irq timing, strobes, read-only "
-      "registers",
-      small, "ui", 680);
+      "W1C write, reads and IRQ_ENABLE write in the cycle of a FRAME_DONE event, irq rise and fall timing", small,
+      "ui", 680);
+  add("err_register_access", "register_access",
+      "read-only registers, byte strobes, paddr[1:0], addresses outside the map, prdata outside read accesses",
+      small, "text", 684);
   const hsr::Config tall = make_config(8, 160, all, width, 2, 6, true);
   add("err_reset_encoder_alone", "reset_encoder_alone",
       "encoder reset alone mid-frame while the source goes on: ports closed, registers at reset, EXTRA_LINES, "
       "SHORT_FRAME at the decoder, APB access and beat in the first open cycle, next frame exact",
       tall, "text", 681);
+  add("err_reset_encoder_alone_encoder_side", "reset_encoder_alone_encoder_side",
+      "as err_reset_encoder_alone with the decoder idle, so that the encoder's own checks are seen alone", tall,
+      "text", 683);
   add("err_reset_decoder_alone", "reset_decoder_alone",
       "decoder reset alone mid-frame: ports closed, registers at reset, EXTRA_CHUNKS, APB access and beat in the "
       "first open cycle, next frame exact",
