@@ -231,6 +231,7 @@ class StreamBench {
   static constexpr int kMaxErrors = 8;
   static constexpr int kBeatPixels = 36;
   static constexpr int kClosedEdges = 3;
+  static constexpr uint32_t kStatusSliceErrorBit = 1u << 2;
 
   // EXPECTATIONS
   void expect() {
@@ -766,11 +767,20 @@ class StreamBench {
     if (bool(enc_.irq) != enc_pending || bool(dec_.irq) != dec_pending)
       fail("irq does not follow IRQ_PENDING: encoder " + std::to_string(int(enc_.irq)) + ", decoder " +
            std::to_string(int(dec_.irq)));
+    // SLICE_ERR clears per bit and apart from SLICE_ERROR, and the reverse
+    uint32_t slice_err = dec_slice_err_;
+    if (slice_err != 0) {
+      const uint32_t lowest = slice_err & (~slice_err + 1);
+      slice_err &= ~lowest;
+      dec_apb_.write(kSliceErr, lowest, "clear the lowest SLICE_ERR bit");
+      dec_apb_.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR after clearing one bit");
+      dec_apb_.expect(kStatus, kStatusSliceErrorBit, kStatusSliceErrorBit, "SLICE_ERROR is not cleared through SLICE_ERR");
+    }
     enc_apb_.write(kStatus, 0x3f, "clear STATUS");
     dec_apb_.write(kStatus, 0x3f, "clear STATUS");
     enc_apb_.expect(kStatus, 0, 0x3f, "STATUS after clear");
     dec_apb_.expect(kStatus, 0, 0x3f, "STATUS after clear");
-    dec_apb_.expect(kSliceErr, dec_slice_err_, ~0u, "SLICE_ERR is not cleared through STATUS");
+    dec_apb_.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR is not cleared through STATUS");
     dec_apb_.write(kSliceErr, 0xff, "clear SLICE_ERR");
     dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after clear");
     run_until_idle();

@@ -519,8 +519,9 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       modes, "ui", 620);
   add("err_tlast_missing", "tlast_missing", "no tlast on a chunk's last beat: slice error, count by B(L)", modes,
       "text", 621);
-  add("err_tkeep_extra", "tkeep_extra", "one byte lane too many on a chunk's last beat: slice error", modes, "ui",
-      622);
+  add("err_tkeep_extra", "tkeep_extra", "one byte lane too many on a chunk's last beat: slice error, with stalls",
+      modes, "ui", 622)
+      .backpressure = true;
   add("err_tkeep_hole", "tkeep_hole", "a byte lane clear on a full beat: slice error", modes, "text", 623);
 
   // chunk counts
@@ -554,6 +555,10 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   };
   uint32_t seed = 640;
   for (const auto& [stream, purpose] : encoder_cases) add(std::string("err_") + stream, stream, purpose, input, "ui", seed++);
+  for (const std::string stream : {"enc_short_line", "enc_early_start_mid_line"})
+    add("err_" + stream + "_stalls", stream, "as err_" + stream + ", with random stalls on every stream", input, "text",
+        seed++)
+        .backpressure = true;
 
   // refused frames
   const hsr::Config good = make_config(8, 128, all, 192, 2, 2, false);
@@ -651,6 +656,8 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       {"err_enc_early_start_line_boundary", "the decoder has no SHORT_FRAME handling"},
       {"err_enc_start_with_tlast", "the short first line is not completed"},
       {"err_enc_start_with_tlast_early", "the cut line and the short first line are not completed"},
+      {"err_enc_short_line_stalls", "encoder core assertion a_group_at_line_start"},
+      {"err_enc_early_start_mid_line_stalls", "the line cut by the frame start is not completed"},
       {"err_register_meet", "irq rises three cycles after FRAME_DONE's beat, one late"},
       {"err_reset_encoder_alone", "the decoder has no SHORT_FRAME handling"},
   };
