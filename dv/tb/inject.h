@@ -181,6 +181,15 @@ inline ChunkBeat to_chunk_beat(const hsr::StreamBeat& beat) {
   return result;
 }
 
+inline hsr::StreamBeat to_stream_beat(const ChunkBeat& beat) {
+  hsr::StreamBeat result;
+  for (int i = 0; i < 8; ++i) result.data[i] = beat.data[i];
+  result.keep = beat.keep;
+  result.last = beat.last;
+  result.user = beat.user;
+  return result;
+}
+
 // EXPECTED DECODER OUTPUT OF ONE FRAME
 struct ExpectedOutput {
   hsr::Config config;
@@ -254,14 +263,7 @@ class StreamBench {
       plan_.dec_banks = sent_configs;
       plan_.dec_script = plan_.dec_stray;
       for (const hsr::StreamBeat& beat : plan_.dec_stray) pipe_.push_back(to_chunk_beat(beat));
-      for (const ChunkBeat& beat : enc_expected_) {
-        hsr::StreamBeat copy;
-        for (int i = 0; i < 8; ++i) copy.data[i] = beat.data[i];
-        copy.keep = beat.keep;
-        copy.last = beat.last;
-        copy.user = beat.user;
-        plan_.dec_script.push_back(copy);
-      }
+      for (const ChunkBeat& beat : enc_expected_) plan_.dec_script.push_back(to_stream_beat(beat));
     }
 
     const hsr::ReceivedStream received = hsr::receive_stream(build_, plan_.dec_banks, plan_.dec_script);
@@ -280,10 +282,7 @@ class StreamBench {
       if (out.full_lines > 0 || out.partial_line) outputs_.push_back(std::move(out));
     }
     if (dec_slice_err_) dec_status_ |= hsr::kStatusSliceError;
-    for (size_t i = 0; i < plan_.enc_script.size(); ++i)
-      if (plan_.enc_script[i].user) enc_starts_.push_back(i);
-    for (size_t i = 0; i < plan_.dec_script.size(); ++i)
-      if (plan_.dec_script[i].user) dec_starts_.push_back(i);
+    for (const hsr::StreamBeat& beat : plan_.dec_script) dec_starts_ += beat.user ? 1 : 0;
 
     printf("expected: encoder STATUS 0x%02x, %d frames, %zu chunk beats; decoder STATUS 0x%02x, SLICE_ERR 0x%02x, "
            "%d frames done, %zu frames with output\n",
@@ -407,7 +406,7 @@ class StreamBench {
     for (const hsr::Config& config : plan_.dec_banks)
       budget += 12L * config.frame_height * (config.slices * config.slice_width / build_.pixels_per_beat + config.slice_width);
     budget += long(plan_.dec_script.size()) * 8 + long(plan_.enc_script.size()) * 8 +
-              plan_.frame_gap * long(dec_starts_.size() + 1);
+              plan_.frame_gap * (dec_starts_ + 1);
     const long stall_limit = std::max<long>(20000, 3 * plan_.frame_gap);
     last_progress_ = cycle_;
     while (!finished()) {
@@ -521,7 +520,7 @@ class StreamBench {
     enc_.s_axis_tvalid = 0;
     enc_.s_axis_tuser = 0;
     enc_.s_axis_tlast = 0;
-    if (enc_next_ >= plan_.enc_script.size() || hold_enc_input_) return;
+    if (enc_next_ >= plan_.enc_script.size()) return;
     const hsr::PixelBeat& beat = plan_.enc_script[enc_next_];
     if (!enc_presenting_) {
       if (beat.user && !(enc_configured_ >= enc_started_ && enc_apb_.idle())) return;
@@ -579,7 +578,6 @@ class StreamBench {
     dec_.s_axis_tkeep = 0;
     ChunkBeat beat;
     write_words(dec_.s_axis_tdata, beat.data);
-    if (hold_dec_input_) return;
     const bool available = plan_.dec_from_encoder ? !pipe_.empty() : dec_next_ < plan_.dec_script.size();
     if (!available) return;
     beat = plan_.dec_from_encoder ? pipe_.front() : to_chunk_beat(plan_.dec_script[dec_next_]);
@@ -636,7 +634,7 @@ class StreamBench {
     if (user && out_frame_started_) {
       const ExpectedOutput& current = outputs_[out_frame_];
       if (out_beat_ != 0 || out_line_ < current.full_lines)
-        fail_frame("decoder started a new frame after " + std::to_string(out_line_) + " lines and " +
+        data_error("decoder started a new frame after " + std::to_string(out_line_) + " lines and " +
                    std::to_string(out_beat_) + " beats of frame " + std::to_string(out_frame_) + ", expected " +
                    std::to_string(current.full_lines) + " lines");
       next_frame();
@@ -647,7 +645,7 @@ class StreamBench {
     }
     const ExpectedOutput& frame = outputs_[out_frame_];
     if (!out_frame_started_) {
-      if (!user) fail_frame("decoder frame " + std::to_string(out_frame_) + " began without tuser");
+      if (!user) data_error("decoder frame " + std::to_string(out_frame_) + " began without tuser");
       out_frame_started_ = true;
     }
     const int width = frame.model.width;
@@ -660,7 +658,7 @@ class StreamBench {
       fail(text);
     }
     if (out_line_ >= frame.full_lines + (frame.partial_line ? 1 : 0)) {
-      fail_frame("decoder sent line " + std::to_string(out_line_) + " of frame " + std::to_string(out_frame_) +
+      data_error("decoder sent line " + std::to_string(out_line_) + " of frame " + std::to_string(out_frame_) +
                  ", which ends after " + std::to_string(frame.full_lines) + " lines");
       return;
     }
@@ -682,8 +680,6 @@ class StreamBench {
     out_frame_started_ = false;
     line_.clear();
   }
-
-  void fail_frame(const std::string& text) { data_error(text); }
 
   void check_line(const ExpectedOutput& frame) {
     const hsr::Config& config = frame.config;
@@ -1154,14 +1150,7 @@ class StreamBench {
     if (!plan_.dec_from_encoder) return;
 
     std::vector<hsr::StreamBeat> script;
-    for (const ChunkBeat& beat : enc_expected_) {
-      hsr::StreamBeat copy;
-      for (int i = 0; i < 8; ++i) copy.data[i] = beat.data[i];
-      copy.keep = beat.keep;
-      copy.last = beat.last;
-      copy.user = beat.user;
-      script.push_back(copy);
-    }
+    for (const ChunkBeat& beat : enc_expected_) script.push_back(to_stream_beat(beat));
     plan_.dec_script = script;
     const hsr::ReceivedStream received = hsr::receive_stream(build_, plan_.dec_banks, script);
     dec_status_ = received.status | kFrameDone;
@@ -1210,14 +1199,14 @@ class StreamBench {
   uint32_t enc_status_ = 0, enc_refusal_ = 0, dec_status_ = 0, dec_refusal_ = 0, dec_slice_err_ = 0;
   int enc_frames_ = 0, dec_frames_ = 0;
   std::vector<ExpectedOutput> outputs_;
-  std::vector<size_t> enc_starts_, dec_starts_;
+  long dec_starts_ = 0;
 
   // stimulus state
   size_t enc_next_ = 0, dec_next_ = 0, enc_taken_ = 0;
   int enc_started_ = 0, dec_started_ = 0, enc_configured_ = 0, dec_configured_ = 0;
   bool enc_presenting_ = false, dec_presenting_ = false;
   bool enc_ready_ = true, dec_ready_ = true, enc_offer_ = true, dec_offer_ = true;
-  bool hold_enc_output_ = false, hold_dec_output_ = false, hold_enc_input_ = false, hold_dec_input_ = false;
+  bool hold_enc_output_ = false, hold_dec_output_ = false;  // directed tests hold the outputs' tready low
   bool enc_output_fire_ = false, dec_output_fire_ = false;
   long dec_last_beat_ = -1000000;
   std::deque<ChunkBeat> pipe_;
