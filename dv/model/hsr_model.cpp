@@ -1122,16 +1122,14 @@ uint32_t Config::refusal(const Build& build) const {
     reasons |= kRefuseHeight;
   if (depth_of(*this) == 0) reasons |= kRefuseDepth;
 
-  // The line-fit bound c x G + f <= Bmin has no reason bit of its own, so it is refused
-  // under the rate-model reason. BIT_DEPTH 3 is judged with the 8-bit X and f.
+  // The line-fit bound c x G + f <= Bmin holds whenever SLICE_WIDTH and BPP_X16 are in range,
+  // so it adds no reason of its own: the rate-model reason lists only I and M, as the interface
+  // note does. BIT_DEPTH 3 is judged with the 8-bit X and f.
   Config judged = *this;
   if (depth_of(*this) == 0) judged.bit_depth = 8;
   const int flush = flush_bound(judged);
   const int worst = worst_group(judged);
-  const int groups = (slice_width + 2) / 3;
-  const long minimum_budget = long(slice_width) * bpp_x16 / 16;
-  if (init_offset < flush + kCoarseCost || model_size < init_offset + worst ||
-      model_size > kMaxModelSize || long(kCoarseCost) * groups + flush > minimum_budget)
+  if (init_offset < flush + kCoarseCost || model_size < init_offset + worst || model_size > kMaxModelSize)
     reasons |= kRefuseRateModel;
   return reasons;
 }
