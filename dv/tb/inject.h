@@ -387,6 +387,10 @@ class StreamBench {
 
   void start() {
     both([&](auto& apb, const std::vector<hsr::Config>& banks) {
+      if (!plan_.frame_writes.empty()) {
+        program_frame(apb, 0);  // CTRL included
+        return;
+      }
       if (!banks.empty()) apb.program(banks[0]);
       apb.write(kCtrl, 1, "ENABLE");
     });
@@ -512,7 +516,14 @@ class StreamBench {
       apb.expect(kStatus, 0, kCfgRefused, "CFG_REFUSED cleared");
     }
     ++configured;
-    if (!same_config(banks[configured], banks[configured - 1])) apb.program(banks[configured]);
+    if (!plan_.frame_writes.empty()) program_frame(apb, configured);
+    else if (!same_config(banks[configured], banks[configured - 1])) apb.program(banks[configured]);
+  }
+
+  template <class Apb>
+  void program_frame(Apb& apb, int frame) {
+    if (size_t(frame) >= plan_.frame_writes.size()) return;
+    for (const auto& [address, value] : plan_.frame_writes[size_t(frame)]) apb.write(address, value, "ahead of frame " + std::to_string(frame));
   }
 
   // ENCODER INPUT

@@ -6,6 +6,7 @@
 #include <stdexcept>
 
 #include "images.h"
+#include "registers.h"
 
 namespace tb {
 
@@ -327,7 +328,7 @@ struct Scenario {
       plan.dec_banks = {c, c};
     } else if (name.rfind("enc_", 0) == 0) {
       encoder(name);
-    } else if (name == "frame_sequence") {
+    } else if (name == "frame_sequence" || name == "update_hold_edges") {
       frame_sequence();
     } else {
       plan.directed = name;
@@ -435,8 +436,22 @@ struct Scenario {
       frames.push_back(test.configs[i]);
       frames.push_back(good);
     }
-    plan.enc_banks = plan.dec_banks = frames;
     plan.description = "frames written right after the previous frame start; refusal reasons";
+    if (test.stream == "update_hold_edges") {
+      // Staging X under the hold at the first frame, which runs on the reset
+      // values; X; refused R; R in staging under the hold, which runs on X.
+      const hsr::Config reset_values, refused_config = test.configs[1];
+      frames = {reset_values, good, refused_config, good};
+      auto writes = [](const hsr::Config& config, uint32_t control) {
+        auto list = register_writes(config);
+        list.emplace_back(uint32_t(kCtrl), control);
+        return list;
+      };
+      plan.frame_writes = {writes(good, 3), {{uint32_t(kCtrl), 1u}}, register_writes(refused_config),
+                           {{uint32_t(kCtrl), 3u}}};
+      plan.description = "UPDATE_HOLD at the first frame after reset and after a refused frame; refusal reasons";
+    }
+    plan.enc_banks = plan.dec_banks = frames;
     std::mt19937 random(test.seed);
     for (size_t f = 0; f < frames.size(); ++f) {
       const uint32_t refusal = frames[f].refusal(build);
@@ -448,10 +463,10 @@ struct Scenario {
       char text[16];
       snprintf(text, sizeof text, " 0x%02x", refusal);
       plan.description += text;
-      hsr::Frame noise = image_of(test, good, int(f));
+      hsr::Frame noise = image_of(test, frames[f - 1], int(f));
       for (uint64_t& pixel : noise.pix) pixel = uint64_t(random()) << 4 ^ random();
       append(plan.enc_script, pixel_lines(build, noise));
-      const int beats = 3 * hsr::chunk_beats(hsr::line_budget(good, 0)) + 1;
+      const int beats = 3 * hsr::chunk_beats(hsr::line_budget(frames[f - 1], 0)) + 1;
       for (int b = 0; b < beats; ++b) {
         hsr::StreamBeat beat;
         for (uint32_t& word : beat.data) word = random();
@@ -576,7 +591,8 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
                   with([&](hsr::Config& c) { c.slices = std::min(15, build.num_slices + 1); })}},
       {"width", {with([](hsr::Config& c) { c.slice_width = 184; }),
                  with([&](hsr::Config& c) { c.slice_width = build.max_slice_width + beat; })}},
-      {"rate", {with([](hsr::Config& c) { c.bpp_x16 = 127; }), with([](hsr::Config& c) { c.bpp_x16 = 289; })}},
+      {"rate", {with([](hsr::Config& c) { c.bpp_x16 = 127; }), with([](hsr::Config& c) { c.bpp_x16 = 289; }),
+                with([](hsr::Config& c) { c.bpp_x16 = 100; })}},  // the line no longer fits, still only bit 3
       {"height", {with([](hsr::Config& c) { c.slice_height = 0; }), with([](hsr::Config& c) { c.frame_height = 3; }),
                   with([](hsr::Config& c) { c.frame_height = 0; })}},
       {"depth", {with([](hsr::Config& c) { c.bit_depth = 3; }), with([](hsr::Config& c) {
@@ -617,6 +633,14 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
                               make_config(8, 160, all, width, 2, 4, true), "ui", 670);
   after_start.configs.push_back(other);
   after_start.images.push_back(after_start.images[0]);
+
+  // UPDATE_HOLD before the first accepted frame and after a refused one
+  TestCase& hold_edges = add("err_update_hold_edges", "update_hold_edges",
+                             "UPDATE_HOLD at the first frame after reset runs the reset values, and after a refused "
+                             "frame runs the last accepted frame's settings",
+                             make_config(10, 200, std::max(1, all - 1), 232 / beat * beat, 2, 4, true), "ui", 675);
+  hold_edges.configs.push_back(with([](hsr::Config& c) { c.bpp_x16 = 100; }));
+  for (int i = 0; i < 3; ++i) hold_edges.images.push_back(hold_edges.images[0]);
 
   // registers and resets
   const hsr::Config small = make_config(8, 160, all, width, 2, 2, true);

@@ -1,6 +1,8 @@
 #pragma once
 
+#include <cstdint>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "cases.h"
@@ -23,6 +25,10 @@ struct StreamPlan {
   bool dec_from_encoder = false;  // the decoder takes the encoder's output instead of its script
   std::vector<hsr::StreamBeat> dec_stray;  // offered to the decoder ahead of the encoder's output
   long frame_gap = 0;             // idle cycles on the decoder input before a frame start
+
+  // Register writes ahead of each frame start, in place of the bank's own
+  // configuration, when the bank is not what the staging copy holds.
+  std::vector<std::vector<std::pair<uint32_t, uint32_t>>> frame_writes;
 };
 
 StreamPlan plan_stream_test(const TestCase& test, const hsr::Build& build);
