@@ -120,9 +120,9 @@ address     register         access  reset value
 0x048       ``HEIGHT``       SH      ``0x00080008``
 0x04C       ``RATE``         SH      ``0x00000080``
 0x050       ``RC_MODEL``     SH      ``0x18002000``
-0x054       ``RC_QP``        SH      ``0x10301405``
+0x054       ``RC_QP``        SH      ``0x10101505``
 0x058       ``FLAT``         SH      ``0x00000002``
-0x05C       ``RAMP``         SH      ``0x00000010``
+0x05C       ``RAMP``         SH      ``0x00000020``
 0x060       ``START_EXTRA``  SH      ``0x00000000``
 0x080+4j    ``RC_TH[j]``     SH      j = 0..7, below
 0x0A0+4j    ``RC_OFS[j]``    SH      j = 0..3, below
@@ -140,14 +140,14 @@ registers reset to:
 =====  ==============  ==============  ==============
 j      ``RC_TH[j]``    ``RC_OFS[j]``   ``PQ_THR[j]``
 =====  ==============  ==============  ==============
-0      ``0x06000200``  ``0x3D3C3A38``  ``0x00010001``
-1      ``0x0E000A00``  ``0x00003F3E``  ``0x00020002``
-2      ``0x12001000``  ``0x03020100``  ``0x00060004``
-3      ``0x14001300``  ``0x08060504``  ``0x000C0008``
-4      ``0x16001500``
-5      ``0x18001700``
-6      ``0x1A001900``
-7      ``0x00001C00``
+0      ``0x06000200``  ``0x3C3C3A38``  ``0x00010001``
+1      ``0x0E000A00``  ``0x003E3E3C``  ``0x00020002``
+2      ``0x128010C0``  ``0x03030200``  ``0x00060004``
+3      ``0x14001380``  ``0x08050503``  ``0x000C0008``
+4      ``0x16001580``
+5      ``0x180016A0``
+6      ``0x1AC01940``
+7      ``0x00001C20``
 =====  ==============  ==============  ==============
 
 Fields
@@ -190,12 +190,12 @@ register         bits       field                access  reset       meaning
 ``RC_MODEL``     [15:0]     ``M``                SH      8192        rate model size
 \                [31:16]    ``I``                SH      6144        initial offset
 ``RC_QP``        [4:0]      ``QP_BASE``          SH      5
-\                [11:8]     ``FLAT_DELTA``       SH      4
+\                [11:8]     ``FLAT_DELTA``       SH      5
 \                [15:12]    ``ACT_DELTA``        SH      1
-\                [25:16]    ``ACT_TH``           SH      48
+\                [25:16]    ``ACT_TH``           SH      16
 \                [29:28]    ``ICH_SHIFT``        SH      1
 ``FLAT``         [11:0]     ``FLAT_TH``          SH      2
-``RAMP``         [7:0]      ``RAMP_STEP``        SH      16
+``RAMP``         [7:0]      ``RAMP_STEP``        SH      32
 ``START_EXTRA``  [15:0]     ``START_EXTRA``      SH      0           decoder start bits, stored
                                                                      and ignored by the encoder
 ``RC_TH[j]``     [15:0]     ``RC_TH[2j]``        SH      table

@@ -185,25 +185,37 @@ register           default
 =================  ============================================================
 ``M``              8192
 ``I``              6144
-``RC_TH[0..14]``   512, 1536, 2560, 3584, 4096, 4608, 4864, 5120, 5376, 5632,
-                   5888, 6144, 6400, 6656, 7168
-``RC_OFS[0..15]``  -8, -6, -4, -3, -2, -1, 0, 0, 0, 1, 2, 3, 4, 5, 6, 8
+``RC_TH[0..14]``   512, 1536, 2560, 3584, 4288, 4736, 4992, 5120, 5504, 5632,
+                   5792, 6144, 6464, 6848, 7200
+``RC_OFS[0..15]``  -8, -6, -4, -4, -4, -2, -2, 0, 0, 2, 3, 3, 3, 5, 5, 8
 ``QP_BASE``        ``max(0, 2 x bd - 6 - floor(bpp_x16 / 24))``
-``ACT_TH``         ``floor(bpp_x16 x 3 / 8)`` (twice a group's drain)
+``ACT_TH``         ``floor(bpp_x16 / 8)`` (two thirds of a group's drain)
 ``ACT_DELTA``      1
-``FLAT_DELTA``     4
+``FLAT_DELTA``     5
 ``FLAT_TH``        ``2 << (bd - 8)``: 2, 8, 32
 ``PQ_THR[0..7]``   ``{1, 1, 2, 2, 4, 6, 8, 12} << (bd - 8)``
 ``PQ_EN``          0
 ``ICH_SHIFT``      1
-``RAMP_STEP``      16
+``RAMP_STEP``      32
 ``START_EXTRA``    0
 =================  ============================================================
 
 ``QP_BASE`` comes to 5 at 8 bpp on 8-bit sources and 8 at 10 bpp on 10-bit
-sources. The thresholds put the regions with a zero offset between 4,864 and
-5,632 bits, below ``I - f - X`` for every format, so that the fullness settles
-where the line-end bound does not yet force coarse groups.
+sources. The regions with a zero offset span 4,992 to 5,504 bits, below ``I -
+f - X`` for every format. A line starts at ``I`` in region 12 (offset 3) and
+works its fullness down over its first groups, and the steeper offsets above
+5,504 bits hold it under the line-end bound, so that the last groups of a
+line are seldom forced coarse. The activity term adds one to every group
+whose predecessor but one cost at least two thirds of its drain, so cheap
+groups, flat or not, keep a finer step. The ramp of 32 bits a group adds up
+to 1,024 bits over the last 32 groups.
+
+We tuned these tables on the reference model against the images of the
+quality suite at 8 bpp (8 bits) and 10 bpp (10 bits) on both builds, and
+checked them on the same kinds of image at 48 lines with other seeds. The
+previous tables settled mandelbrot above the line-end bound at 8 bpp on the
+large build, so up to 60 of the last groups of a line were forced coarse
+(9.6 % of all its groups).
 
 Indexed colour history threshold
 --------------------------------

@@ -364,7 +364,7 @@ Corner cases
   every lookup misses and entry 31 is lost on every update.
 * Noise at 8 bpp. The fullness must reach region 15. With the default
   thresholds this only happens on slices wider than 960 pixels (the model
-  peaks near 7140 at ``W = 960`` against ``RC_TH[14] = 7168``), so
+  peaks near 7140 at ``W = 960`` against ``RC_TH[14] = 7200``), so
   ``noise_low_th`` lowers ``RC_TH[14]`` to reach it on the large build
   too.
 * A 1/16 bpp fraction over a long slice row. ``rate_129_narrow`` (240 lines)

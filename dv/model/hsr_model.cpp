@@ -1059,7 +1059,7 @@ Config Config::defaults(int bit_depth, bool ycbcr, int bpp_x16) {
   cfg.bpp_x16 = bpp_x16;
   const int scale = std::max(0, bit_depth - 8);
   cfg.qp_base = std::max(0, 2 * bit_depth - 6 - bpp_x16 / 24);
-  cfg.act_th = bpp_x16 * 3 / 8;
+  cfg.act_th = bpp_x16 / 8;
   cfg.flat_th = 2 << scale;
   const int pq[8] = {1, 1, 2, 2, 4, 6, 8, 12};
   for (int i = 0; i < 8; ++i) cfg.pq_thr[i] = pq[i] << scale;

@@ -27,11 +27,11 @@ struct Config {
   int bit_depth = 8;  // 8, 10 or 12; any other value is the BIT_DEPTH code 3
   bool ycbcr = false, pq_en = false, bp_en = true, ich_en = true;
   int slices = 1, slice_width = 192, slice_height = 8, frame_height = 8, bpp_x16 = 128;
-  int model_size = 8192, init_offset = 6144, qp_base = 5, flat_delta = 4, act_delta = 1,
-      act_th = 48, ich_shift = 1, flat_th = 2, ramp_step = 16, start_extra = 0;
-  int rc_th[15] = {512,  1536, 2560, 3584, 4096, 4608, 4864, 5120,
-                   5376, 5632, 5888, 6144, 6400, 6656, 7168};
-  int rc_ofs[16] = {-8, -6, -4, -3, -2, -1, 0, 0, 0, 1, 2, 3, 4, 5, 6, 8};
+  int model_size = 8192, init_offset = 6144, qp_base = 5, flat_delta = 5, act_delta = 1,
+      act_th = 16, ich_shift = 1, flat_th = 2, ramp_step = 32, start_extra = 0;
+  int rc_th[15] = {512,  1536, 2560, 3584, 4288, 4736, 4992, 5120,
+                   5504, 5632, 5792, 6144, 6464, 6848, 7200};
+  int rc_ofs[16] = {-8, -6, -4, -4, -4, -2, -2, 0, 0, 2, 3, 3, 3, 5, 5, 8};
   int pq_thr[8] = {1, 1, 2, 2, 4, 6, 8, 12};
 
   static Config defaults(int bit_depth, bool ycbcr, int bpp_x16);
