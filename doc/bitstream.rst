@@ -22,7 +22,7 @@ start (``interface.rst``):
 
 * ``1 <= S <= NUM_SLICES``.
 * ``MIN_SLICE_WIDTH <= W <= MAX_SLICE_WIDTH`` and ``W`` a multiple of
-  ``PIXELS_PER_BEAT``. ``MIN_SLICE_WIDTH`` is 192 on both builds.
+  ``PIXELS_PER_BEAT``. ``MIN_SLICE_WIDTH`` is 288 on both builds (``rate_control.rst``).
 * ``bpp_x16`` from 128 to 288 (8 to 18 bits per pixel in 1/16 steps).
 * ``SH >= 1`` and ``H = k x SH`` with ``k >= 1``.
 

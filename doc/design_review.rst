@@ -92,8 +92,9 @@ README.
    * - R9
      - ``W = 8`` at 8 bpp gives a 64-bit budget, less than the initial words.
      - moderate
-     - The minimum slice width is 192, where even an all-coarse line fits
-       with its flush. Narrower slices are refused at frame start.
+     - The minimum slice width is 288, where an all-coarse line fits with
+       its flush and group 0 of a line can be free at 8 bpp in every format.
+       Narrower slices are refused at frame start.
      - ``min_width`` and ``refused_width``.
    * - R10
      - BP at ``x = 0``: every offset saturates to the pixel being coded, which

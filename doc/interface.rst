@@ -116,7 +116,7 @@ address     register         access  reset value
 0x024       ``SLICE_ERR``    W1C     ``0x00000000``
 0x028       ``CFG_REFUSAL``  RO      ``0x00000000``
 0x040       ``FORMAT``       SH      ``0x00000030``
-0x044       ``GEOMETRY``     SH      ``0x00C00001``
+0x044       ``GEOMETRY``     SH      ``0x01200001``
 0x048       ``HEIGHT``       SH      ``0x00080008``
 0x04C       ``RATE``         SH      ``0x00000080``
 0x050       ``RC_MODEL``     SH      ``0x18002000``
@@ -133,7 +133,7 @@ Every other address in 0x000 to 0xFFC is outside the map (0x00C, 0x02C to
 0x03C, 0x064 to 0x07C and 0x0C0 upwards).
 
 The shadowed registers reset to 8-bit RGB at 8 bpp with the default tables of
-``rate_control.rst``, one slice of 192 pixels, a slice height and frame height
+``rate_control.rst``, one slice of 288 pixels, a slice height and frame height
 of 8 lines, ``BP_EN`` and ``ICH_EN`` set and ``PQ_EN`` clear. The table
 registers reset to:
 
@@ -183,7 +183,7 @@ register         bits       field                access  reset       meaning
 \                [4]        ``BP_EN``            SH      1           block prediction allowed
 \                [5]        ``ICH_EN``           SH      1           colour history allowed
 ``GEOMETRY``     [3:0]      ``SLICES``           SH      1           slices per line ``S``
-\                [26:16]    ``SLICE_WIDTH``      SH      192         ``W`` in pixels
+\                [26:16]    ``SLICE_WIDTH``      SH      288         ``W`` in pixels
 ``HEIGHT``       [12:0]     ``SLICE_HEIGHT``     SH      8           lines per slice row
 \                [28:16]    ``FRAME_HEIGHT``     SH      8           lines per frame ``H``
 ``RATE``         [8:0]      ``BPP_X16``          SH      128         rate in 1/16 bit per pixel
@@ -314,7 +314,7 @@ and a write to ``STATUS`` leave it unchanged.
 bit    reason
 =====  ===================================================================
 0      ``SLICES`` is 0 or above ``NUM_SLICES``
-1      ``SLICE_WIDTH`` below ``MIN_SLICE_WIDTH`` (192) or above
+1      ``SLICE_WIDTH`` below ``MIN_SLICE_WIDTH`` (288) or above
        ``MAX_SLICE_WIDTH``
 2      ``SLICE_WIDTH`` not a multiple of ``PIXELS_PER_BEAT``
 3      ``BPP_X16`` outside 128 to 288

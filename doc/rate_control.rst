@@ -117,8 +117,8 @@ that breaks one of::
     M >= I + X
     M <= 32767
 
-With ``W >= 192`` the first always holds: at 8 bpp ``c x G + f <= 18 x 64 +
-356 = 1,508 < 1,536``. The others are register constraints.
+With ``W >= 288`` the first always holds: at 8 bpp ``c x G + f <= 18 x 96 +
+356 = 2,084 < 2,304``. The others are register constraints.
 
 Claim: ``0 <= F(n) <= M`` after every group, and the line's mux words fit in
 ``B(L)``.
@@ -139,8 +139,8 @@ Claim: ``0 <= F(n) <= M`` after every group, and the line's mux words fit in
 The padding of a chunk, ``B(L)`` minus its mux words, is therefore never
 negative.
 
-Headroom of the coarse rule
----------------------------
+Headroom of the coarse rule and the minimum width
+-------------------------------------------------
 
 A full group at 8 bpp drains 24 bits and a coarse group costs 18. Coarse
 groups do not change the slack of the second condition, because each one
@@ -148,15 +148,51 @@ frees ``d - c`` bits of fullness and takes the same ``d - c`` off the drain
 still to come. The slack at the line start is ``B(L) - c x G - f``, and a
 group can be free once the slack covers the extra cost ``X - c`` of a free
 group over a coarse one (twice that while the group before was free too).
+Group 0 is free exactly when ``X + c x (G - 1) + f <= B(L)``.
 
-* At the minimum width of 192 and 8 bpp the slack is 81 bits for RGB 8, less
-  than ``X - c = 137``, so every group of the line is coarse. The stream is
-  still exact and within budget, which is what the minimum width guarantees.
-* Free coding at 8 bpp needs about ``W >= 232`` for RGB 8 and ``W >= 288``
-  for RGB 12. From 10 bpp up the drain of a group exceeds ``c`` by at least
-  12 bits and 192 is enough.
-* At the widths of the product (960 and 1280) the slack is thousands of bits
-  at every rate.
+``MIN_SLICE_WIDTH`` is 288, the smallest multiple of 8 at which group 0 is
+free at 8 bpp for every format. We raised it from 192 because at 192 and
+8 bpp the slack is 81 bits for RGB 8, less than ``X - c = 137``, so every
+group of every line was coarse and the picture was lost whatever the tables.
+The widths at which group 0 first becomes free at 8 bpp are:
+
+=========  =====  =====  ===================
+format     X      f      first free width
+=========  =====  =====  ===================
+RGB 8      155    303    224
+YCbCr 8    145    303    216
+RGB 10     185    326    256
+YCbCr 10   175    316    240
+RGB 12     215    356    288
+YCbCr 12   205    346    272
+=========  =====  =====  ===================
+
+We did not lower the headroom of the rule instead. Its terms are the worst
+cost of the two groups in flight, which the decoder cannot know before it
+parses them, and the flush bound. A worst cost that followed the group's QP
+would change the rule on both sides, and at 192 and 8 bpp (RGB 8) it would
+let a single group be free only from QP 10 and two groups in a row only at
+QP 15, whose error is that of a coarse group.
+
+Free coding is not good coding. The line still has to end ``f + 2 x (X - d)``
+bits below where it started, and at 8 bpp this is a large share of a narrow
+line's budget. The reference model gave these RGB PSNR figures at 8 bpp with
+the default tables on the large build (eight slices, 16 lines) before the
+minimum was raised:
+
+==========  ========  ========  ==========
+``W``       text      testsrc2  mandelbrot
+==========  ========  ========  ==========
+192         17.7      13.0      13.1
+240         21.7      26.2      15.1
+==========  ========  ========  ==========
+
+Every group was coarse at 192. At 240, 28 % of the text groups and 92 % of
+the mandelbrot groups were. The quality report of ``make -C dv quality``
+gives the figures from 288 up. From 10 bpp up the drain of a group exceeds
+``c`` by at least 12 bits, and the narrowest widths code freely. At the
+widths of the product (960 and 1280) the slack is thousands of bits at every
+rate.
 
 Decoder start rule
 ------------------

@@ -185,16 +185,16 @@ test                   checks
 =====================  =======================================================
 ``basic_rgb8``         8-bit RGB at 8 bpp on every slice
 ``first_line_group``   one-line slice rows, so every line is the first of its
-                       row; ``W = 200`` is not a multiple of 3 or 16
+                       row; ``W = 296`` is not a multiple of 3 or 16
 ``width_392``          a width that is not a multiple of 3 or 16, 10 bits
 ``width_max``          one slice of ``MAX_SLICE_WIDTH``
 ``noise_8bpp``         white noise at 8 bpp on the widest slices; on the
                        small build the model must reach fullness region 15
 ``noise_low_th``       the same with ``RC_TH[14]`` lowered to 6912, so that
                        region 15 is reached on both builds
-``rate_129_narrow``    129/16 bpp over a 240-line slice row at ``W = 200``,
+``rate_129_narrow``    129/16 bpp over a 240-line slice row at ``W = 296``,
                        product timing
-``zero_blanking``      every slice at ``W = 192`` for 48 lines with no
+``zero_blanking``      every slice at ``W = 288`` for 48 lines with no
                        blanking; the decoder output lines must start no
                        further apart than the source lines
 ``rate_fraction_3``    a fractional rate on every slice
@@ -252,8 +252,8 @@ test                           checks
                                configurations, encoder output held off for
                                2,000 cycles at a time, random decoder stalls
                                (cover: a frame start waited for its bank)
-``min_width``                  ``W = 192`` at 8 bpp, 8 and 12 bits
-``refused_width``              a good frame, then ``W = 184`` refused
+``min_width``                  ``W = 288`` at 8 bpp, 8 and 12 bits
+``refused_width``              a good frame, then ``W = 280`` refused
                                (``CFG_REFUSAL = 0x2``)
 ``bp_left_edge``               text strokes in the first columns of every
                                slice on every line, BP on (cover: BP in group
@@ -267,7 +267,7 @@ test                           checks
                                ``I = f + 82``, ``M = I + X + 64`` and
                                ``RC_TH`` scaled by ``M / 8192``, product
                                timing, link at the exact rate
-``refused_then_three``         ``W = 184`` refused in the first frame, then
+``refused_then_three``         ``W = 280`` refused in the first frame, then
                                three good frames
 ``update_hold``                a frame start between the two halves of an
                                update under ``UPDATE_HOLD``, then the updated
@@ -279,7 +279,7 @@ test                           checks
 =============================  ===============================================
 
 The reset tests follow the ``Resets`` section of ``interface.rst``. They run
-on the reset values of the shadowed registers (one slice of 192 pixels, eight
+on the reset values of the shadowed registers (one slice of 288 pixels, eight
 lines, 8 bpp, BP and ICH on), and every port that can accept a transfer
 (``pready``, ``s_axis_tready``) or offer one (``m_axis_tvalid``, ``irq``) must
 be low while ``rst_n`` is low and at the first three rising edges after it
@@ -325,7 +325,7 @@ never starts frame 1.
 
 The ``make test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), 129/16 bpp over a
-3840-line slice row of 200 pixels, 64 lines of the product geometry with no
+3840-line slice row of 296 pixels, 64 lines of the product geometry with no
 blanking, 64 lines with backpressure, sixteen larger random runs and every mode
 on wide frames. CI does not run it.
 
@@ -368,9 +368,9 @@ Corner cases
   ``noise_low_th`` lowers ``RC_TH[14]`` to reach it on the large build
   too.
 * A 1/16 bpp fraction over a long slice row. ``rate_129_narrow`` (240 lines)
-  and ``rate_129_3840`` (3840 lines) use one slice of 200 pixels, where
+  and ``rate_129_3840`` (3840 lines) use one slice of 296 pixels, where
   ``W x bpp_x16`` is not a multiple of 16, so half a bit carries from line to
-  line and the budgets alternate (at ``W = 192`` the product is a multiple of
+  line and the budgets alternate (at ``W = 288`` the product is a multiple of
   16 and nothing would carry). Every chunk length
   and ``tkeep`` is compared, and the testbench checks independently of the
   model that the budgets of a slice row add up to ``floor(SH x W x bpp_x16 /
@@ -379,7 +379,7 @@ Corner cases
 * A register write in the middle of a frame that must act only from the next
   frame.
 * Widths that are not multiples of 3 or 16, the largest width and the
-  smallest (192).
+  smallest (288).
 
 Cover points
 ~~~~~~~~~~~~

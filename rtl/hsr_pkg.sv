@@ -25,7 +25,7 @@ package hsr_pkg;
   localparam int unsigned ICH_INDEX_W = 5;
   localparam int unsigned BP_OFFSET_W = 4;
   localparam int unsigned BP_OFFSET_MAX = 9;
-  localparam int unsigned MIN_SLICE_WIDTH = 192;
+  localparam int unsigned MIN_SLICE_WIDTH = 288;
   localparam int unsigned STUFF_MAX = 54;  // largest drain of one group
   localparam int unsigned RAMP_GROUPS = 32;
   localparam int unsigned RC_REGIONS = 16;

@@ -69,7 +69,7 @@ package hsr_regs_pkg;
     32'h0000_003F  // FORMAT
   };
 
-  // 8-bit RGB at 8 bpp, one slice of 192 pixels, eight lines
+  // 8-bit RGB at 8 bpp, one slice of 288 pixels, eight lines
   localparam logic [NUM_SHADOW-1:0][31:0] SHADOW_RESET = {
     32'h000C_0008,  // PQ_THR[3]: 12, 8
     32'h0006_0004,
@@ -94,7 +94,7 @@ package hsr_regs_pkg;
     32'h1800_2000,  // I 6144, M 8192
     32'h0000_0080,  // BPP_X16 128
     32'h0008_0008,  // FRAME_HEIGHT 8, SLICE_HEIGHT 8
-    32'h00C0_0001,  // SLICE_WIDTH 192, SLICES 1
+    32'h0120_0001,  // SLICE_WIDTH 288, SLICES 1
     32'h0000_0030  // ICH_EN, BP_EN
   };
 
@@ -170,9 +170,9 @@ package hsr_regs_pkg;
   function automatic hsr_cfg_t cfg_reset_value();
     hsr_cfg_t cfg;
     cfg = shadow_to_cfg(SHADOW_RESET);
-    cfg.groups = GROUP_IDX_W'(64);
+    cfg.groups = GROUP_IDX_W'(96);
     cfg.last_group_pixels = 2'd3;
-    cfg.width_bpp = (WIDTH_W + BPP_W)'(192 * 128);
+    cfg.width_bpp = (WIDTH_W + BPP_W)'(288 * 128);
     for (int k = 0; k < NUM_COMP; k++) begin
       cfg.comp_bits[k] = comp_bits(DEPTH_8, 1'b0, k);
     end

@@ -18,7 +18,6 @@ constexpr int kWordBits = 48;
 constexpr int kHistorySize = 32;
 constexpr int kIndexBits = 5;
 constexpr int kBpOffsetMax = 9;
-constexpr int kMinSliceWidth = 192;
 constexpr int kMaxModelSize = 32767;
 constexpr int kSsmDelay = 120;
 

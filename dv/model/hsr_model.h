@@ -12,6 +12,8 @@ struct Build {
 constexpr Build kLargeBuild{8, 8, 960};
 constexpr Build kSmallBuild{2, 2, 1280};
 
+constexpr int kMinSliceWidth = 288;  // MIN_SLICE_WIDTH
+
 // CFG_REFUSAL bits
 enum : uint32_t {
   kRefuseSlices = 1u << 0,
@@ -26,7 +28,7 @@ enum : uint32_t {
 struct Config {
   int bit_depth = 8;  // 8, 10 or 12; any other value is the BIT_DEPTH code 3
   bool ycbcr = false, pq_en = false, bp_en = true, ich_en = true;
-  int slices = 1, slice_width = 192, slice_height = 8, frame_height = 8, bpp_x16 = 128;
+  int slices = 1, slice_width = 288, slice_height = 8, frame_height = 8, bpp_x16 = 128;
   int model_size = 8192, init_offset = 6144, qp_base = 5, flat_delta = 5, act_delta = 1,
       act_th = 16, ich_shift = 1, flat_th = 2, ramp_step = 32, start_extra = 0;
   int rc_th[15] = {512,  1536, 2560, 3584, 4288, 4736, 4992, 5120,

@@ -262,9 +262,9 @@ void test_tables() {
   bad = cfg;
   bad.slice_width = 1280;
   ok = ok && refused(bad, hsr::kLargeBuild, hsr::kRefuseWidth) && refused(bad, hsr::kSmallBuild, 0);
-  bad.slice_width = 190;
+  bad.slice_width = 286;
   ok = ok && refused(bad, hsr::kSmallBuild, hsr::kRefuseWidth);
-  bad.slice_width = 194;
+  bad.slice_width = 290;
   ok = ok && refused(bad, hsr::kLargeBuild, hsr::kRefuseWidthAlign) && refused(bad, hsr::kSmallBuild, 0);
   bad = cfg;
   bad.bpp_x16 = 127;
@@ -296,7 +296,7 @@ void test_tables() {
   try {
     bad = cfg;
     bad.model_size = 100;
-    hsr::encode(bad, make_image(kFlat, 192, 8, 8, 1));
+    hsr::encode(bad, make_image(kFlat, 288, 8, 8, 1));
   } catch (const std::invalid_argument&) {
     thrown = true;
   }
@@ -331,7 +331,7 @@ void test_tables() {
 // CODEC MATRIX
 void test_matrix() {
   const int rates[] = {128, 129, 135, 160, 200, 288};
-  const int widths[] = {192, 194, 196};
+  const int widths[] = {288, 290, 292};
   int serial = 0;
   for (int depth : {8, 10, 12}) {
     for (bool ycbcr : {false, true}) {
@@ -373,7 +373,7 @@ void test_wide_and_tight(long& coarse_groups, long& stuffing, long (&modes)[4]) 
           for (int m = 0; m < 4; ++m) modes[m] += out.encoded.mode_count[m];
           stuffing += out.encoded.stuff_bits;
 
-          hsr::Config tight = geometry(cfg, 194 + 6 * (serial % 3), 1, 8, 8);
+          hsr::Config tight = geometry(cfg, 290 + 6 * (serial % 3), 1, 8, 8);
           tight.init_offset = hsr::flush_bound(tight) + 18;
           tight.model_size = tight.init_offset + hsr::worst_group(tight);
           tight.bpp_x16 = rate == 288 ? 129 : rate;
@@ -397,7 +397,7 @@ void test_random_registers() {
     hsr::Config cfg = hsr::Config::defaults(depth, pick(0, 1) == 1, pick(128, 288));
     const int slices = pick(1, 3);
     const int slice_height = pick(1, 4);
-    cfg = geometry(cfg, 2 * pick(96, 330), slices, slice_height, slice_height * pick(1, 3));
+    cfg = geometry(cfg, 2 * pick(144, 330), slices, slice_height, slice_height * pick(1, 3));
     cfg.bp_en = pick(0, 1);
     cfg.ich_en = pick(0, 3) != 0;
     cfg.pq_en = pick(0, 1);

@@ -45,7 +45,7 @@ class SuiteBuilder {
 
   hsr::Config random_config(std::mt19937& random, int max_height) const {
     const int beat = build_.pixels_per_beat;
-    const int low = (192 + beat - 1) / beat, high = build_.max_slice_width / beat;
+    const int low = (hsr::kMinSliceWidth + beat - 1) / beat, high = build_.max_slice_width / beat;
     const int depths[3] = {8, 10, 12};
     for (;;) {
       const int slices = 1 + int(random() % build_.num_slices);
@@ -80,12 +80,12 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   const int all = build.num_slices;
 
   suite.add("basic_rgb8", "8-bit RGB at 8 bpp, every slice, narrow slices",
-            make_config(8, false, 128, all, suite.width(256), 4, 4), "text");
+            make_config(8, false, 128, all, suite.width(288), 4, 4), "text");
 
   suite.add("first_line_group",
-            "one-line slice rows, so every line is a first line; W = 200 is not a multiple of 3 "
+            "one-line slice rows, so every line is a first line; W = 296 is not a multiple of 3 "
             "or 16",
-            make_config(8, false, 160, all, suite.width(200), 1, 4), "ui", 2);
+            make_config(8, false, 160, all, suite.width(296), 1, 4), "ui", 2);
 
   suite.add("width_392", "two slices of 392 pixels, 10-bit RGB",
             make_config(10, false, 192, suite.slices(2), suite.width(392), 2, 4), "gradient", 3);
@@ -105,25 +105,25 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
       .cover_full_region = true;
 
   suite.add("rate_129_narrow",
-            "129/16 bpp over 240 lines of one 200-pixel slice row, where W x bpp_x16 leaves a "
+            "129/16 bpp over 240 lines of one 296-pixel slice row, where W x bpp_x16 leaves a "
             "fraction that carries from line to line",
-            make_config(8, false, 129, 1, 200, 240, 240), "text", 6)
+            make_config(8, false, 129, 1, 296, 240, 240), "text", 6)
       .timing = LineTiming::kProduct;
 
   TestCase& zero_blanking =
       suite.add("zero_blanking",
-                "every slice at 192 pixels for 48 lines with no blanking. Known failure: the "
-                "decoder starts a line every 198 cycles against 192 at the source",
-                make_config(8, false, 160, all, 192, 48, 48), "ui", 28);
+                "every slice at 288 pixels for 48 lines with no blanking. Known failure: the "
+                "decoder starts a line every 291 cycles against 288 at the source",
+                make_config(8, false, 160, all, 288, 48, 48), "ui", 28);
   zero_blanking.check_sustained = true;
   zero_blanking.known_failure = true;
 
   suite.add("rate_fraction_3",
             "a rate whose W x bpp_x16 is not a multiple of 16 on several slices",
-            make_config(8, false, 131, all, suite.width(264), 5, 5), "ui", 7);
+            make_config(8, false, 131, all, suite.width(296), 5, 5), "ui", 7);
 
   TestCase& stall = suite.add("backpressure", "random stalls on both outputs, link bypassed",
-                              make_config(8, false, 200, all, suite.width(264), 4, 4), "text", 8);
+                              make_config(8, false, 200, all, suite.width(296), 4, 4), "text", 8);
   stall.backpressure = true;
 
   TestCase& stall_12 = suite.add("backpressure_12b", "random stalls with 12-bit YCbCr",
@@ -133,43 +133,43 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
 
   TestCase& write = suite.add("mid_frame_write",
                               "registers written in the middle of frame 0 act from frame 1",
-                              make_config(8, false, 128, all, 192, 2, 4), "text", 10);
-  hsr::Config second = make_config(10, false, 200, std::max(1, all - 1), suite.width(256), 3, 6);
+                              make_config(8, false, 128, all, 288, 2, 4), "text", 10);
+  hsr::Config second = make_config(10, false, 200, std::max(1, all - 1), suite.width(320), 3, 6);
   second.qp_base += 1;
   second.flat_th = 3;
   write.configs.push_back(second);
   write.images.push_back({"ui", 11});
 
   TestCase& frames = suite.add("three_frames", "three frames back to back with one configuration",
-                               make_config(8, false, 150, all, 192, 2, 2), "text", 12);
+                               make_config(8, false, 150, all, 288, 2, 2), "text", 12);
   frames.configs.assign(3, frames.configs[0]);
   frames.images = {{"text", 12}, {"ui", 13}, {"gradient", 14}};
 
   TestCase& junk = suite.add("upper_bits", "random bits above the sample depth are ignored",
-                             make_config(10, false, 176, suite.slices(2), 192, 2, 2), "ui", 15);
+                             make_config(10, false, 176, suite.slices(2), 288, 2, 2), "ui", 15);
   junk.upper_junk = true;
 
   // formats
   suite.add("rgb10_160", "10-bit RGB at 10 bpp",
-            make_config(10, false, 160, suite.slices(3), suite.width(256), 2, 2), "text", 16);
+            make_config(10, false, 160, suite.slices(3), suite.width(320), 2, 2), "text", 16);
   suite.add("rgb12_240", "12-bit RGB at 15 bpp",
             make_config(12, false, 240, suite.slices(2), suite.width(320), 2, 2), "gradient", 17);
   suite.add("ycbcr8_150", "8-bit YCbCr at a fractional rate",
-            make_config(8, true, 150, suite.slices(4), 192, 2, 2), "ui", 18);
+            make_config(8, true, 150, suite.slices(4), 288, 2, 2), "ui", 18);
   suite.add("ycbcr10_200", "10-bit YCbCr at 12.5 bpp",
-            make_config(10, true, 200, suite.slices(2), suite.width(232), 1, 3), "text", 19);
+            make_config(10, true, 200, suite.slices(2), suite.width(304), 1, 3), "text", 19);
   suite.add("ycbcr12_288", "12-bit YCbCr at the top rate",
-            make_config(12, true, 288, suite.slices(2), 192, 2, 2), "noise", 20);
+            make_config(12, true, 288, suite.slices(2), 288, 2, 2), "noise", 20);
 
   // content
-  hsr::Config pq10 = make_config(10, false, 160, suite.slices(2), suite.width(256), 2, 4);
+  hsr::Config pq10 = make_config(10, false, 160, suite.slices(2), suite.width(320), 2, 4);
   pq10.pq_en = true;
   suite.add("pq_text_10b", "PQ HDR text with the PQ flatness table", pq10, "pq_text", 21);
-  hsr::Config pq12 = make_config(12, false, 192, suite.slices(2), suite.width(256), 2, 4);
+  hsr::Config pq12 = make_config(12, false, 192, suite.slices(2), suite.width(320), 2, 4);
   pq12.pq_en = true;
   suite.add("pq_text_12b", "PQ HDR text at 12 bits", pq12, "pq_text", 22);
   suite.add("ich_thrash_dpcm", "40 alternating colours with the history off",
-            make_config(8, false, 192, suite.slices(2), 192, 2, 4), "ich_thrash", 23);
+            make_config(8, false, 192, suite.slices(2), 288, 2, 4), "ich_thrash", 23);
 
   // rendered
   suite.add("testsrc2_8b", "ffmpeg testsrc2 at 8 bits",
@@ -206,7 +206,7 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
     config.ich_en = ich;
     return config;
   };
-  const hsr::Config base = make_config(8, false, 160, suite.slices(2), suite.width(256), 2, 4);
+  const hsr::Config base = make_config(8, false, 160, suite.slices(2), suite.width(320), 2, 4);
   suite.add("bp_text", "block prediction on text", enable(base, true, false), "text", 40);
   suite.add("ich_ui", "colour history on UI panels", enable(base, false, true), "ui", 41);
   suite.add("ich_thrash", "33+ alternating colours with the history on", enable(base, true, true),
@@ -229,8 +229,8 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
 
   // R1
   TestCase& flat = suite.add("flat_18bpp", "flat grey at 18 bpp, 8 and 12 bits, stuffing in every group",
-                             make_config(8, false, 288, all, suite.width(256), 2, 2), "flat", 60);
-  flat.configs.push_back(make_config(12, false, 288, all, suite.width(256), 2, 2));
+                             make_config(8, false, 288, all, suite.width(320), 2, 2), "flat", 60);
+  flat.configs.push_back(make_config(12, false, 288, all, suite.width(320), 2, 2));
   flat.images.push_back({"flat", 61});
   // The fullness starts at its lowest legal value, so stuffing begins at group 0.
   for (hsr::Config& config : flat.configs) config.init_offset = hsr::flush_bound(config) + 18;
@@ -259,10 +259,10 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
   // frame f + 2 while frame f still waits to leave.
   TestCase& short_frames = suite.add("short_frames_backpressure",
                                      "two-line frames, long encoder stalls, new configuration every frame",
-                                     make_config(8, false, 128, all, 192, 2, 2), "text", 64);
-  const hsr::Config rotation[3] = {make_config(8, false, 128, all, 192, 2, 2),
-                                   make_config(10, false, 200, std::max(1, all - 1), suite.width(256), 1, 2),
-                                   make_config(8, true, 160, all, suite.width(224), 2, 2)};
+                                     make_config(8, false, 128, all, 288, 2, 2), "text", 64);
+  const hsr::Config rotation[3] = {make_config(8, false, 128, all, 288, 2, 2),
+                                   make_config(10, false, 200, std::max(1, all - 1), suite.width(320), 1, 2),
+                                   make_config(8, true, 160, all, suite.width(296), 2, 2)};
   short_frames.configs.clear();
   short_frames.images.clear();
   for (int f = 0; f < 7; ++f) {
@@ -275,19 +275,19 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
   short_frames.cover_bank_hold = true;
 
   // R9
-  TestCase& narrow = suite.add("min_width", "W = 192 coded and decoded at 8 bpp, 8 and 12 bits",
-                               make_config(8, false, 128, all, 192, 4, 4), "text", 65);
-  narrow.configs.push_back(make_config(12, false, 128, all, 192, 2, 4));
+  TestCase& narrow = suite.add("min_width", "W = 288 coded and decoded at 8 bpp, 8 and 12 bits",
+                               make_config(8, false, 128, all, 288, 4, 4), "text", 65);
+  narrow.configs.push_back(make_config(12, false, 128, all, 288, 2, 4));
   narrow.images.push_back({"ui", 66});
 
-  TestCase& refused = suite.add("refused_width", "W = 184 refused at frame start after a good frame",
-                                make_config(8, false, 128, all, 192, 2, 2), "text", 67);
-  refused.configs.push_back(make_config(8, false, 128, all, 184, 2, 2));
+  TestCase& refused = suite.add("refused_width", "W = 280 refused at frame start after a good frame",
+                                make_config(8, false, 128, all, 288, 2, 2), "text", 67);
+  refused.configs.push_back(make_config(8, false, 128, all, 280, 2, 2));
   refused.images.push_back({"ui", 68});
   refused.expect_refusal = true;
 
   // R10
-  hsr::Config edge = make_config(8, false, 160, suite.slices(2), suite.width(256), 2, 4);
+  hsr::Config edge = make_config(8, false, 160, suite.slices(2), suite.width(320), 2, 4);
   edge.bp_en = true;
   TestCase& left = suite.add("bp_left_edge", "text touching the slice's left edge with BP on", edge, "edge_text", 69);
   left.cover_left_edge_bp = true;
@@ -319,16 +319,16 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
 
   // R15
   TestCase& after = suite.add("refused_then_three", "a refused frame, then three good frames",
-                              make_config(8, false, 128, all, 184, 2, 2), "text", 72);
-  after.configs.assign(3, make_config(8, false, 160, all, suite.width(256), 2, 2));
-  after.configs.insert(after.configs.begin(), make_config(8, false, 128, all, 184, 2, 2));
+                              make_config(8, false, 128, all, 280, 2, 2), "text", 72);
+  after.configs.assign(3, make_config(8, false, 160, all, suite.width(320), 2, 2));
+  after.configs.insert(after.configs.begin(), make_config(8, false, 128, all, 280, 2, 2));
   after.images = {{"text", 72}, {"ui", 73}, {"gradient", 74}, {"text", 75}};
   after.expect_refusal = true;
 
   // R16
   // Frame 1 starts with half of frame 2's writes done and must run with frame 0's settings.
-  const hsr::Config before = make_config(8, false, 160, all, 192, 2, 2);
-  hsr::Config update = make_config(10, false, 200, std::max(1, all - 1), suite.width(256), 2, 2);
+  const hsr::Config before = make_config(8, false, 160, all, 288, 2, 2);
+  hsr::Config update = make_config(10, false, 200, std::max(1, all - 1), suite.width(320), 2, 2);
   update.qp_base += 1;
   update.rc_th[14] = 7000;
   update.rc_ofs[15] = 7;
@@ -341,7 +341,7 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
   // RESETS
   // The first test runs on the reset values, so the frame-start beats offered
   // before the registers are written need no configuration of their own.
-  hsr::Config reset_values = make_config(8, false, 128, 1, 192, 8, 8);
+  hsr::Config reset_values = make_config(8, false, 128, 1, 288, 8, 8);
   reset_values.bp_en = true;
   reset_values.ich_en = true;
   suite.add("reset_first_cycle",
@@ -390,8 +390,8 @@ void add_long_suite(SuiteBuilder& suite, const hsr::Build& build) {
   full.timing = LineTiming::kProduct;
 
   suite.add("rate_129_3840",
-            "129/16 bpp over a 3840-line slice row of 200 pixels, the fraction carried throughout",
-            make_config(8, false, 129, 1, 200, 3840, 3840), "text", 201)
+            "129/16 bpp over a 3840-line slice row of 296 pixels, the fraction carried throughout",
+            make_config(8, false, 129, 1, 296, 3840, 3840), "text", 201)
       .timing = LineTiming::kProduct;
 
   suite.add("zero_blanking_product", "product geometry for 64 lines with no blanking",

@@ -27,7 +27,7 @@ enum Mode { kDpcm = 0, kBp = 1, kIch = 2, kCoarse = 3 };
 struct Config {
   int bd = 8;
   bool ycbcr = false;
-  int slices = 1, width = 192, slice_height = 2, frame_height = 4, bpp_x16 = 128;
+  int slices = 1, width = 288, slice_height = 2, frame_height = 4, bpp_x16 = 128;
   int model_size = 8192, init_offset = 6144, qp_base = 5, flat_delta = 4, act_delta = 1,
       act_th = 48, ramp_step = 16, start_extra = 0;
   int rc_th[15] = {1024, 2048, 3072, 4096, 4608, 5120, 5376, 5632,
@@ -666,7 +666,7 @@ Config random_config(std::mt19937& rng) {
   c.bd = depths[rng() % 3];
   c.ycbcr = rng() & 1;
   c.slices = 1 + static_cast<int>(rng() % kEngines);
-  c.width = 192 + 8 * static_cast<int>(rng() % 17);
+  c.width = 288 + 8 * static_cast<int>(rng() % 17);
   c.bpp_x16 = 128 + static_cast<int>(rng() % 161);
   c.slice_height = 1 + static_cast<int>(rng() % 3);
   c.frame_height = c.slice_height * (1 + static_cast<int>(rng() % 2));
@@ -709,7 +709,7 @@ int main(int argc, char** argv) {
     int valid_pct = 60 + static_cast<int>(rng() % 41);
     int ready_pct = 50 + static_cast<int>(rng() % 51);
     if (index == 0) {
-      cfg.derive();  // register defaults: RGB 8 at 8 bpp, 192 pixels
+      cfg.derive();  // register defaults: RGB 8 at 8 bpp, 288 pixels
       valid_pct = ready_pct = 100;
     } else {
       cfg = random_config(rng);

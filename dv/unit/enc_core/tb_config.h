@@ -9,7 +9,7 @@ struct Config {
     int bp_en = 0;
     int ich_en = 0;
     int ich_shift = 1;
-    int width = 192;
+    int width = 288;
     int slice_height = 2;
     int frame_height = 4;
     int bpp_x16 = 128;

@@ -491,9 +491,9 @@ int main(int argc, char** argv) {
 
     // Bank 0 and bank 1 hold different formats and alternate by frame.
     std::vector<std::pair<Config, Config>> cases = {
-        {make_config(8, 0, 192, 128, 0), make_config(10, 1, 194, 160, 0)},
-        {make_config(12, 0, 196, 136, 1), make_config(8, 1, 200, 288, 0)},
-        {make_config(10, 0, 198, 200, 0), make_config(12, 1, 192, 128, 0)},
+        {make_config(8, 0, 288, 128, 0), make_config(10, 1, 290, 160, 0)},
+        {make_config(12, 0, 292, 136, 1), make_config(8, 1, 296, 288, 0)},
+        {make_config(10, 0, 294, 200, 0), make_config(12, 1, 288, 128, 0)},
     };
     cases[0].first.slice_height = 1;
     cases[1].second.slice_height = 4;
@@ -501,7 +501,7 @@ int main(int argc, char** argv) {
     cases[2].first.slice_height = 3;
     // A small model with a low initial offset at a high rate drives the fullness to zero, so
     // stuffing and the low regions are reached.
-    cases.push_back({make_config(8, 1, 192, 288, 0), make_config(10, 0, 196, 240, 1)});
+    cases.push_back({make_config(8, 1, 288, 288, 0), make_config(10, 0, 292, 240, 1)});
     for (Config* c : {&cases[3].first, &cases[3].second}) {
         c->init_offset = c->flush + 18 + 40;
         c->model_size = c->init_offset + c->worst + 600;

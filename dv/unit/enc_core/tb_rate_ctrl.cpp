@@ -98,7 +98,7 @@ int main(int argc, char** argv) {
     top.rst_n = 1;
 
     // Bank 0 at 8 bpp near the minimum width, bank 1 with a small model that stuffs.
-    Config banks[2] = {make_config(8, 0, 192, 128, 0), make_config(12, 1, 200, 288, 0)};
+    Config banks[2] = {make_config(8, 0, 288, 128, 0), make_config(12, 1, 296, 288, 0)};
     banks[1].init_offset = banks[1].flush + 18 + 30;
     banks[1].model_size = banks[1].init_offset + banks[1].worst + 500;
     for (int k = 0; k < 15; k++) banks[1].rc_th[k] = 35 * (k + 1);
