@@ -446,7 +446,9 @@ command                                   does
 ``make -C dv test-long``                  the long suite
 ``make -C dv quality``                    PSNR of every image at four rates on
                                           product-wide frames of 16 lines,
-                                          every mode enabled
+                                          every mode enabled, and of text,
+                                          testsrc2 and mandelbrot at 8 bpp
+                                          for slice widths from 288 to 960
 ``make -C dv coverage``                   the ``test`` suite with coverage
 ``make -C dv selftest``                   the testbench against its
                                           stand-ins, clean and with planted

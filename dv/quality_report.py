@@ -5,7 +5,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-LINE = re.compile(r"^quality psnr_(?P<image>\w+?)_(?P<depth>\d+)b_(?P<rate>\d+) frame (?P<frame>\d+) "
+LINE = re.compile(r"^quality psnr_(?P<image>\w+?)_(?P<depth>\d+)b_(?P<rate>\d+)(?:_w(?P<width>\d+))? "
+                  r"frame (?P<frame>\d+) "
                   r"psnr_rgb own (?P<own>[\d.]+|inf) ffmpeg (?P<ffmpeg>[\d.]+|inf)")
 TARGETS = {(8, 128), (10, 160)}
 MEDIAN_MIN = 40.0
@@ -15,6 +16,7 @@ IMAGE_MIN = 30.0
 def main():
     results = Path(sys.argv[1])
     table = defaultdict(list)
+    widths = defaultdict(dict)
     seen = 0
     for log in sorted(results.glob("*/*/log")):
         build = log.parent.parent.name
@@ -26,6 +28,9 @@ def main():
                 sys.exit(f"quality report: cannot parse: {text}")
             seen += 1
             psnr = float(match["ffmpeg"])
+            if match["width"]:
+                widths[(build, match["image"])][int(match["width"])] = psnr
+                continue
             table[(build, int(match["depth"]), int(match["rate"]))].append((psnr, match["image"]))
     if not seen:
         sys.exit("quality report: no quality lines found")
@@ -47,6 +52,14 @@ def main():
         print(f"  {build} {image} {depth}-bit at bpp_x16 {rate}: {psnr:.2f} dB")
     if not misses:
         print("  none")
+
+    if widths:
+        columns = sorted({width for row in widths.values() for width in row})
+        print("PSNR dB at 8 bpp, 8-bit RGB, against slice width:")
+        print("build  image       " + "".join(f"{width:>8}" for width in columns))
+        for (build, image), row in sorted(widths.items()):
+            cells = "".join(f"{row[width]:>8.2f}" if width in row else f"{'-':>8}" for width in columns)
+            print(f"{build:<6} {image:<11} {cells}")
 
 
 if __name__ == "__main__":

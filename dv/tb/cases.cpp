@@ -442,6 +442,19 @@ void add_quality_suite(SuiteBuilder& suite, const hsr::Build& build) {
       test.timing = LineTiming::kProduct;
       test.quality = true;
     }
+
+  // slice width at 8 bpp
+  for (const std::string kind : {"text", "testsrc2", "mandelbrot"})
+    for (const int width : {288, 320, 480, 960}) {
+      if (width > build.max_slice_width) continue;
+      hsr::Config config = make_config(8, false, 128, build.num_slices, width, 16, 16);
+      config.bp_en = true;
+      config.ich_en = true;
+      TestCase& test = suite.add("psnr_" + kind + "_8b_128_w" + std::to_string(width),
+                                 "RGB PSNR against slice width", config, kind, 500);
+      test.timing = LineTiming::kProduct;
+      test.quality = true;
+    }
 }
 
 }  // namespace
