@@ -11,6 +11,11 @@ LINE = re.compile(r"^quality psnr_(?P<image>\w+?)_(?P<depth>\d+)b_(?P<rate>\d+)(
 TARGETS = {(8, 128), (10, 160)}
 MEDIAN_MIN = 40.0
 IMAGE_MIN = 30.0
+# Misses that the rate tables cannot remove. They still count against the target.
+REASONS = {
+    "noise": "independent samples, more information than the rate carries",
+    "ich_thrash": "forty colours at one-pixel pitch, more information than the rate carries",
+}
 
 
 def main():
@@ -49,7 +54,8 @@ def main():
         misses += [(build, depth, rate, image, psnr) for psnr, image in values if psnr < IMAGE_MIN]
     print(f"images below {IMAGE_MIN:.0f} dB:")
     for build, depth, rate, image, psnr in misses:
-        print(f"  {build} {image} {depth}-bit at bpp_x16 {rate}: {psnr:.2f} dB")
+        reason = f" ({REASONS[image]})" if image in REASONS else ""
+        print(f"  {build} {image} {depth}-bit at bpp_x16 {rate}: {psnr:.2f} dB{reason}")
     if not misses:
         print("  none")
 
