@@ -491,7 +491,7 @@ StreamPlan plan_stream_test(const TestCase& test, const hsr::Build& build) {
 void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& build) {
   const int all = build.num_slices;
   const int beat = build.pixels_per_beat;
-  const int width = 264 / beat * beat;
+  const int width = (hsr::kMinSliceWidth + 72) / beat * beat;
   auto add = [&](const std::string& name, const std::string& stream, const std::string& purpose,
                  const hsr::Config& config, const std::string& image, uint32_t seed) -> TestCase& {
     TestCase test;
@@ -508,7 +508,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
 
   // slice errors
   const hsr::Config modes = make_config(8, 160, all, width, 2, 4, true);
-  const hsr::Config coarse = make_config(8, 128, all, 192, 2, 4, false);
+  const hsr::Config coarse = make_config(8, 128, all, hsr::kMinSliceWidth, 2, 4, false);
   add("err_field_header", "field_header", "bit flip in a group header: slice error, fill, next row exact", modes,
       "text", 600);
   add("err_field_prefix", "field_prefix", "bit flip in a size prefix: slice error, fill, next row exact", modes, "ui",
@@ -576,7 +576,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
         .backpressure = true;
 
   // refused frames
-  const hsr::Config good = make_config(8, 128, all, 192, 2, 2, false);
+  const hsr::Config good = make_config(8, 128, all, hsr::kMinSliceWidth, 2, 2, false);
   struct Refusal {
     const char* name;
     std::vector<hsr::Config> configs;
@@ -589,7 +589,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   std::vector<Refusal> refusals = {
       {"slices", {with([](hsr::Config& c) { c.slices = 0; }),
                   with([&](hsr::Config& c) { c.slices = std::min(15, build.num_slices + 1); })}},
-      {"width", {with([](hsr::Config& c) { c.slice_width = 184; }),
+      {"width", {with([](hsr::Config& c) { c.slice_width = hsr::kMinSliceWidth - 8; }),
                  with([&](hsr::Config& c) { c.slice_width = build.max_slice_width + beat; })}},
       {"rate", {with([](hsr::Config& c) { c.bpp_x16 = 127; }), with([](hsr::Config& c) { c.bpp_x16 = 289; }),
                 with([](hsr::Config& c) { c.bpp_x16 = 100; })}},  // the line no longer fits, still only bit 3
@@ -609,7 +609,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
          c.model_size = 40000;
        })}},
   };
-  if (beat > 1) refusals.push_back({"width_align", {with([&](hsr::Config& c) { c.slice_width = 192 + beat / 2 * 2 + 1; })}});
+  if (beat > 1) refusals.push_back({"width_align", {with([&](hsr::Config& c) { c.slice_width = hsr::kMinSliceWidth + beat / 2 * 2 + 1; })}});
   seed = 660;
   for (const Refusal& refusal : refusals) {
     TestCase& test = add(std::string("err_refused_") + refusal.name, "frame_sequence",
@@ -624,7 +624,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   }
 
   // A frame whose registers were written in the cycles right after the previous frame start.
-  hsr::Config other = make_config(10, 200, std::max(1, all - 1), 232 / beat * beat, 1, 3, true);
+  hsr::Config other = make_config(10, 200, std::max(1, all - 1), (hsr::kMinSliceWidth + 16) / beat * beat, 1, 3, true);
   other.qp_base += 1;
   other.flat_th = 5;
   TestCase& after_start = add("err_write_after_start", "frame_sequence",
@@ -638,7 +638,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   TestCase& hold_edges = add("err_update_hold_edges", "update_hold_edges",
                              "UPDATE_HOLD at the first frame after reset runs the reset values, and after a refused "
                              "frame runs the last accepted frame's settings",
-                             make_config(10, 200, std::max(1, all - 1), 232 / beat * beat, 2, 4, true), "ui", 675);
+                             make_config(10, 200, std::max(1, all - 1), (hsr::kMinSliceWidth + 16) / beat * beat, 2, 4, true), "ui", 675);
   hold_edges.configs.push_back(with([](hsr::Config& c) { c.bpp_x16 = 100; }));
   for (int i = 0; i < 3; ++i) hold_edges.images.push_back(hold_edges.images[0]);
 
