@@ -53,7 +53,7 @@ unit                       job
 =========================  ===================================================
 ``hsr_enc_splitter``       routes each beat to its slice by position, marks
                            frame and line starts with the bank parity, checks
-                           line length and frame start
+                           line length and frame start and repairs the stream
 input FIFO                 one slice line per engine, a beat in, a pixel out
 ``hsr_color_fwd``          YCoCg-R, or pass-through for YCbCr
 lookahead and decision     group assembly, flatness of the next group, BP
@@ -94,6 +94,26 @@ a running maximum as pixels leave the loop, the region thresholds are
 compared against the group's bit count offset by the fullness already known,
 and the QP of each of the 16 regions is formed in advance, so the last step
 is a select.
+
+Input repair
+~~~~~~~~~~~~
+
+The splitter keeps its own count of beats, slices and lines, so every slice
+FIFO receives whole slice lines whatever the input does (``interface.rst``,
+Stream errors). A line that ends early is completed by fill beats, copies of
+the last pixel sent, which the splitter pushes one per cycle while
+``s_axis_tready`` is low. Beats that the count does not place are discarded.
+
+An early frame start can end a frame after any line, but the chunk packer
+counts lines against ``FRAME_HEIGHT``. The splitter therefore reports a cut
+frame to the packer with one pulse, ``frame_cut``, carrying the bank and the
+number of lines sent. The pulse comes after the frame's last line has left the
+splitter and usually after the packer has sent that line's chunks, so the
+packer compares the report with the lines it has started and closes the frame
+once its last beat has left. Closing sets ``FRAME_DONE`` and releases the bank
+without a further beat, and no chunk starts while a close is pending. The next
+frame's first chunk is at least a frame-start handshake and an engine latency
+behind the pulse, so the wait costs nothing.
 
 Decoder
 -------

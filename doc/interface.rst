@@ -364,14 +364,19 @@ long line              no ``tlast`` on the line's last beat sets
                        The beats that follow are accepted and discarded up to
                        and including the next beat with ``tlast``, or up to a
                        beat with ``tuser``, which is taken as a frame start.
+                       These beats set no other bit, also when the long line
+                       was the frame's last line.
 early frame start      ``tuser`` before the frame's last line is complete sets
                        ``EARLY_SOF``. The beat is held with ``s_axis_tready``
                        low. A line in progress is completed as for a short
-                       line, without setting ``SHORT_LINE``. The frame ends
-                       after that line, its last chunk is sent and
-                       ``FRAME_DONE`` is set. The held beat then starts the
-                       new frame. The chunk stream holds only the lines coded
-                       so far, so the decoder sees a short frame.
+                       line, with copies of the last pixel sent and without
+                       setting ``SHORT_LINE``. The frame ends after that line.
+                       The held beat then starts the new frame as any frame
+                       start does, without waiting for the old frame to leave
+                       the encoder. ``FRAME_DONE`` is set for the old frame
+                       once the last chunk of its last line has been sent, as
+                       for a complete frame. The chunk stream holds only the
+                       lines coded so far, so the decoder sees a short frame.
 extra lines            beats after the frame's last line and before the next
                        frame start, and beats after reset before the first
                        frame start, are accepted and discarded and set

@@ -7,7 +7,7 @@ module hsr_chunk_packer
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
-    input  hsr_cfg_t                                     cfg_bank     [2],
+    input  hsr_cfg_t                                     cfg_bank       [2],
     // rate buffers
     input  logic     [  NUM_SLICES-1:0]                  chunk_valid,
     input  logic     [  NUM_SLICES-1:0][LINE_BITS_W-1:0] chunk_bits,
@@ -17,6 +17,10 @@ module hsr_chunk_packer
     input  logic     [  NUM_SLICES-1:0]                  beat_gnt,
     input  logic     [  NUM_SLICES-1:0]                  beat_valid,
     input  logic     [  NUM_SLICES-1:0][CHUNK_BUS_W-1:0] beat_data,
+    // frame cut short by an early frame start
+    input  logic                                         frame_cut,
+    input  logic                                         frame_cut_bank,
+    input  logic     [    HEIGHT_W-1:0]                  frame_cut_lines,
     // chunk stream
     output logic                                         m_axis_tvalid,
     input  logic                                         m_axis_tready,
@@ -43,23 +47,38 @@ module hsr_chunk_packer
     logic [CHUNK_BUS_W-1:0]  data;
   } out_beat_t;
 
+  // FRAME CUT
+  // A cut frame ends after the line count that the splitter reports. The report comes
+  // after the frame's last line has left the splitter, often after its last chunk has
+  // been sent, so the frame is closed once the count is reached and its beats have left.
+  // No chunk starts in the meantime.
+  logic [            1:0]               cut_valid;
+  logic [            1:0][HEIGHT_W-1:0] cut_lines;
+  logic                                 open;  // a frame has chunks out and no end yet
+  logic                                 open_bank;
+  logic [   HEIGHT_W-1:0]               ended_lines;  // lines whose last chunk has started
+  logic                                 cut_reached;
+  logic                                 close;
+  logic                                 close_pending;
+
   // CHUNK START
   // The line count restarts at the first chunk of slice 0 in a frame, and the
-  // frame ends with the chunk of the last slice on the last line.
-  logic [    SLICE_W-1:0] slice;
-  logic [   HEIGHT_W-1:0] line;
-  logic                   busy;
-  logic                   start;
-  logic                   start_bank;
-  logic                   start_first;
-  logic [   HEIGHT_W-1:0] start_line;
-  logic [LINE_BITS_W-1:0] start_bits;
-  logic                   start_last_slice;
-  logic                   start_frame_end;
-  logic [    BEATS_W-1:0] start_beats;
-  logic [       LANE_W:0] start_last_bytes;
+  // frame ends with the chunk of the last slice on its last line.
+  logic [    SLICE_W-1:0]               slice;
+  logic [   HEIGHT_W-1:0]               line;
+  logic                                 busy;
+  logic                                 start;
+  logic                                 start_bank;
+  logic                                 start_first;
+  logic [   HEIGHT_W-1:0]               start_line;
+  logic [LINE_BITS_W-1:0]               start_bits;
+  logic                                 start_last_slice;
+  logic                                 start_frame_end;
+  logic [    BEATS_W-1:0]               start_beats;
+  logic [       LANE_W:0]               start_last_bytes;
 
-  assign start = !busy && chunk_valid[slice];
+  assign cut_reached = open && cut_valid[open_bank] && (ended_lines == cut_lines[open_bank]);
+  assign start = !busy && !cut_reached && !close_pending && chunk_valid[slice];
   assign start_bits = chunk_bits[slice];
   assign start_bank = chunk_bank[slice];
   assign start_first = chunk_first[slice] && (slice == '0);
@@ -199,14 +218,53 @@ module hsr_chunk_packer
   assign m_axis_tuser = out_beat.user;
   assign out_pop = m_axis_tvalid && m_axis_tready;
 
+  // FRAME END
+  logic frame_end_sent;
+
+  assign frame_end_sent = out_pop && out_beat.frame_end;
+  assign close = close_pending && !busy && (occupancy == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_valid     <= '0;
+      cut_lines     <= '0;
+      open          <= 1'b0;
+      open_bank     <= 1'b0;
+      ended_lines   <= '0;
+      close_pending <= 1'b0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (frame_cut && (frame_cut_bank == 1'(b))) begin
+          cut_valid[b] <= 1'b1;
+          cut_lines[b] <= frame_cut_lines;
+        end else if ((frame_end_sent && (out_beat.bank == 1'(b)))
+                     || (close && (open_bank == 1'(b)))) begin
+          cut_valid[b] <= 1'b0;
+        end
+      end
+
+      if (start) begin
+        open      <= !start_frame_end;
+        open_bank <= start_bank;
+        if (start_first) ended_lines <= HEIGHT_W'(start_last_slice);
+        else if (start_last_slice) ended_lines <= ended_lines + 1'b1;
+      end else if (close) begin
+        open <= 1'b0;
+      end
+
+      if (close) close_pending <= 1'b0;
+      else if (cut_reached) close_pending <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_release <= '0;
       frame_done   <= 1'b0;
     end else begin
-      bank_release[0] <= out_pop && out_beat.frame_end && !out_beat.bank;
-      bank_release[1] <= out_pop && out_beat.frame_end && out_beat.bank;
-      frame_done      <= out_pop && out_beat.frame_end;
+      bank_release[0] <= (frame_end_sent && !out_beat.bank) || (close && !open_bank);
+      bank_release[1] <= (frame_end_sent && out_beat.bank) || (close && open_bank);
+      frame_done      <= frame_end_sent || close;
     end
   end
 

@@ -20,7 +20,16 @@ module hsr_chunk_packer_chk
     input logic [ CHUNK_BUS_W-1:0] m_axis_tdata,
     input logic [CHUNK_KEEP_W-1:0] m_axis_tkeep,
     input logic                    m_axis_tlast,
-    input logic                    m_axis_tuser
+    input logic                    m_axis_tuser,
+    input logic                    frame_cut,
+    input logic                    frame_cut_bank,
+    input logic [             1:0] cut_valid,
+    input logic                    open,
+    input logic                    start_first,
+    input logic                    close,
+    input logic                    busy,
+    input logic [             1:0] bank_release,
+    input logic                    frame_done
 );
 
   logic [CHUNK_BUS_W-1:0] kept_bits;
@@ -72,6 +81,22 @@ module hsr_chunk_packer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axis_tvalid |-> (m_axis_tdata & ~kept_bits) == '0);
 
+  // FRAME END
+  one_cut_per_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_cut |-> !cut_valid[frame_cut_bank]);
+
+  frame_ends_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (start && start_first) |-> !open);
+
+  close_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) close |-> !busy && !m_axis_tvalid);
+
+  release_with_frame_done :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done == (|bank_release));
+
+  one_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_release));
+
 endmodule
 
 bind hsr_chunk_packer hsr_chunk_packer_chk #(
@@ -93,5 +118,14 @@ bind hsr_chunk_packer hsr_chunk_packer_chk #(
     .m_axis_tdata    (m_axis_tdata),
     .m_axis_tkeep    (m_axis_tkeep),
     .m_axis_tlast    (m_axis_tlast),
-    .m_axis_tuser    (m_axis_tuser)
+    .m_axis_tuser    (m_axis_tuser),
+    .frame_cut       (frame_cut),
+    .frame_cut_bank  (frame_cut_bank),
+    .cut_valid       (cut_valid),
+    .open            (open),
+    .start_first     (start_first),
+    .close           (close),
+    .busy            (busy),
+    .bank_release    (bank_release),
+    .frame_done      (frame_done)
 );

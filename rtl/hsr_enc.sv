@@ -101,29 +101,35 @@ module hsr_enc
   logic        [     NUM_SLICES-1:0] beat_push;
   hsr_in_pix_t [PIXELS_PER_BEAT-1:0] beat_pix;
   logic        [     NUM_SLICES-1:0] fifo_full;
+  logic                              frame_cut;
+  logic                              frame_cut_bank;
+  logic        [       HEIGHT_W-1:0] frame_cut_lines;
 
   hsr_enc_splitter #(
       .NUM_SLICES     (NUM_SLICES),
       .PIXELS_PER_BEAT(PIXELS_PER_BEAT)
   ) u_splitter (
-      .clk          (clk),
-      .rst_n        (rst_n_sync),
-      .cfg_bank     (cfg_bank),
-      .ctrl_enable  (ctrl_enable),
-      .port_enable  (port_enable),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tuser (s_axis_tuser),
-      .s_axis_tlast (s_axis_tlast),
-      .sof_req      (sof_req),
-      .sof_ack      (sof_ack),
-      .sof_parity   (sof_parity),
-      .sof_refused  (sof_refused),
-      .beat_push    (beat_push),
-      .beat_pix     (beat_pix),
-      .fifo_full    (fifo_full),
-      .status_set   (status_set)
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .cfg_bank       (cfg_bank),
+      .ctrl_enable    (ctrl_enable),
+      .port_enable    (port_enable),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tuser   (s_axis_tuser),
+      .s_axis_tlast   (s_axis_tlast),
+      .sof_req        (sof_req),
+      .sof_ack        (sof_ack),
+      .sof_parity     (sof_parity),
+      .sof_refused    (sof_refused),
+      .beat_push      (beat_push),
+      .beat_pix       (beat_pix),
+      .fifo_full      (fifo_full),
+      .frame_cut      (frame_cut),
+      .frame_cut_bank (frame_cut_bank),
+      .frame_cut_lines(frame_cut_lines),
+      .status_set     (status_set)
   );
 
   // SLICE ENGINES
@@ -294,25 +300,28 @@ module hsr_enc
   hsr_chunk_packer #(
       .NUM_SLICES(NUM_SLICES)
   ) u_packer (
-      .clk          (clk),
-      .rst_n        (rst_n_sync),
-      .cfg_bank     (cfg_bank),
-      .chunk_valid  (chunk_valid),
-      .chunk_bits   (chunk_bits),
-      .chunk_first  (chunk_first),
-      .chunk_bank   (chunk_bank),
-      .beat_req     (beat_req),
-      .beat_gnt     (beat_gnt),
-      .beat_valid   (beat_valid),
-      .beat_data    (beat_data),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser),
-      .bank_release (bank_release),
-      .frame_done   (frame_done)
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .cfg_bank       (cfg_bank),
+      .chunk_valid    (chunk_valid),
+      .chunk_bits     (chunk_bits),
+      .chunk_first    (chunk_first),
+      .chunk_bank     (chunk_bank),
+      .beat_req       (beat_req),
+      .beat_gnt       (beat_gnt),
+      .beat_valid     (beat_valid),
+      .beat_data      (beat_data),
+      .frame_cut      (frame_cut),
+      .frame_cut_bank (frame_cut_bank),
+      .frame_cut_lines(frame_cut_lines),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .bank_release   (bank_release),
+      .frame_done     (frame_done)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Splitter: routes pixel beats to the input FIFO of their slice and marks frames and lines.
+// Splitter: routes pixel beats to the input FIFO of their slice, marks frames and lines and repairs input errors.
 module hsr_enc_splitter
   import hsr_pkg::*;
 #(
@@ -25,6 +25,10 @@ module hsr_enc_splitter
     output logic [NUM_SLICES-1:0] beat_push,
     output hsr_in_pix_t [PIXELS_PER_BEAT-1:0] beat_pix,
     input logic [NUM_SLICES-1:0] fifo_full,
+    // frame cut short by an early frame start
+    output logic frame_cut,
+    output logic frame_cut_bank,
+    output logic [HEIGHT_W-1:0] frame_cut_lines,  // lines sent of the frame, at least one
     // status events
     output logic [5:2] status_set
 );
@@ -43,17 +47,31 @@ module hsr_enc_splitter
   } frame_state_e;
 
   // FRAME START
-  // A frame-start beat waits with ready low until its bank is granted.
-  frame_state_e state;
-  logic         sof_granted;
-  logic         sof_drop;
-  logic         parity;
-  logic         sof_beat;
-  logic         sof_wait;
-  logic         accept;
+  // A frame-start beat waits with ready low until its bank is granted. It asks for the
+  // bank only once the previous frame has ended, so a frame cut short by it first
+  // completes its last line with the old bank.
+  frame_state_e                state;
+  logic                        fill;  // completing a line while the input waits
+  logic                        fill_cut;  // the frame ends after the line being completed
+  logic                        tail;  // discarding the rest of a long line
+  logic                        sof_granted;
+  logic                        sof_drop;
+  logic                        parity;
+  logic                        sof_beat;
+  logic                        sof_wait;
+  logic                        early_sof;
+  logic                        accept;
+  logic         [ SLICE_W-1:0] slice;
+  logic         [ WIDTH_W-1:0] beat_x;
+  logic         [HEIGHT_W-1:0] line;
+  logic                        line_open;  // some beat of the current line has been sent
 
-  assign sof_beat = s_axis_tvalid && s_axis_tuser;
-  assign sof_wait = sof_beat && !sof_granted;
+  assign sof_beat  = s_axis_tvalid && s_axis_tuser;
+  assign sof_wait  = sof_beat && !sof_granted;
+  assign line_open = (slice != '0) || (beat_x != '0);
+
+  // A frame start before the frame's last line is complete ends the frame first.
+  assign early_sof = port_enable && ctrl_enable && !fill && sof_beat && (state == FRAME_ACTIVE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,7 +81,9 @@ module hsr_enc_splitter
       parity      <= 1'b0;
     end else begin
       if (sof_ack) sof_req <= 1'b0;
-      else if (sof_wait && port_enable && ctrl_enable) sof_req <= 1'b1;
+      else if (sof_wait && port_enable && ctrl_enable && !fill && (state != FRAME_ACTIVE)) begin
+        sof_req <= 1'b1;
+      end
       if (sof_ack) begin
         sof_granted <= 1'b1;
         sof_drop    <= sof_refused;
@@ -75,23 +95,28 @@ module hsr_enc_splitter
   end
 
   // POSITION
-  logic [ WIDTH_W-1:0] beat_x;
+  // A granted frame-start beat restarts the position whatever came before it. Fill beats
+  // continue the position of the line they complete.
   logic [ WIDTH_W-1:0] last_beat_x;
-  logic [ SLICE_W-1:0] slice;
-  logic [HEIGHT_W-1:0] line;
   logic [ SLICE_W-1:0] target;
   logic [ WIDTH_W-1:0] target_x;
   logic [HEIGHT_W-1:0] target_line;
   logic                target_drop;
+  logic                restart;
   logic                slice_end;
   logic                line_end;
   logic                frame_end;
+  logic                input_push;
+  logic                fill_push;
+  logic                push;
+  logic                short_line;
+  logic                long_line;
 
   assign last_beat_x = (cfg_bank[parity].slice_width >> BEAT_SHIFT) - 1'b1;
+  assign restart = s_axis_tuser && !fill;
 
-  // A granted frame-start beat restarts the position whatever came before it.
   always_comb begin
-    if (s_axis_tuser) begin
+    if (restart) begin
       target      = '0;
       target_x    = '0;
       target_line = '0;
@@ -100,51 +125,120 @@ module hsr_enc_splitter
       target      = slice;
       target_x    = beat_x;
       target_line = line;
-      target_drop = state != FRAME_ACTIVE;
+      target_drop = (state != FRAME_ACTIVE) || tail;
     end
   end
 
   assign slice_end = target_x == last_beat_x;
-  assign line_end = slice_end && ((SLICE_CNT_W'(target) + 1'b1) == cfg_bank[parity].slices);
+  assign line_end  = slice_end && ((SLICE_CNT_W'(target) + 1'b1) == cfg_bank[parity].slices);
   assign frame_end = line_end && ((target_line + 1'b1) == cfg_bank[parity].frame_height);
 
-  assign s_axis_tready = port_enable && ctrl_enable && !sof_wait
-                      && (target_drop || !fifo_full[target]);
+  // Beats without a frame start are discarded at once outside an accepted frame.
+  always_comb begin
+    s_axis_tready = 1'b0;
+    if (port_enable && ctrl_enable && !fill) begin
+      if (s_axis_tuser) s_axis_tready = sof_granted && (sof_drop || !fifo_full[0]);
+      else s_axis_tready = target_drop || !fifo_full[target];
+    end
+  end
+
   assign accept = s_axis_tvalid && s_axis_tready;
+  assign input_push = accept && !target_drop;
+  assign fill_push = fill && !fifo_full[target];
+  assign push = input_push || fill_push;
+  assign short_line = input_push && s_axis_tlast && !line_end;
+  assign long_line = input_push && !s_axis_tlast && line_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state  <= FRAME_IDLE;
-      beat_x <= '0;
-      slice  <= '0;
-      line   <= '0;
-    end else if (accept) begin
-      if (s_axis_tuser) state <= sof_drop ? FRAME_DROP : FRAME_ACTIVE;
-      if (!target_drop) begin
+      state    <= FRAME_IDLE;
+      fill     <= 1'b0;
+      fill_cut <= 1'b0;
+      tail     <= 1'b0;
+      beat_x   <= '0;
+      slice    <= '0;
+      line     <= '0;
+    end else begin
+      if (accept && s_axis_tuser) begin
+        state <= sof_drop ? FRAME_DROP : FRAME_ACTIVE;
+        tail  <= 1'b0;
+      end else if (accept && tail && s_axis_tlast) begin
+        tail <= 1'b0;
+      end
+
+      if (push) begin
         beat_x <= slice_end ? '0 : target_x + 1'b1;
         if (slice_end) slice <= line_end ? '0 : target + 1'b1;
         else slice <= target;
         if (frame_end) line <= '0;
         else if (line_end) line <= target_line + 1'b1;
         else line <= target_line;
-        if (frame_end) state <= FRAME_IDLE;
+      end
+
+      if (short_line) fill <= 1'b1;
+      else if (fill_push && line_end) fill <= 1'b0;
+      if (long_line) tail <= 1'b1;
+
+      // frame end
+      if (push && frame_end) begin
+        state    <= FRAME_IDLE;
+        fill_cut <= 1'b0;
+      end else if (fill_push && line_end && fill_cut) begin
+        state    <= FRAME_IDLE;
+        fill_cut <= 1'b0;
+      end else if (early_sof) begin
+        if (line_open) begin
+          fill     <= 1'b1;
+          fill_cut <= 1'b1;
+        end else begin
+          state <= FRAME_IDLE;
+          tail  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // FRAME CUT
+  // The lines sent so far form the frame, the one completed by fill included.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_cut       <= 1'b0;
+      frame_cut_bank  <= 1'b0;
+      frame_cut_lines <= '0;
+    end else begin
+      frame_cut <= 1'b0;
+      if (fill_push && line_end && fill_cut && !frame_end) begin
+        frame_cut       <= 1'b1;
+        frame_cut_bank  <= parity;
+        frame_cut_lines <= target_line + 1'b1;
+      end else if (early_sof && !line_open) begin
+        frame_cut       <= 1'b1;
+        frame_cut_bank  <= parity;
+        frame_cut_lines <= line;
       end
     end
   end
 
   // BEAT TO THE FIFO
+  // A line cut short is completed with copies of the last pixel sent.
+  logic [PIXEL_W-1:0] last_pix;
+
+  always_ff @(posedge clk) begin
+    if (input_push) last_pix <= s_axis_tdata[PIXEL_W*(PIXELS_PER_BEAT-1)+:PIXEL_W];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) beat_push <= '0;
     else begin
       beat_push <= '0;
-      if (accept && !target_drop) beat_push[target] <= 1'b1;
+      if (push) beat_push[target] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept && !target_drop) begin
+    if (push) begin
       for (int pixel = 0; pixel < PIXELS_PER_BEAT; pixel++) begin
-        beat_pix[pixel].pix         <= s_axis_tdata[PIXEL_W*pixel+:PIXEL_W];
+        beat_pix[pixel].pix         <= fill ? last_pix : s_axis_tdata[PIXEL_W*pixel+:PIXEL_W];
         beat_pix[pixel].frame_first <= (pixel == 0) && (target_line == '0) && (target_x == '0);
         beat_pix[pixel].line_first  <= (pixel == 0) && (target_x == '0);
         beat_pix[pixel].line_last   <= (pixel == PIXELS_PER_BEAT - 1) && slice_end;
@@ -154,17 +248,14 @@ module hsr_enc_splitter
   end
 
   // INPUT ERRORS
-  // Only flagged for now: the position follows the configured geometry.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) status_set <= '0;
     else begin
-      status_set <= '0;
-      if (accept) begin
-        status_set[STATUS_SHORT_LINE]  <= !target_drop && s_axis_tlast && !line_end;
-        status_set[STATUS_LONG_LINE]   <= !target_drop && !s_axis_tlast && line_end;
-        status_set[STATUS_EARLY_SOF]   <= s_axis_tuser && (state == FRAME_ACTIVE);
-        status_set[STATUS_EXTRA_LINES] <= !s_axis_tuser && (state == FRAME_IDLE);
-      end
+      status_set                     <= '0;
+      status_set[STATUS_SHORT_LINE]  <= short_line;
+      status_set[STATUS_LONG_LINE]   <= long_line;
+      status_set[STATUS_EARLY_SOF]   <= early_sof;
+      status_set[STATUS_EXTRA_LINES] <= accept && !s_axis_tuser && (state == FRAME_IDLE) && !tail;
     end
   end
 

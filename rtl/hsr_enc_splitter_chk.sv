@@ -17,8 +17,24 @@ module hsr_enc_splitter_chk
     input logic                  sof_req,
     input logic                  sof_ack,
     input logic                  sof_granted,
+    input logic                  frame_active,
+    input logic                  fill,
+    input logic                  fill_push,
+    input logic                  line_end,
+    input logic                  line_open,
+    input logic                  frame_cut,
+    input logic [  HEIGHT_W-1:0] frame_cut_lines,
     input logic [NUM_SLICES-1:0] beat_push
 );
+
+  // RESET
+  // The port is closed while the reset is asserted as well, which a property disabled by
+  // that reset cannot see.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      closed_while_reset : assert (!s_axis_tready && !sof_req && (beat_push == '0));
+    end
+  end
 
   // PIXEL STREAM
   source_holds_beat :
@@ -28,8 +44,9 @@ module hsr_enc_splitter_chk
       {s_axis_tdata, s_axis_tuser, s_axis_tlast}
   ));
 
-  closed_in_reset :
-  assert property (@(posedge clk) (!rst_n || !port_enable || !ctrl_enable) |-> !s_axis_tready);
+  closed_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!port_enable || !ctrl_enable) |-> !s_axis_tready);
 
   frame_start_waits_for_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -42,6 +59,25 @@ module hsr_enc_splitter_chk
   ack_only_on_request :
   assert property (@(posedge clk) disable iff (!rst_n) sof_ack |-> sof_req);
 
+  no_request_inside_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) sof_req |-> !frame_active && !fill);
+
+  // REPAIR
+  input_waits_during_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) fill |-> !s_axis_tready);
+
+  fill_ends_with_its_line :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_push && line_end) |=> !fill);
+
+  fill_inside_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) fill |-> frame_active && line_open);
+
+  cut_keeps_a_line :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_cut |-> frame_cut_lines != '0);
+
+  cut_ends_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_cut |-> !frame_active && !fill);
+
   // ROUTING
   one_fifo_per_beat :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(beat_push));
@@ -52,17 +88,24 @@ bind hsr_enc_splitter hsr_enc_splitter_chk #(
     .NUM_SLICES(NUM_SLICES),
     .BEAT_W    (PIXEL_W * PIXELS_PER_BEAT)
 ) u_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .port_enable  (port_enable),
-    .ctrl_enable  (ctrl_enable),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .s_axis_tuser (s_axis_tuser),
-    .s_axis_tlast (s_axis_tlast),
-    .sof_req      (sof_req),
-    .sof_ack      (sof_ack),
-    .sof_granted  (sof_granted),
-    .beat_push    (beat_push)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .port_enable    (port_enable),
+    .ctrl_enable    (ctrl_enable),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tdata   (s_axis_tdata),
+    .s_axis_tuser   (s_axis_tuser),
+    .s_axis_tlast   (s_axis_tlast),
+    .sof_req        (sof_req),
+    .sof_ack        (sof_ack),
+    .sof_granted    (sof_granted),
+    .frame_active   (state == FRAME_ACTIVE),
+    .fill           (fill),
+    .fill_push      (fill_push),
+    .line_end       (line_end),
+    .line_open      (line_open),
+    .frame_cut      (frame_cut),
+    .frame_cut_lines(frame_cut_lines),
+    .beat_push      (beat_push)
 );
