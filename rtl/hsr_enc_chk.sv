@@ -5,6 +5,7 @@ module hsr_enc_chk
     parameter int unsigned BEAT_W = 288
 ) (
     input logic                    clk,
+    input logic                    rst_n,
     input logic                    rst_n_sync,
     input logic                    port_enable,
     input logic                    s_axis_tvalid,
@@ -21,22 +22,32 @@ module hsr_enc_chk
 );
 
   // RESET
-  no_input_during_reset :
-  assert property (@(posedge clk) (!rst_n_sync || !port_enable) |-> !s_axis_tready);
+  // The properties below cover the cycles after rst_n rises, up to the port opening. The
+  // cycles with rst_n low are checked here.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      closed_while_reset : assert (!s_axis_tready && !m_axis_tvalid);
+    end
+  end
 
-  no_output_during_reset :
-  assert property (@(posedge clk) (!rst_n_sync || !port_enable) |-> !m_axis_tvalid);
+  no_input_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!rst_n_sync || !port_enable) |-> !s_axis_tready);
+
+  no_output_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!rst_n_sync || !port_enable) |-> !m_axis_tvalid);
 
   // STREAMS
   pixel_source_holds_beat :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    (s_axis_tvalid && !s_axis_tready)
                    |=> s_axis_tvalid && $stable(
       {s_axis_tdata, s_axis_tuser, s_axis_tlast}
   ));
 
   chunk_beat_held_until_taken :
-  assert property (@(posedge clk) disable iff (!rst_n_sync)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    (m_axis_tvalid && !m_axis_tready)
                    |=> m_axis_tvalid
                        && $stable(
@@ -49,6 +60,7 @@ bind hsr_enc hsr_enc_chk #(
     .BEAT_W(PIXEL_W * PIXELS_PER_BEAT)
 ) u_chk (
     .clk          (clk),
+    .rst_n        (rst_n),
     .rst_n_sync   (rst_n_sync),
     .port_enable  (port_enable),
     .s_axis_tvalid(s_axis_tvalid),
