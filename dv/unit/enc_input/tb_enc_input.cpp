@@ -1,0 +1,885 @@
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <type_traits>
+#include <vector>
+
+#include "Vtb_enc_input.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kSlices = TB_NUM_SLICES;
+constexpr int kBeat = TB_PIXELS_PER_BEAT;
+constexpr int kMaxWidth = TB_MAX_SLICE_WIDTH;
+constexpr int kMinWidth = 192;
+constexpr int kBusBits = 256;
+constexpr uint64_t kPixelMask = (uint64_t(1) << 36) - 1;
+constexpr long kTimeout = 400000;
+
+// REGISTER MAP
+constexpr uint32_t kId = 0x000, kCtrl = 0x010, kStatus = 0x014, kIrqEnable = 0x018,
+                   kIrqPending = 0x01C, kFrameCount = 0x020, kRefusal = 0x028, kFormat = 0x040,
+                   kGeometry = 0x044, kHeight = 0x048, kRate = 0x04C, kRcModel = 0x050;
+constexpr uint32_t kIdEncoder = 0x48534501;
+
+enum Event { kRefused = 1, kShortLine = 2, kLongLine = 3, kEarlySof = 4, kExtraLines = 5 };
+const char* const kEventNames[6] = {"FRAME_DONE", "CFG_REFUSED", "SHORT_LINE",
+                                    "LONG_LINE",  "EARLY_SOF",   "EXTRA_LINES"};
+
+int errors = 0;
+
+#define CHECK(cond, ...)                            \
+  do {                                              \
+    if (!(cond)) {                                  \
+      std::fprintf(stderr, "ERROR: " __VA_ARGS__);  \
+      std::fputc('\n', stderr);                     \
+      if (++errors >= 10) std::exit(1);             \
+    }                                               \
+  } while (0)
+
+// SIGNAL ACCESS
+template <typename T>
+bool get_bit(const T& signal, int bit) {
+  if constexpr (std::is_integral_v<T>) return (uint64_t(signal) >> bit) & 1;
+  else return (signal[bit / 32] >> (bit % 32)) & 1;
+}
+
+template <typename T>
+void put_bit(T& signal, int bit, bool value) {
+  if constexpr (std::is_integral_v<T>) {
+    const T mask = T(T(1) << bit);
+    signal = value ? T(signal | mask) : T(signal & ~mask);
+  } else {
+    const uint32_t mask = uint32_t(1) << (bit % 32);
+    signal[bit / 32] = value ? (signal[bit / 32] | mask) : (signal[bit / 32] & ~mask);
+  }
+}
+
+template <typename T>
+uint64_t get_field(const T& signal, int low, int width) {
+  uint64_t value = 0;
+  for (int bit = width - 1; bit >= 0; bit--) value = (value << 1) | get_bit(signal, low + bit);
+  return value;
+}
+
+template <typename T>
+void put_field(T& signal, int low, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) put_bit(signal, low + bit, (value >> bit) & 1);
+}
+
+// CONFIGURATION AND ITS CHECK
+struct Config {
+  int depth_code = 0;  // 0: 8, 1: 10, 2: 12, 3: refused
+  bool ycbcr = false;
+  int slices = 1, width = 192, slice_height = 8, frame_height = 8, bpp_x16 = 128;
+  int model_size = 8192, init_offset = 6144;
+};
+
+int comp_bits(const Config& cfg, int k) {
+  const int bd = cfg.depth_code == 1 ? 10 : cfg.depth_code == 2 ? 12 : 8;
+  return (k == 0 || cfg.ycbcr) ? bd : bd + 1;
+}
+
+// X and f of the bitstream note, 8-bit values for BIT_DEPTH 3.
+int worst_group(const Config& cfg) {
+  int total = 7;
+  for (int k = 0; k < 3; k++) total += 5 * (comp_bits(cfg, k) + 1) + 1;
+  return total;
+}
+
+int flush_bound(const Config& cfg) {
+  int total = 0;
+  for (int k = 0; k < 3; k++) {
+    const int length = 5 * (comp_bits(cfg, k) + 1) + 1 + (k == 0 ? 7 : 0);
+    total += std::max(54, length) + 47;
+  }
+  return total;
+}
+
+// Reasons of the Refused frames table.
+uint32_t refusal(const Config& cfg) {
+  uint32_t reasons = 0;
+  if (cfg.slices == 0 || cfg.slices > kSlices) reasons |= 1u << 0;
+  if (cfg.width < kMinWidth || cfg.width > kMaxWidth) reasons |= 1u << 1;
+  if (cfg.width % kBeat != 0) reasons |= 1u << 2;
+  if (cfg.bpp_x16 < 128 || cfg.bpp_x16 > 288) reasons |= 1u << 3;
+  if (cfg.slice_height == 0 || cfg.frame_height == 0 || cfg.frame_height % cfg.slice_height != 0)
+    reasons |= 1u << 4;
+  if (cfg.depth_code == 3) reasons |= 1u << 5;
+  if (cfg.init_offset < flush_bound(cfg) + 18 || cfg.model_size < cfg.init_offset + worst_group(cfg) ||
+      cfg.model_size > 32767)
+    reasons |= 1u << 6;
+  return reasons;
+}
+
+// REFERENCE OF THE INPUT SIDE
+// Interprets the pixel stream as the Stream errors section of the interface note
+// says: what each slice FIFO receives, which events are raised and which frames
+// reach the chunk stream with how many lines.
+struct InBeat {
+  std::vector<uint64_t> pix;
+  bool user = false, last = false;
+};
+
+struct PushBeat {
+  std::vector<uint64_t> pix;
+  bool frame_first = false, line_first = false, line_last = false;
+  int parity = 0;
+};
+
+struct FrameOut {
+  int slices = 0, lines = -1;
+};
+
+class Reference {
+ public:
+  std::deque<PushBeat> slice_beats[kSlices];
+  std::vector<FrameOut> frames;  // accepted frames, lines -1 until the frame ends
+  long events[6] = {};
+  uint32_t last_refusal = 0;
+  uint32_t sticky = 0;
+  long cuts = 0;
+  long reason_hits[7] = {};
+
+  void beat(const InBeat& in, const Config& frame_config) {
+    if (in.user) {
+      if (state_ == kActive) {
+        raise(kEarlySof);
+        if (pos_ > 0) {
+          fill();
+          pos_ = 0;
+          line_++;
+        }
+        if (line_ < cfg_.frame_height) cuts++;
+        end_frame();
+      }
+      tail_ = false;
+      const uint32_t reasons = refusal(frame_config);
+      if (reasons) {
+        raise(kRefused);
+        last_refusal = reasons;
+        for (int bit = 0; bit < 7; bit++) reason_hits[bit] += (reasons >> bit) & 1;
+        state_ = kDrop;
+        return;
+      }
+      cfg_ = frame_config;
+      frames.push_back({cfg_.slices, -1});
+      state_ = kActive;
+      parity_ = next_parity_;
+      next_parity_ ^= 1;
+      pos_ = 0;
+      line_ = 0;
+      push(in);
+      return;
+    }
+    if (tail_) {
+      if (in.last) tail_ = false;
+      return;
+    }
+    if (state_ == kIdle) {
+      raise(kExtraLines);
+      return;
+    }
+    if (state_ == kDrop) return;
+    push(in);
+  }
+
+  bool frame_open() const { return state_ == kActive; }
+  int beats_per_line() const { return cfg_.slices * slice_beats_per_line(); }
+
+ private:
+  enum State { kIdle, kActive, kDrop };
+  State state_ = kIdle;
+  bool tail_ = false;
+  Config cfg_;
+  int parity_ = 0, next_parity_ = 0, pos_ = 0, line_ = 0;
+  uint64_t last_pix_ = 0;
+
+  int slice_beats_per_line() const { return cfg_.width / kBeat; }
+
+  void raise(Event event) {
+    events[event]++;
+    sticky |= 1u << event;
+  }
+
+  void emit(const std::vector<uint64_t>& pix) {
+    const int per_slice = slice_beats_per_line();
+    const int slice = pos_ / per_slice, x = pos_ % per_slice;
+    PushBeat beat;
+    beat.pix = pix;
+    beat.frame_first = line_ == 0 && x == 0;
+    beat.line_first = x == 0;
+    beat.line_last = x == per_slice - 1;
+    beat.parity = parity_;
+    slice_beats[slice].push_back(beat);
+    pos_++;
+  }
+
+  void fill() {
+    while (pos_ < beats_per_line()) emit(std::vector<uint64_t>(kBeat, last_pix_));
+  }
+
+  void push(const InBeat& in) {
+    emit(in.pix);
+    last_pix_ = in.pix.back();
+    if (in.last && pos_ < beats_per_line()) {
+      raise(kShortLine);
+      fill();
+      line_done();
+    } else if (pos_ == beats_per_line()) {
+      if (!in.last) {
+        raise(kLongLine);
+        tail_ = true;
+      }
+      line_done();
+    }
+  }
+
+  void line_done() {
+    pos_ = 0;
+    line_++;
+    if (line_ == cfg_.frame_height) end_frame();
+  }
+
+  void end_frame() {
+    frames.back().lines = line_;
+    state_ = kIdle;
+  }
+};
+
+// CHUNKS
+// Chunk (frame, line, slice) has a length and contents drawn from its position, so the
+// rate buffer model and the expected stream agree without sharing state.
+uint64_t mix(uint64_t value) {
+  value ^= value >> 33;
+  value *= 0xff51afd7ed558ccdULL;
+  value ^= value >> 33;
+  value *= 0xc4ceb9fe1a85ec53ULL;
+  return value ^ (value >> 33);
+}
+
+int chunk_length(int frame, int line, int slice) {
+  return 200 + int(mix(uint64_t(frame) * 7919 + line * 131 + slice) % 1400);
+}
+
+uint32_t chunk_word(int frame, int line, int slice, int word) {
+  return uint32_t(mix((uint64_t(frame) << 40) ^ (uint64_t(line) << 24) ^ (slice << 16) ^ word));
+}
+
+struct OutBeat {
+  uint32_t data[8];
+  uint32_t keep;
+  bool last, user;
+};
+
+std::vector<OutBeat> chunk_beats(int frame, int line, int slice, bool frame_first) {
+  const int bits = chunk_length(frame, line, slice);
+  const int beats = (bits + kBusBits - 1) / kBusBits;
+  std::vector<OutBeat> out;
+  for (int beat = 0; beat < beats; beat++) {
+    OutBeat b{};
+    for (int word = 0; word < 8; word++) {
+      const int low = beat * kBusBits + word * 32;
+      uint32_t value = chunk_word(frame, line, slice, beat * 8 + word);
+      if (low >= bits) value = 0;
+      else if (bits - low < 32) value &= (uint32_t(1) << (bits - low)) - 1;
+      b.data[word] = value;
+    }
+    const int bytes = std::min(32, (bits - beat * kBusBits + 7) / 8);
+    b.keep = bytes == 32 ? 0xFFFFFFFFu : (uint32_t(1) << bytes) - 1;
+    b.last = beat == beats - 1;
+    b.user = frame_first && beat == 0;
+    out.push_back(b);
+  }
+  return out;
+}
+
+// BENCH
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : random_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    top_ = std::make_unique<Vtb_enc_input>(context_.get());
+    // rst_n falls after time zero, so that every flop sees its reset edge.
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+  }
+
+  ~Bench() { top_->final(); }
+
+  Reference ref;
+  std::mt19937 random_;
+  int fifo_full_percent = 20;
+  int ready_percent = 70;
+  int valid_percent = 80;
+  int chunk_delay = 60;  // cycles from a slice line's last beat to its chunk, at most
+
+  // CYCLE
+  // Inputs are set, the grant is formed from beat_req, every handshake is sampled, and
+  // the clock rises.
+  void cycle() {
+    drive_stream();
+    for (int s = 0; s < kSlices; s++) {
+      const bool full = fifo_full_burst_[s] > 0 || int(random_() % 100) < fifo_full_percent / 4;
+      if (fifo_full_burst_[s] > 0) fifo_full_burst_[s]--;
+      else if (int(random_() % 1000) < fifo_full_percent) fifo_full_burst_[s] = 1 + random_() % 12;
+      put_bit(top_->fifo_full, s, full);
+    }
+    top_->m_axis_tready = int(random_() % 100) < ready_percent;
+    drive_chunks();
+    top_->eval();
+
+    uint32_t grant = 0;
+    for (int s = 0; s < kSlices; s++) {
+      if (get_bit(top_->beat_req, s) && get_bit(top_->chunk_valid, s)) grant |= 1u << s;
+    }
+    put_field(top_->beat_gnt, 0, kSlices, grant);
+    top_->eval();
+
+    const bool in_taken = top_->s_axis_tvalid && top_->s_axis_tready;
+    const bool out_taken = top_->m_axis_tvalid && top_->m_axis_tready;
+    const uint32_t full_before = uint32_t(get_field(top_->fifo_full, 0, kSlices));
+    if (!top_->port_enable) {
+      CHECK(!top_->s_axis_tready && !top_->pready && !top_->m_axis_tvalid && !top_->irq,
+            "cycle %ld: a port is open before the reset has been released", now_);
+    }
+    if (out_taken) check_output();
+    apb_ready_ = top_->pready;
+    apb_rdata_ = top_->prdata;
+    apb_error_ = top_->pslverr;
+
+    top_->clk = 1;
+    top_->eval();
+    now_++;
+
+    if (in_taken) stream_.pop_front();
+    stream_presented_ = stream_presented_ && !in_taken;
+    retire_grant(grant);
+    check_pushes(full_before);
+    advance_frames();
+    count_events();
+    top_->clk = 0;
+    top_->eval();
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; i++) cycle();
+  }
+
+  // APB
+  uint32_t apb(bool write, uint32_t address, uint32_t data = 0) {
+    top_->psel = 1;
+    top_->penable = 0;
+    top_->pwrite = write;
+    top_->paddr = address;
+    top_->pwdata = data;
+    top_->pstrb = 0xF;
+    cycle();
+    top_->penable = 1;
+    long waited = 0;
+    for (;;) {
+      cycle();
+      if (apb_ready_) break;
+      CHECK(++waited < 100, "APB access to 0x%03x never completed", address);
+      if (waited >= 100) break;
+    }
+    CHECK(!apb_error_, "APB access to 0x%03x completed with an error", address);
+    top_->psel = 0;
+    top_->penable = 0;
+    return apb_rdata_;
+  }
+
+  uint32_t read(uint32_t address) { return apb(false, address); }
+  void write(uint32_t address, uint32_t data) { apb(true, address, data); }
+
+  void write_config(const Config& cfg) {
+    write(kFormat, 0x30u | uint32_t(cfg.depth_code) | (cfg.ycbcr ? 4u : 0u));
+    write(kGeometry, uint32_t(cfg.slices) | (uint32_t(cfg.width) << 16));
+    write(kHeight, uint32_t(cfg.slice_height) | (uint32_t(cfg.frame_height) << 16));
+    write(kRate, uint32_t(cfg.bpp_x16));
+    write(kRcModel, uint32_t(cfg.model_size) | (uint32_t(cfg.init_offset) << 16));
+  }
+
+  // RESET
+  // A read and a beat are offered from the first cycle after rst_n rises. Neither may
+  // complete before the third rising edge has passed.
+  void reset_and_open() {
+    top_->rst_n = 0;
+    idle(4);
+    top_->rst_n = 1;
+    stream_.push_back(random_beat(false, false));
+    top_->psel = 1;
+    top_->penable = 0;
+    top_->pwrite = 0;
+    top_->paddr = kId;
+    top_->pstrb = 0;
+    cycle();
+    top_->penable = 1;
+    int edges = 1;
+    while (!apb_ready_) {
+      CHECK(stream_.size() == 1, "beat taken at rising edge %d after reset, while disabled", edges);
+      cycle();
+      edges++;
+      CHECK(edges < 20, "the ID read after reset never completed");
+      if (edges >= 20) break;
+    }
+    CHECK(edges >= 4, "APB access completed at rising edge %d after reset", edges);
+    CHECK(apb_rdata_ == kIdEncoder, "ID after reset reads 0x%08x", apb_rdata_);
+    top_->psel = 0;
+    top_->penable = 0;
+    write(kIrqEnable, 0x3E);
+    write(kCtrl, 1);
+    // The beat offered since reset is discarded as an extra line.
+    ref.beat(stream_.front(), Config{});
+    wait_stream();
+  }
+
+  // STREAM
+  InBeat random_beat(bool user, bool last) {
+    InBeat beat;
+    for (int p = 0; p < kBeat; p++) beat.pix.push_back(mix(random_()) & kPixelMask);
+    beat.user = user;
+    beat.last = last;
+    return beat;
+  }
+
+  void send(const InBeat& beat, const Config& frame_config) {
+    ref.beat(beat, frame_config);
+    stream_.push_back(beat);
+  }
+
+  void wait_stream() {
+    long waited = 0;
+    while (!stream_.empty() && waited++ < kTimeout) cycle();
+    CHECK(stream_.empty(), "cycle %ld: the pixel stream stopped with %zu beats left", now_,
+          stream_.size());
+  }
+
+  // Waits until every accepted frame has left on the chunk stream and ended.
+  void wait_frames() {
+    long waited = 0;
+    while ((frames_sent_ < long(ref.frames.size()) || frame_done_count_ < long(ref.frames.size())) &&
+           waited++ < kTimeout) {
+      cycle();
+    }
+    CHECK(frames_sent_ == long(ref.frames.size()),
+          "%ld of %zu frames sent on the chunk stream, at line %d slice %d of %d lines", frames_sent_,
+          ref.frames.size(), out_line_, out_slice_,
+          frames_sent_ < long(ref.frames.size()) ? ref.frames[frames_sent_].lines : 0);
+    CHECK(frame_done_count_ == long(ref.frames.size()), "%ld FRAME_DONE events for %zu frames",
+          frame_done_count_, ref.frames.size());
+  }
+
+  // STATUS
+  // Bits 1 to 5 are compared with the events so far and cleared. FRAME_DONE is counted.
+  void check_status() {
+    idle(4);
+    const uint32_t status = read(kStatus) & 0x3E;
+    CHECK(status == (ref.sticky & 0x3E), "cycle %ld: STATUS 0x%02x, expected 0x%02x", now_, status,
+          ref.sticky & 0x3E);
+    const uint32_t pending = read(kIrqPending);
+    CHECK((pending & 0x3E) == status, "IRQ_PENDING 0x%02x with STATUS 0x%02x and all enabled",
+          pending, status);
+    idle(2);
+    CHECK(top_->irq == (status != 0), "irq %d with STATUS 0x%02x", top_->irq, status);
+    const uint32_t refusal_reg = read(kRefusal);
+    CHECK(refusal_reg == ref.last_refusal, "CFG_REFUSAL 0x%02x, expected 0x%02x", refusal_reg,
+          ref.last_refusal);
+    write(kStatus, 0x3E);
+    ref.sticky = 0;
+    CHECK((read(kStatus) & 0x3E) == 0, "STATUS not cleared by a write of ones");
+    for (int e = 1; e < 6; e++) {
+      CHECK(events_[e] == ref.events[e], "%s raised %ld times, expected %ld", kEventNames[e],
+            events_[e], ref.events[e]);
+    }
+  }
+
+  void check_end() {
+    wait_frames();
+    check_status();
+    CHECK(cuts_ == ref.cuts, "%ld frames cut short, expected %ld", cuts_, ref.cuts);
+    const uint32_t count = read(kFrameCount);
+    CHECK(count == ref.frames.size(), "FRAME_COUNT %u, expected %zu", count, ref.frames.size());
+    for (int s = 0; s < kSlices; s++) {
+      CHECK(ref.slice_beats[s].empty(), "slice %d: %zu expected beats never pushed", s,
+            ref.slice_beats[s].size());
+    }
+  }
+
+  long now() const { return now_; }
+  long event_count(int e) const { return events_[e]; }
+  long frames_sent() const { return frames_sent_; }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_enc_input> top_;
+  long now_ = 0;
+  std::deque<InBeat> stream_;
+  bool stream_presented_ = false;
+  bool apb_ready_ = false, apb_error_ = false;
+  uint32_t apb_rdata_ = 0;
+  int fifo_full_burst_[kSlices] = {};
+  long events_[6] = {};
+  long frame_done_count_ = 0;
+  long cuts_ = 0;
+
+  void drive_stream() {
+    if (!stream_presented_ && !stream_.empty() && int(random_() % 100) < valid_percent) {
+      stream_presented_ = true;
+    }
+    top_->s_axis_tvalid = stream_presented_;
+    if (stream_presented_) {
+      const InBeat& beat = stream_.front();
+      for (int p = 0; p < kBeat; p++) put_field(top_->s_axis_tdata, 36 * p, 36, beat.pix[p]);
+      top_->s_axis_tuser = beat.user;
+      top_->s_axis_tlast = beat.last;
+    } else {
+      top_->s_axis_tuser = random_() & 1;
+      top_->s_axis_tlast = random_() & 1;
+    }
+  }
+
+  void check_pushes(uint32_t full_before) {
+    const uint32_t push = uint32_t(get_field(top_->push, 0, kSlices));
+    CHECK((push & (push - 1)) == 0, "cycle %ld: beats pushed to several slices", now_);
+    CHECK(!top_->push_marks_bad, "cycle %ld: a marker on a middle pixel of a pushed beat", now_);
+    for (int s = 0; s < kSlices; s++) {
+      if (!((push >> s) & 1)) continue;
+      CHECK(!((full_before >> s) & 1), "cycle %ld: beat pushed to slice %d, which was full", now_,
+            s);
+      if (ref.slice_beats[s].empty()) {
+        CHECK(false, "cycle %ld: unexpected beat pushed to slice %d", now_, s);
+        continue;
+      }
+      const PushBeat want = ref.slice_beats[s].front();
+      ref.slice_beats[s].pop_front();
+      for (int p = 0; p < kBeat; p++) {
+        const uint64_t got = get_field(top_->push_pix, 36 * p, 36);
+        CHECK(got == want.pix[p], "cycle %ld: slice %d pixel %d is 0x%09llx, expected 0x%09llx",
+              now_, s, p, (unsigned long long)got, (unsigned long long)want.pix[p]);
+      }
+      CHECK(top_->push_frame_first == want.frame_first && top_->push_line_first == want.line_first &&
+                top_->push_line_last == want.line_last && top_->push_parity == want.parity,
+            "cycle %ld: slice %d markers %d%d%d parity %d, expected %d%d%d parity %d", now_, s,
+            top_->push_frame_first, top_->push_line_first, top_->push_line_last, top_->push_parity,
+            want.frame_first, want.line_first, want.line_last, want.parity);
+      rate_buffer_push(s);
+    }
+  }
+
+  void count_events() {
+    for (int e = 1; e < 6; e++) events_[e] += get_bit(top_->events, e - 1);
+    cuts_ += top_->frame_cut;
+    if (top_->frame_done) {
+      frame_done_count_++;
+      CHECK(frames_sent_ >= frame_done_count_,
+            "cycle %ld: FRAME_DONE %ld before the frame's last chunk beat", now_, frame_done_count_);
+    }
+  }
+
+  // RATE BUFFER MODEL
+  // A slice line becomes a chunk some cycles after its last beat was pushed.
+  struct Chunk {
+    int frame, line, beats, next_beat = 0;
+    bool first;
+    int bank;
+    long ready;
+  };
+  std::deque<Chunk> chunks_[kSlices];
+  int push_frame_[kSlices] = {};
+  int push_line_[kSlices] = {};
+  int frames_seen_ = 0;  // frame-first beats of slice 0
+  int returning_slice_ = -1;
+  Chunk returning_{};
+
+  void rate_buffer_push(int s) {
+    if (top_->push_frame_first) {
+      if (s == 0) frames_seen_++;
+      push_frame_[s] = frames_seen_ - 1;
+      push_line_[s] = 0;
+    }
+    if (top_->push_line_last) {
+      Chunk chunk{};
+      chunk.frame = push_frame_[s];
+      chunk.line = push_line_[s]++;
+      chunk.beats = (chunk_length(chunk.frame, chunk.line, s) + kBusBits - 1) / kBusBits;
+      chunk.first = chunk.line == 0;
+      chunk.bank = top_->push_parity;
+      const long earliest = chunks_[s].empty() ? 0 : chunks_[s].back().ready;
+      chunk.ready = std::max(earliest, now_ + 4 + long(random_() % chunk_delay));
+      chunks_[s].push_back(chunk);
+    }
+  }
+
+  void drive_chunks() {
+    uint32_t valid = 0;
+    for (int s = 0; s < kSlices; s++) {
+      const bool ready = !chunks_[s].empty() && chunks_[s].front().ready <= now_;
+      if (ready) valid |= 1u << s;
+      if (ready) {
+        const Chunk& chunk = chunks_[s].front();
+        put_field(top_->chunk_bits, 16 * s, 16, chunk_length(chunk.frame, chunk.line, s));
+        put_bit(top_->chunk_first, s, chunk.first);
+        put_bit(top_->chunk_bank, s, chunk.bank);
+      } else {
+        put_field(top_->chunk_bits, 16 * s, 16, random_() & 0xFFFF);
+        put_bit(top_->chunk_first, s, random_() & 1);
+        put_bit(top_->chunk_bank, s, random_() & 1);
+      }
+    }
+    put_field(top_->chunk_valid, 0, kSlices, valid);
+    put_field(top_->beat_valid, 0, kSlices, returning_slice_ >= 0 ? 1u << returning_slice_ : 0);
+    for (int word = 0; word < 8; word++) {
+      uint32_t value = 0;
+      if (returning_slice_ >= 0) {
+        const int bits = chunk_length(returning_.frame, returning_.line, returning_slice_);
+        const int low = returning_.next_beat * kBusBits + word * 32;
+        value = chunk_word(returning_.frame, returning_.line, returning_slice_,
+                           returning_.next_beat * 8 + word);
+        if (low >= bits) value = 0;
+        else if (bits - low < 32) value &= (uint32_t(1) << (bits - low)) - 1;
+      }
+      top_->beat_data[word] = value;
+    }
+  }
+
+  void retire_grant(uint32_t grant) {
+    returning_slice_ = -1;
+    CHECK((grant & (grant - 1)) == 0, "cycle %ld: beats granted to several slices", now_);
+    for (int s = 0; s < kSlices; s++) {
+      if (!((grant >> s) & 1)) continue;
+      Chunk& chunk = chunks_[s].front();
+      returning_slice_ = s;
+      returning_ = chunk;
+      if (++chunk.next_beat == chunk.beats) chunks_[s].pop_front();
+    }
+  }
+
+  // CHUNK STREAM
+  // The expected stream runs frame by frame, line by line and slice by slice. A frame's
+  // line count is known once it has ended, which can come after its last chunk left.
+  int out_frame_ = 0, out_line_ = 0, out_slice_ = 0, out_beat_ = 0;
+  long frames_sent_ = 0;
+
+  void advance_frames() {
+    while (out_frame_ < int(ref.frames.size()) && ref.frames[out_frame_].lines >= 0 &&
+           out_line_ == ref.frames[out_frame_].lines && out_slice_ == 0 && out_beat_ == 0) {
+      out_frame_++;
+      out_line_ = 0;
+      frames_sent_++;
+    }
+  }
+
+  void check_output() {
+    advance_frames();
+    if (out_frame_ >= int(ref.frames.size())) {
+      CHECK(false, "cycle %ld: chunk beat with no frame expected", now_);
+      return;
+    }
+    const FrameOut& frame = ref.frames[out_frame_];
+    const std::vector<OutBeat> chunk =
+        chunk_beats(out_frame_, out_line_, out_slice_, out_line_ == 0 && out_slice_ == 0);
+    const OutBeat& want = chunk[out_beat_];
+    bool same = top_->m_axis_tkeep == want.keep && top_->m_axis_tlast == want.last &&
+                top_->m_axis_tuser == want.user;
+    for (int word = 0; word < 8; word++) same = same && top_->m_axis_tdata[word] == want.data[word];
+    CHECK(same,
+          "cycle %ld: frame %d line %d slice %d beat %d differs (keep 0x%08x last %d user %d, "
+          "expected 0x%08x %d %d)",
+          now_, out_frame_, out_line_, out_slice_, out_beat_, top_->m_axis_tkeep,
+          top_->m_axis_tlast, top_->m_axis_tuser, want.keep, want.last, want.user);
+    if (++out_beat_ < int(chunk.size())) return;
+    out_beat_ = 0;
+    if (++out_slice_ < frame.slices) return;
+    out_slice_ = 0;
+    out_line_++;
+    CHECK(frame.lines < 0 || out_line_ <= frame.lines, "cycle %ld: frame %d has more than %d lines",
+          now_, out_frame_, frame.lines);
+  }
+};
+
+// SCENARIO
+Config random_config(std::mt19937& random) {
+  Config cfg;
+  cfg.depth_code = int(random() % 3);
+  cfg.ycbcr = random() % 3 == 0;
+  cfg.slices = 1 + int(random() % kSlices);
+  const int low = (kMinWidth + kBeat - 1) / kBeat, high = std::min(kMaxWidth, 400) / kBeat;
+  cfg.width = kBeat * (low + int(random() % (high - low + 1)));
+  cfg.slice_height = 1 + int(random() % 3);
+  cfg.frame_height = cfg.slice_height * (1 + int(random() % 3));
+  cfg.bpp_x16 = 128 + int(random() % 161);
+  return cfg;
+}
+
+// Breaks one to three limits of the Refused frames table, the rate model included.
+Config refused_config(std::mt19937& random) {
+  Config cfg = random_config(random);
+  const int breaks = 1 + int(random() % 3);
+  for (int i = 0; i < breaks; i++) {
+    switch (random() % 12) {
+      case 0: cfg.slices = 0; break;
+      case 1: cfg.slices = kSlices + 1 + int(random() % (15 - kSlices)); break;
+      case 2: cfg.width = int(random() % kMinWidth); break;
+      case 3: cfg.width = kMaxWidth + 1 + int(random() % (2047 - kMaxWidth)); break;
+      case 4: cfg.width = kMinWidth + 1 + int(random() % (kMaxWidth - kMinWidth)); break;
+      case 5: cfg.bpp_x16 = random() % 2 ? int(random() % 128) : 289 + int(random() % 223); break;
+      case 6: cfg.slice_height = 0; break;
+      case 7: cfg.frame_height = random() % 2 ? 0 : cfg.slice_height * 2 + (cfg.slice_height > 1 ? 1 : 0); break;
+      case 8: cfg.depth_code = 3; break;
+      case 9: cfg.init_offset = flush_bound(cfg) + 17 - int(random() % 50); break;
+      case 10: cfg.model_size = cfg.init_offset + worst_group(cfg) - 1 - int(random() % 50); break;
+      default: cfg.model_size = 32768 + int(random() % 32768); break;
+    }
+  }
+  if (cfg.frame_height == 0 && cfg.slice_height == 0) cfg.frame_height = 1;
+  return cfg;
+}
+
+// Every limit of the Refused frames table on both sides of its edge, one at a time.
+std::vector<Config> edge_configs() {
+  Config base;
+  base.slices = 1;
+  base.width = kMinWidth;
+  base.slice_height = 1;
+  base.frame_height = 2;
+  std::vector<Config> out;
+  auto add = [&](auto change) {
+    Config cfg = base;
+    change(cfg);
+    out.push_back(cfg);
+  };
+  add([](Config& c) { c.slices = 0; });
+  add([](Config& c) { c.slices = kSlices; });
+  add([](Config& c) { c.slices = kSlices + 1; });
+  add([](Config& c) { c.slices = 15; });
+  add([](Config& c) { c.width = kMinWidth - 8; });
+  add([](Config& c) { c.width = kMinWidth - 1; });
+  add([](Config& c) { c.width = kMaxWidth; });
+  add([](Config& c) { c.width = kMaxWidth + 8; });
+  add([](Config& c) { c.width = 2047; });
+  add([](Config& c) { c.width = kMinWidth + std::max(1, kBeat / 2); });
+  add([](Config& c) { c.bpp_x16 = 127; });
+  add([](Config& c) { c.bpp_x16 = 288; });
+  add([](Config& c) { c.bpp_x16 = 289; });
+  add([](Config& c) { c.bpp_x16 = 511; });
+  add([](Config& c) { c.slice_height = 0; });
+  add([](Config& c) { c.frame_height = 0; });
+  add([](Config& c) { c.slice_height = 2; c.frame_height = 3; });
+  add([](Config& c) { c.slice_height = 3; c.frame_height = 3; });
+  add([](Config& c) { c.depth_code = 3; });
+  add([](Config& c) { c.depth_code = 3; c.init_offset = flush_bound(c) + 17; });
+  for (int depth = 0; depth < 3; depth++) {
+    for (int ycbcr = 0; ycbcr < 2; ycbcr++) {
+      add([&](Config& c) { c.depth_code = depth; c.ycbcr = ycbcr; c.init_offset = flush_bound(c) + 18;
+                           c.model_size = c.init_offset + worst_group(c); });
+      add([&](Config& c) { c.depth_code = depth; c.ycbcr = ycbcr; c.init_offset = flush_bound(c) + 17; });
+      add([&](Config& c) { c.depth_code = depth; c.ycbcr = ycbcr;
+                           c.model_size = c.init_offset + worst_group(c) - 1; });
+    }
+  }
+  add([](Config& c) { c.model_size = 32767; });
+  add([](Config& c) { c.model_size = 32768; });
+  add([](Config& c) { c.model_size = 65535; c.init_offset = 65535; });
+  add([](Config& c) { c.slices = 0; c.width = 2047; c.bpp_x16 = 0; c.slice_height = 0; c.depth_code = 3;
+                      c.model_size = 0; });
+  return out;
+}
+
+void send_frame(Bench& bench, std::mt19937& random, const Config& cfg, bool cut, bool extra) {
+  std::vector<InBeat> beats;
+  if (refusal(cfg)) {
+    const int count = 1 + int(random() % 40);
+    for (int i = 0; i < count; i++) beats.push_back(bench.random_beat(i == 0, random() % 10 == 0));
+  } else {
+    const int per_line = cfg.slices * cfg.width / kBeat;
+    for (int line = 0; line < cfg.frame_height; line++) {
+      int length = per_line;
+      bool tlast = true;
+      const int kind = int(random() % 100);
+      if (kind < 10) length = 1 + int(random() % (per_line - 1));  // short
+      else if (kind < 18) length = per_line + 1 + int(random() % 20);  // long
+      else if (kind < 21) tlast = false;  // no tlast at all
+      for (int i = 0; i < length; i++) {
+        beats.push_back(bench.random_beat(false, tlast && i == length - 1));
+      }
+    }
+    beats.front().user = true;
+    if (cut && beats.size() > 1) beats.resize(1 + random() % (beats.size() - 1));
+  }
+  if (extra) {
+    const int count = 1 + int(random() % 12);
+    for (int i = 0; i < count; i++) beats.push_back(bench.random_beat(false, random() % 4 == 0));
+  }
+  for (const InBeat& beat : beats) bench.send(beat, cfg);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint32_t seed = 1;
+  int frames = 40;
+  for (int i = 1; i < argc; i++) {
+    if (!std::strncmp(argv[i], "+seed=", 6)) seed = uint32_t(std::atoi(argv[i] + 6));
+    if (!std::strncmp(argv[i], "+frames=", 8)) frames = std::atoi(argv[i] + 8);
+  }
+  std::mt19937 random(seed);
+  Bench bench(seed * 7 + 1);
+  bench.fifo_full_percent = int(random() % 40);
+  bench.ready_percent = 40 + int(random() % 61);
+  bench.valid_percent = 50 + int(random() % 51);
+  bench.chunk_delay = seed % 2 ? 60 : 1500;
+
+  bench.reset_and_open();
+  bench.check_status();
+
+  for (const Config& cfg : edge_configs()) {
+    bench.write_config(cfg);
+    send_frame(bench, random, cfg, false, false);
+    bench.wait_stream();
+    bench.check_status();
+  }
+
+  for (int f = 0; f < frames; f++) {
+    const bool refused = random() % 6 == 0;
+    const Config cfg = refused ? refused_config(random) : random_config(random);
+    const bool last = f == frames - 1;
+    const bool cut = !last && random() % 5 == 0;
+    const bool extra = random() % 6 == 0;
+    bench.write_config(cfg);
+    send_frame(bench, random, cfg, cut, extra);
+    bench.wait_stream();
+    bench.check_status();
+  }
+
+  // Lines lost in the tail of a line without tlast leave the last frame open, so whole
+  // lines follow until it ends.
+  while (bench.ref.frame_open()) {
+    const int per_line = bench.ref.beats_per_line();
+    for (int i = 0; i < per_line; i++) bench.send(bench.random_beat(false, i == per_line - 1), Config{});
+  }
+  bench.wait_stream();
+  bench.check_end();
+
+  if (errors) {
+    std::printf("FAIL  enc_input seed %u (%d errors)\n", seed, errors);
+    return 1;
+  }
+  std::printf("PASS  enc_input %dx%d seed %u: %zu frames sent in %ld cycles, events", kSlices, kBeat,
+              seed, bench.ref.frames.size(), bench.now());
+  for (int e = 1; e < 6; e++) std::printf(" %s %ld", kEventNames[e], bench.event_count(e));
+  std::printf(", %ld cut, refusal reasons", bench.ref.cuts);
+  for (int bit = 0; bit < 7; bit++) std::printf(" %ld", bench.ref.reason_hits[bit]);
+  std::printf("\n");
+  return 0;
+}
