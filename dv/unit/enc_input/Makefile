@@ -29,7 +29,7 @@ $(BUILD)/$(1)/Vtb_enc_input: $(SRCS) tb_enc_input.cpp
 	  -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
 	  -CFLAGS "-O1 -std=c++17 -DTB_NUM_SLICES=$(word 1,$(PARAMS_$(1))) \
 	  -DTB_PIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -DTB_MAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1)))" \
-	  $(SRCS) tb_enc_input.cpp
+	  -CFLAGS -I$(ROOT)/sw $(SRCS) tb_enc_input.cpp
 endef
 
 $(foreach b,$(BUILDS),$(eval $(call bench,$(b))))

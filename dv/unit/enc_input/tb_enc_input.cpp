@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vtb_enc_input.h"
+#include "hsr_regs.h"
 #include "verilated.h"
 
 namespace {
@@ -377,13 +378,14 @@ class Bench {
   }
 
   // APB
-  uint32_t apb(bool write, uint32_t address, uint32_t data = 0) {
+  uint32_t apb(bool write, uint32_t address, uint32_t data = 0, uint32_t strobes = 0xF,
+               bool error = false) {
     top_->psel = 1;
     top_->penable = 0;
     top_->pwrite = write;
     top_->paddr = address;
     top_->pwdata = data;
-    top_->pstrb = 0xF;
+    top_->pstrb = strobes;
     cycle();
     top_->penable = 1;
     long waited = 0;
@@ -393,7 +395,7 @@ class Bench {
       CHECK(++waited < 100, "APB access to 0x%03x never completed", address);
       if (waited >= 100) break;
     }
-    CHECK(!apb_error_, "APB access to 0x%03x completed with an error", address);
+    CHECK(apb_error_ == error, "APB access to 0x%03x completed with pslverr %d", address, apb_error_);
     top_->psel = 0;
     top_->penable = 0;
     return apb_rdata_;
@@ -401,6 +403,102 @@ class Bench {
 
   uint32_t read(uint32_t address) { return apb(false, address); }
   void write(uint32_t address, uint32_t data) { apb(true, address, data); }
+
+  // REGISTER MAP
+  // Reset values, writable bits, byte strobes and the addresses outside the map, against
+  // the software header. Every register is left at its reset value.
+  void check_register_map() {
+    struct Reg {
+      uint32_t address, reset, mask;
+    };
+    const uint32_t build = HSR_FIELD_PREP(HSR_BUILD_NUM_SLICES, kSlices) |
+                           HSR_FIELD_PREP(HSR_BUILD_PIXELS_PER_BEAT, kBeat) |
+                           HSR_FIELD_PREP(HSR_BUILD_MAX_SLICE_WIDTH, kMaxWidth);
+    const std::vector<Reg> read_only = {{HSR_ID, HSR_ID_ENCODER, 0},
+                                        {HSR_VERSION, HSR_VERSION_1_0, 0},
+                                        {HSR_BUILD, build, 0},
+                                        {HSR_IRQ_PENDING, 0, 0},
+                                        {HSR_FRAME_COUNT, HSR_FRAME_COUNT_RESET, 0},
+                                        {HSR_SLICE_ERR, HSR_SLICE_ERR_RESET, 0},
+                                        {HSR_CFG_REFUSAL, HSR_CFG_REFUSAL_RESET, 0}};
+    std::vector<Reg> writable = {
+        {HSR_CTRL, HSR_CTRL_RESET, HSR_CTRL_ENABLE_MASK | HSR_CTRL_UPDATE_HOLD_MASK},
+        {HSR_IRQ_ENABLE, HSR_IRQ_ENABLE_RESET, HSR_ENC_STATUS_MASK},
+        {HSR_FORMAT, HSR_FORMAT_RESET,
+         HSR_FORMAT_BIT_DEPTH_MASK | HSR_FORMAT_YCBCR_MASK | HSR_FORMAT_PQ_EN_MASK |
+             HSR_FORMAT_BP_EN_MASK | HSR_FORMAT_ICH_EN_MASK},
+        {HSR_GEOMETRY, HSR_GEOMETRY_RESET, HSR_GEOMETRY_SLICES_MASK | HSR_GEOMETRY_SLICE_WIDTH_MASK},
+        {HSR_HEIGHT, HSR_HEIGHT_RESET, HSR_HEIGHT_SLICE_HEIGHT_MASK | HSR_HEIGHT_FRAME_HEIGHT_MASK},
+        {HSR_RATE, HSR_RATE_RESET, HSR_RATE_BPP_X16_MASK},
+        {HSR_RC_MODEL, HSR_RC_MODEL_RESET, HSR_RC_MODEL_M_MASK | HSR_RC_MODEL_I_MASK},
+        {HSR_RC_QP, HSR_RC_QP_RESET,
+         HSR_RC_QP_QP_BASE_MASK | HSR_RC_QP_FLAT_DELTA_MASK | HSR_RC_QP_ACT_DELTA_MASK |
+             HSR_RC_QP_ACT_TH_MASK | HSR_RC_QP_ICH_SHIFT_MASK},
+        {HSR_FLAT, HSR_FLAT_RESET, HSR_FLAT_FLAT_TH_MASK},
+        {HSR_RAMP, HSR_RAMP_RESET, HSR_RAMP_RAMP_STEP_MASK},
+        {HSR_START_EXTRA, HSR_START_EXTRA_RESET, HSR_START_EXTRA_BITS_MASK}};
+    const uint32_t rc_th_reset[8] = {HSR_RC_TH_RESET_0, HSR_RC_TH_RESET_1, HSR_RC_TH_RESET_2,
+                                     HSR_RC_TH_RESET_3, HSR_RC_TH_RESET_4, HSR_RC_TH_RESET_5,
+                                     HSR_RC_TH_RESET_6, HSR_RC_TH_RESET_7};
+    const uint32_t rc_ofs_reset[4] = {HSR_RC_OFS_RESET_0, HSR_RC_OFS_RESET_1, HSR_RC_OFS_RESET_2,
+                                      HSR_RC_OFS_RESET_3};
+    const uint32_t pq_thr_reset[4] = {HSR_PQ_THR_RESET_0, HSR_PQ_THR_RESET_1, HSR_PQ_THR_RESET_2,
+                                      HSR_PQ_THR_RESET_3};
+    for (uint32_t j = 0; j < HSR_RC_TH_REGS; j++) {
+      writable.push_back({HSR_RC_TH(j), rc_th_reset[j],
+                          HSR_RC_TH_LO_MASK | (j == 7 ? 0u : HSR_RC_TH_HI_MASK)});
+    }
+    for (uint32_t j = 0; j < HSR_RC_OFS_REGS; j++) {
+      uint32_t mask = 0;
+      for (int i = 0; i < 4; i++) mask |= HSR_RC_OFS_MASK(i);
+      writable.push_back({HSR_RC_OFS(j), rc_ofs_reset[j], mask});
+    }
+    for (uint32_t j = 0; j < HSR_PQ_THR_REGS; j++) {
+      writable.push_back({HSR_PQ_THR(j), pq_thr_reset[j], HSR_PQ_THR_LO_MASK | HSR_PQ_THR_HI_MASK});
+    }
+
+    for (const Reg& reg : read_only) {
+      const uint32_t value = read(reg.address);
+      CHECK(value == reg.reset, "register 0x%03x reads 0x%08x after reset, expected 0x%08x",
+            reg.address, value, reg.reset);
+      write(reg.address, ~value);
+      CHECK(read(reg.address) == reg.reset, "read-only register 0x%03x changed by a write",
+            reg.address);
+    }
+    for (const Reg& reg : writable) {
+      const uint32_t value = read(reg.address);
+      CHECK(value == reg.reset, "register 0x%03x reads 0x%08x after reset, expected 0x%08x",
+            reg.address, value, reg.reset);
+      write(reg.address, 0xFFFFFFFFu);
+      uint32_t got = read(reg.address);
+      CHECK(got == reg.mask, "register 0x%03x keeps 0x%08x of all ones, expected 0x%08x",
+            reg.address, got, reg.mask);
+      write(reg.address, 0);
+      for (int lane = 0; lane < 4; lane++) {
+        apb(true, reg.address, 0xFFFFFFFFu, 1u << lane);
+        got = read(reg.address);
+        const uint32_t want = reg.mask & (0xFFu << (8 * lane));
+        CHECK(got == want, "register 0x%03x byte %d write leaves 0x%08x, expected 0x%08x",
+              reg.address, lane, got, want);
+        write(reg.address, 0);
+      }
+      write(reg.address, reg.reset);
+    }
+    for (uint32_t address = 0; address < 0x1000; address += 4) {
+      bool mapped = false;
+      for (const Reg& reg : read_only) mapped = mapped || reg.address == address;
+      for (const Reg& reg : writable) mapped = mapped || reg.address == address;
+      mapped = mapped || address == HSR_STATUS;
+      if (mapped) continue;
+      if (address > 0x100 && random_() % 8 != 0) continue;
+      const uint32_t value = apb(false, address, 0, 0, true);
+      CHECK(value == 0, "address 0x%03x outside the map reads 0x%08x", address, value);
+      apb(true, address, 0xFFFFFFFFu, 0xF, true);
+    }
+    // The beat offered since reset may have been taken while CTRL was all ones.
+    const uint32_t status = read(HSR_STATUS) & ~HSR_ENC_STATUS_EXTRA_LINES;
+    CHECK(status == 0, "STATUS reads 0x%08x after the register walk", status);
+  }
 
   void write_config(const Config& cfg) {
     write(kFormat, 0x30u | uint32_t(cfg.depth_code) | (cfg.ycbcr ? 4u : 0u));
@@ -437,6 +535,7 @@ class Bench {
     CHECK(apb_rdata_ == kIdEncoder, "ID after reset reads 0x%08x", apb_rdata_);
     top_->psel = 0;
     top_->penable = 0;
+    check_register_map();
     write(kIrqEnable, 0x3E);
     write(kCtrl, 1);
     // The beat offered since reset is discarded as an extra line.
