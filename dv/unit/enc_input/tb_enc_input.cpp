@@ -254,6 +254,66 @@ class Bench {
     CHECK(status == 0, "STATUS reads 0x%08x after the register walk", status);
   }
 
+  // SAME-CYCLE RULES
+  // An EXTRA_LINES event is placed in the access cycle of a STATUS access: a beat without
+  // a frame start is taken at once between frames, and its event pulse follows one cycle
+  // later. The write of one to the same bit loses, the write to another bit acts, and the
+  // read returns the value from before the event.
+  uint32_t access_with_event(bool write, uint32_t data) {
+    const InBeat beat = random_beat(false, false);
+    ref.beat(beat, Config{});
+    stream_.push_back(beat);
+    stream_presented_ = true;
+    top_->psel = 1;
+    top_->penable = 0;
+    top_->pwrite = write;
+    top_->paddr = kStatus;
+    top_->pwdata = data;
+    top_->pstrb = 0xF;
+    const long before = events_[kExtraLines];
+    cycle();
+    CHECK(stream_.empty() && events_[kExtraLines] == before + 1,
+          "cycle %ld: the extra beat and its event did not land in the access cycle", now_);
+    top_->penable = 1;
+    cycle();
+    CHECK(apb_ready_, "cycle %ld: STATUS access waited", now_);
+    top_->psel = 0;
+    top_->penable = 0;
+    return apb_rdata_;
+  }
+
+  void check_same_cycle(const Config& short_frame) {
+    const uint32_t extra = 1u << kExtraLines, short_line = 1u << kShortLine;
+    // The FIFOs stay free, so that the fill of the short line ends on time.
+    const int full_percent = fifo_full_percent;
+    fifo_full_percent = 0;
+    for (int& burst : fifo_full_burst_) burst = 0;
+    send(random_beat(true, false), short_frame);
+    send(random_beat(false, true), short_frame);
+    wait_stream();
+    idle(short_frame.slices * short_frame.width / kBeat + 8);
+    CHECK(!ref.frame_open(), "the short frame of the same-cycle check is still open");
+
+    access_with_event(true, extra);
+    uint32_t status = read(kStatus) & 0x3E;
+    CHECK(status == (extra | short_line),
+          "STATUS 0x%02x after a write of one met its own event, expected 0x%02x", status,
+          extra | short_line);
+    access_with_event(true, short_line);
+    status = read(kStatus) & 0x3E;
+    CHECK(status == extra, "STATUS 0x%02x after a write of one met another bit's event, expected 0x%02x",
+          status, extra);
+
+    write(kStatus, 0x3E);
+    status = access_with_event(false, 0) & 0x3E;
+    CHECK(status == 0, "STATUS read 0x%02x in the cycle of its event, expected the old 0x00", status);
+    status = read(kStatus) & 0x3E;
+    CHECK(status == extra, "STATUS 0x%02x after the event, expected 0x%02x", status, extra);
+    write(kStatus, 0x3E);
+    ref.sticky = 0;
+    fifo_full_percent = full_percent;
+  }
+
   void write_config(const Config& cfg) {
     write(kFormat, 0x30u | uint32_t(cfg.depth_code) | (cfg.ycbcr ? 4u : 0u));
     write(kGeometry, uint32_t(cfg.slices) | (uint32_t(cfg.width) << 16));
@@ -586,6 +646,13 @@ int main(int argc, char** argv) {
     bench.wait_stream();
     bench.check_status();
   }
+
+  Config short_frame;
+  short_frame.slice_height = 1;
+  short_frame.frame_height = 1;
+  bench.write_config(short_frame);
+  bench.check_same_cycle(short_frame);
+  bench.check_status();
 
   for (int f = 0; f < frames; f++) {
     const bool refused = random() % 6 == 0;
