@@ -263,9 +263,15 @@ Interrupt
 ``irq`` is a level. It is high while any ``STATUS`` bit with its
 ``IRQ_ENABLE`` bit set is high, that is while ``IRQ_PENDING`` is not zero.
 The output is registered, so ``irq`` in one cycle is
-``|(STATUS & IRQ_ENABLE)`` of the cycle before. It rises two cycles after an
-event and falls two cycles after the access cycle of the write that clears the
-last pending bit or its enable. ``irq`` is low during reset and in the first
+``|(STATUS & IRQ_ENABLE)`` of the cycle before.
+
+The unit that sees an event registers it once before it reaches ``STATUS``.
+When the beat that causes an event moves at a rising edge (for
+``FRAME_DONE`` the frame's last beat), the bit is set at the second edge after
+it and ``irq`` rises at the third. A W1C write meets the event when its access
+cycle ends at the edge that sets the bit. ``irq`` falls at the edge after the
+one that ends the access cycle of the write that clears the last pending bit
+or its enable. ``irq`` is low during reset and in the first
 cycles after it, because ``STATUS`` and ``IRQ_ENABLE`` reset to zero.
 
 Frame start
