@@ -475,9 +475,14 @@ class Bench {
     return true;
   }
 
-  // rst_n is driven high and then low before the first clock edge. The falling
-  // edge resets every flop asynchronously, so no assertion samples the random
-  // initial state at the first rising edge.
+  // Both rst_n fall at time zero, before any clock edge, and stay low for
+  // eight cycles. An event-driven simulator sees rst_n fall from its unknown
+  // start value there. Verilator has no unknown and acts on an asynchronous
+  // reset only at an edge, so rst_n is evaluated high once at time zero and
+  // then low. Flops that reset does not reach keep their random start values,
+  // and every assertion failure from time zero on counts.
+  static constexpr int kResetHoldCycles = 8;
+
   void reset() {
     idle_inputs();
     enc_.clk = 0;
@@ -485,21 +490,14 @@ class Bench {
     for (int level : {1, 0}) {
       enc_.rst_n = level;
       dec_.rst_n = level;
-      if (context_) context_->timeInc(1);
       enc_.eval();
       dec_.eval();
     }
-    // A flop cleared by an internal reset whose random start value is already
-    // low sees no falling edge, so it keeps its random value until the first
-    // rising edge, where the checkers sample it. Silicon clears it by level.
-    // Assertions at that one edge are therefore noted and not counted.
-    tick();
-    if (context_ && context_->errorCount() > 0) {
-      printf("NOTE: %d assertion failures at the first clock edge of reset are not counted (time-zero state)\n",
-             context_->errorCount());
-      simulator_errors_ = context_->errorCount();
+    simulator_error();
+    for (int i = 0; i < kResetHoldCycles; ++i) {
+      tick();
+      simulator_error();
     }
-    for (int i = 1; i < 8; ++i) tick();
     if (test_.reset_case == ResetCase::kFirstCycle) {
       release_under_traffic();
     } else {
