@@ -113,7 +113,7 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   TestCase& zero_blanking =
       suite.add("zero_blanking",
                 "every slice at 192 pixels for 48 lines with no blanking. Known failure: the "
-                "decoder starts a line every 198 cycles against 192 at the source",
+                "decoder starts its lines further apart than the source",
                 make_config(8, false, 160, all, 192, 48, 48), "ui", 28);
   zero_blanking.check_sustained = true;
   zero_blanking.known_failure = true;
