@@ -62,7 +62,7 @@ $(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS) -I$(MODEL) -c -o $@ $<
 
-COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/images.o $(BUILD)/common/cases.o
+COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/images.o $(BUILD)/common/cases.o $(BUILD)/common/rate_cases.o
 
 # VERILATED TOPS
 # $(1) config, $(2) block (enc or dec)

@@ -13,6 +13,7 @@
 #include <string>
 #include <vector>
 
+#include "budget.h"
 #include "cases.h"
 #include "hsr_model.h"
 #include "images.h"
@@ -300,6 +301,7 @@ class Bench {
       frames_.push_back(std::move(frame));
     }
     link_start_.assign(frames, -1);
+    link_finish_.assign(frames, -1);
     produced_.assign(frames, 0);
     accepted_.assign(frames, 0);
     decoder_beats_.assign(frames, 0);
@@ -892,6 +894,8 @@ class Bench {
     FramePlan& frame = frames_[enc_frame_];
     const ChunkBeat& want = frame.beats[enc_beat_];
     compare_chunk_beat(frame, want, got);
+    const std::string budget_error = budgets_.take(enc_frame_, frame.config, got);
+    if (!budget_error.empty()) data_error(budget_error);
 
     LinkBeat link;
     link.beat = got;
@@ -1028,6 +1032,7 @@ class Bench {
       }
       if (sent < frames_[f].link_bits) return;
       if (trace_) printf("trace cycle %ld link finished frame %d\n", cycle_, f);
+      link_finish_[f] = cycle_;
       ++link_frame_;
       if (link_frame_ < int(frames_.size()) && link_start_[link_frame_] >= 0)
         link_start_[link_frame_] = std::max(link_start_[link_frame_], cycle_ + 1);
@@ -1290,6 +1295,8 @@ class Bench {
       fail("the block reset was never applied, frame 0 did not reach its middle on both sides at once");
     if (test_.check_targets && errors_.empty()) check_targets();
     if (test_.check_sustained && errors_.empty()) check_sustained();
+    if (test_.check_throughput && errors_.empty()) check_throughput();
+    if (test_.check_link_drift) check_link_drift();
     if (test_.check_gapless && errors_.empty() &&
         (measurements_.output_lines == 0 || measurements_.output_rate_min < build_.pixels_per_beat))
       fail("decoder output below " + std::to_string(build_.pixels_per_beat) + " pixels per clock within a line");
@@ -1304,6 +1311,56 @@ class Bench {
     if (m.output_periods == 0 || period > double(frames_[0].timing.line_cycles) + 0.5)
       fail("throughput: decoder output lines start every " + std::to_string(period) + " cycles, source lines every " +
            std::to_string(frames_[0].timing.line_cycles));
+  }
+
+  // Product throughput: the source never waits inside a line, every decoder
+  // line leaves at one beat per clock, and the link model carried every frame
+  // at the exact rate (underflow, overflow and overrun fail on their own).
+  void check_throughput() {
+    const Measurements& m = measurements_;
+    if (m.input_valid_cycles == 0 || m.input_beats != m.input_valid_cycles)
+      fail("throughput: input ready low in " + std::to_string(m.input_valid_cycles - m.input_beats) + " of " +
+           std::to_string(m.input_valid_cycles) + " cycles of active lines");
+    long lines = 0;
+    for (const FramePlan& frame : frames_) lines += frame.config.frame_height;
+    if (m.output_lines != lines || m.output_rate_min < build_.pixels_per_beat)
+      fail("throughput: decoder output gap within a line, least rate " + std::to_string(m.output_rate_min) +
+           " pixels per clock over " + std::to_string(m.output_lines) + " of " + std::to_string(lines) + " lines");
+    if (test_.backpressure || link_frame_ < int(frames_.size()))
+      fail("throughput: the link model did not carry every frame at the exact rate");
+  }
+
+  // The chunks of a frame add up to exactly the bits that the link carries in
+  // H line times at S x W x bpp_x16 / 16 bits per line, and the link model,
+  // which carries the model's chunk lengths, ends exactly H line times after
+  // its start.
+  void check_link_drift() {
+    for (size_t f = 0; f < frames_.size(); ++f) {
+      const FramePlan& frame = frames_[f];
+      if (frame.refusal != 0) continue;
+      const hsr::Config& config = frame.config;
+      const ChunkBudgetCheck::Totals sent = budgets_.totals(int(f));
+      const long long line_x16 = (long long)config.slices * config.slice_width * config.bpp_x16;
+      const long long drift_x16 = line_x16 * config.frame_height - 16 * sent.bits;
+      const long long link_drift_x16 = line_x16 * config.frame_height - 16 * (long long)frame.link_bits;
+      printf("measure link_drift_bits %.4f (frame %zu, %ld chunks, %lld bits)\n", double(drift_x16) / 16.0, f,
+             sent.chunks, sent.bits);
+      if (sent.chunks != long(config.slices) * config.frame_height)
+        fail("link drift: frame " + std::to_string(f) + " has " + std::to_string(sent.chunks) + " chunks, expected " +
+             std::to_string(long(config.slices) * config.frame_height));
+      if (drift_x16 != 0 || link_drift_x16 != 0)
+        fail("link drift: frame " + std::to_string(f) + " chunks add up to " + std::to_string(sent.bits) +
+             " bits (model " + std::to_string(frame.link_bits) + "), the link carries " +
+             std::to_string(double(line_x16 * config.frame_height) / 16.0));
+      if (test_.backpressure) continue;
+      const long cycles = link_finish_[f] - link_start_[f];
+      const long exact = frame.timing.line_cycles * config.frame_height;
+      printf("measure link_drift_cycles %ld (frame %zu, link ran %ld cycles for %d line times of %ld)\n",
+             cycles - exact, f, cycles, config.frame_height, frame.timing.line_cycles);
+      if (link_finish_[f] < 0 || cycles != exact)
+        fail("link drift: the link model ran " + std::to_string(cycles) + " cycles for frame " + std::to_string(f) +
+             ", expected " + std::to_string(exact));
+    }
   }
 
   void check_targets() {
@@ -1338,7 +1395,8 @@ class Bench {
       printf("measure latency_lines max %.3f mean %.3f (line time %ld cycles, of which the link offset is %.3f)\n",
              measurements_.latency_max, measurements_.latency_sum / double(measurements_.latency_lines),
              frames_[0].timing.line_cycles, double(test_.link_offset) / double(frames_[0].timing.line_cycles));
-    if (!test_.backpressure) printf("measure link_buffer_peak_bits %ld\n", measurements_.link_buffer_peak);
+    if (!test_.backpressure)
+      printf("measure link_buffer_peak_bits %ld (bound %ld)\n", measurements_.link_buffer_peak, link_bound());
     if (quantization_checked_)
       printf("quantization checked %ld samples, %ld exempt at a clamped RGB rail\n", quantization_checked_,
              quantization_clamped_);
@@ -1427,6 +1485,8 @@ class Bench {
   bool link_presenting_ = false;
   int link_frame_ = 0;
   std::vector<long> link_start_;  // -1 until the frame's first chunk is complete
+  std::vector<long> link_finish_;  // cycle of the frame's last link bit
+  ChunkBudgetCheck budgets_;
   std::vector<uint64_t> produced_, accepted_;
   bool check_link_bound_ = true;
   bool trace_ = false;

@@ -389,11 +389,6 @@ void add_long_suite(SuiteBuilder& suite, const hsr::Build& build) {
                              "text", 200);
   full.timing = LineTiming::kProduct;
 
-  suite.add("rate_129_3840",
-            "129/16 bpp over a 3840-line slice row of 200 pixels, the fraction carried throughout",
-            make_config(8, false, 129, 1, 200, 3840, 3840), "text", 201)
-      .timing = LineTiming::kProduct;
-
   suite.add("zero_blanking_product", "product geometry for 64 lines with no blanking",
             make_config(8, false, 128, all, build.max_slice_width, 64, 64), "text", 203)
       .check_sustained = true;
@@ -455,7 +450,9 @@ std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
   else if (name == "long") add_long_suite(builder, build);
   else if (name == "quality") add_quality_suite(builder, build);
   else throw std::invalid_argument("unknown suite " + name);
-  return builder.take();
+  std::vector<TestCase> cases = builder.take();
+  for (TestCase& test : rate_cases(name, build)) cases.push_back(test);
+  return cases;
 }
 
 }  // namespace tb

@@ -47,6 +47,8 @@ struct TestCase {
   bool quality = false;          // print RGB PSNR, own and ffmpeg
   bool cover_full_region = false;  // the model must reach fullness region 15
   bool check_gapless = false;      // full decoder output rate within every line
+  bool check_throughput = false;   // input ready on every active cycle, gapless output, link at the exact rate
+  bool check_link_drift = false;   // the chunks of a frame add up to its bits at the exact link rate
 
   // cover points on the model's groups
   int max_free_qp = -1;               // every free group at or below this QP
@@ -58,5 +60,8 @@ struct TestCase {
 
 // Suites: test, long, quality. The list depends on the build's limits.
 std::vector<TestCase> suite(const std::string& name, const hsr::Build& build);
+
+// Throughput points of the product geometry and the long fraction row.
+std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& build);
 
 }  // namespace tb

@@ -1,0 +1,105 @@
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "cases.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kRates[] = {128, 129, 200, 288};  // 8, 129/16, 12.5 and 18 bpp
+const char* const kContents[] = {"noise", "text", "gradient"};
+
+// Lines per point in the test suite, enough for the link buffer and the
+// decoder's receive buffers to settle after the first lines.
+constexpr int kShortLines = 16;
+
+TestCase product_point(const hsr::Build& build, int bpp_x16, const std::string& content, LineTiming timing,
+                       int lines, uint32_t seed) {
+  hsr::Config config = hsr::Config::defaults(8, false, bpp_x16);
+  config.slices = build.num_slices;
+  config.slice_width = build.max_slice_width;
+  config.slice_height = lines;
+  config.frame_height = lines;
+
+  TestCase test;
+  const bool product = timing == LineTiming::kProduct;
+  test.name = "throughput_" + std::to_string(bpp_x16) + "_" + content + (product ? "_product" : "_zero_blanking");
+  test.purpose = "product geometry at " + std::to_string(bpp_x16) + "/16 bpp on " + content + ", " +
+                 std::to_string(lines) + " lines at " + (product ? "product line timing" : "zero blanking") +
+                 ", BP and ICH on; input ready on every active cycle, gapless decoder lines, link at the exact "
+                 "rate from the first complete chunk";
+  test.configs = {config};
+  test.images = {{content, seed}};
+  test.seed = seed;
+  test.timing = timing;
+  test.link_offset = 0;
+  test.check_throughput = true;
+  test.check_sustained = true;
+  return test;
+}
+
+void add_product_points(std::vector<TestCase>& cases, const hsr::Build& build, int lines, uint32_t seed) {
+  for (const LineTiming timing : {LineTiming::kProduct, LineTiming::kZeroBlanking})
+    for (const int rate : kRates)
+      for (const char* content : kContents) cases.push_back(product_point(build, rate, content, timing, lines, seed++));
+}
+
+// One slice row of 3840 lines at 129/16 bpp, where W x bpp_x16 leaves half a
+// bit that carries from line to line. At W = 328 most UI groups are coded
+// free, so the carried fraction reaches the fullness and the QP and a wrong
+// carry changes the chunks. Zero blanking keeps the row short.
+TestCase long_fraction_row(LineTiming timing) {
+  hsr::Config config = hsr::Config::defaults(8, false, 129);
+  config.bp_en = false;
+  config.ich_en = false;
+  config.slices = 1;
+  config.slice_width = 328;
+  config.slice_height = 3840;
+  config.frame_height = 3840;
+
+  TestCase test;
+  const bool product = timing == LineTiming::kProduct;
+  test.name = product ? "rate_129_3840_product" : "rate_129_3840";
+  test.purpose = std::string("129/16 bpp over a 3840-line slice row of 328 pixels ") +
+                 (product ? "at product line timing" : "with no blanking") +
+                 ", the half bit carried throughout; every chunk B(L) long and no link drift at the end of the row";
+  test.configs = {config};
+  test.images = {{"ui", 201}};
+  test.seed = 201;
+  test.timing = timing;
+  test.check_link_drift = true;
+  return test;
+}
+
+}  // namespace
+
+std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& build) {
+  std::vector<TestCase> cases;
+  const int full_height = build.num_slices == 8 ? 3840 : 2560;
+  const bool small = build.max_slice_width >= 1280;
+
+  // The row takes 1.3 million cycles, which is over three minutes on the
+  // small build and several times that on the large one, so the test suite
+  // runs it on the small build and the long suite on the large.
+  TestCase fraction_row = long_fraction_row(LineTiming::kZeroBlanking);
+  fraction_row.purpose += ". Known failure: the decoder starts its lines further apart than the source and falls "
+                          "behind the link";
+  fraction_row.known_failure = true;
+  if (suite == "test") {
+    add_product_points(cases, build, kShortLines, 600);
+    if (small) cases.push_back(fraction_row);
+  } else if (suite == "long") {
+    add_product_points(cases, build, full_height, 700);
+    for (TestCase& test : cases) test.name += "_full";
+    if (!small) cases.push_back(fraction_row);
+    cases.push_back(long_fraction_row(LineTiming::kProduct));
+  }
+  for (const TestCase& test : cases)
+    for (const hsr::Config& config : test.configs)
+      if (config.refusal(build) != 0) throw std::logic_error("test " + test.name + " has a configuration the build refuses");
+  return cases;
+}
+
+}  // namespace tb
