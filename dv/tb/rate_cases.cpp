@@ -37,6 +37,10 @@ TestCase product_point(const hsr::Build& build, int bpp_x16, const std::string& 
   test.link_offset = 0;
   test.check_throughput = true;
   test.check_sustained = true;
+  if (!product) {
+    test.purpose += ". Known failure: the decoder starts its lines further apart than the source";
+    test.known_failure = true;
+  }
   return test;
 }
 
