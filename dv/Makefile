@@ -158,8 +158,12 @@ $(SELF)/%/hsr_tb: $(TB)/main.cpp $(TB_HEADERS) $(COMMON_OBJECTS)
 	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp -lpthread
 
 SELF_CLEAN := basic_rgb8 first_line_group backpressure mid_frame_write three_frames upper_bits testsrc2_8b
+# test:option:value, and optionally :pattern that one of the ERROR lines must match
 SELF_FAULTS := basic_rgb8:--inject-chunk:3 backpressure:--inject-chunk:0 basic_rgb8:--inject-pixel:5 \
-               mid_frame_write:--inject-pixel:40
+               mid_frame_write:--inject-pixel:40 \
+               throughput_128_text_product:--inject-input-stall:100:input.ready.low \
+               throughput_128_text_product:--inject-pixel-gap:5:output.gap \
+               rate_129_narrow:--inject-chunk-short:3:kept.bytes
 
 selftest: $(foreach c,$(CONFIGS),$(SELF)/$(c)/hsr_tb)
 	@pass=0; fail=0; for c in $(CONFIGS); do \
@@ -168,10 +172,13 @@ selftest: $(foreach c,$(CONFIGS),$(SELF)/$(c)/hsr_tb)
 	    then pass=$$((pass+1)); echo "PASS  $$c/$$t"; else fail=$$((fail+1)); echo "FAIL  $$c/$$t: $$(grep RESULT $(SELF)/$$c/$$t.log)"; fi; \
 	  done; \
 	  for f in $(SELF_FAULTS); do \
-	    t=$${f%%:*}; rest=$${f#*:}; option=$${rest%%:*}; beat=$${rest#*:}; \
-	    if $(SELF)/$$c/hsr_tb --test $$t $$option $$beat --workdir $(SELF)/$$c/$$t > $(SELF)/$$c/$$t.fault.log 2>&1; \
+	    set -- $$(echo $$f | tr ':' ' '); t=$$1; option=$$2; beat=$$3; pattern=$${4:-.}; \
+	    log=$(SELF)/$$c/$$t$$option.log; \
+	    if $(SELF)/$$c/hsr_tb --test $$t $$option $$beat --workdir $(SELF)/$$c/$$t > $$log 2>&1; \
 	    then fail=$$((fail+1)); echo "FAIL  $$c/$$t $$option $$beat: the planted fault went unnoticed"; \
-	    else pass=$$((pass+1)); echo "PASS  $$c/$$t $$option $$beat caught: $$(grep -m1 '^ERROR' $(SELF)/$$c/$$t.fault.log | cut -c1-150)"; fi; \
+	    elif ! grep '^ERROR' $$log | grep -q "$$pattern"; \
+	    then fail=$$((fail+1)); echo "FAIL  $$c/$$t $$option $$beat: only other checks fired: $$(grep -m1 '^ERROR' $$log | cut -c1-150)"; \
+	    else pass=$$((pass+1)); echo "PASS  $$c/$$t $$option $$beat caught: $$(grep '^ERROR' $$log | grep -m1 "$$pattern" | cut -c1-150)"; fi; \
 	  done; \
 	done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 

@@ -62,6 +62,9 @@ Arguments parse(int argc, char** argv) {
     else if (word == "--link-offset") arguments.link_offset = std::stoi(value());
     else if (word == "--inject-chunk") arguments.faults.chunk_beat = std::stol(value());
     else if (word == "--inject-pixel") arguments.faults.pixel_beat = std::stol(value());
+    else if (word == "--inject-input-stall") arguments.faults.input_stall = std::stol(value());
+    else if (word == "--inject-pixel-gap") arguments.faults.pixel_gap = std::stol(value());
+    else if (word == "--inject-chunk-short") arguments.faults.chunk_short = std::stol(value());
     else if (word[0] == '+') continue;  // plusargs go to Verilator
     else {
       fprintf(stderr, "unknown argument %s\n", word.c_str());

@@ -18,6 +18,9 @@ namespace tb {
 struct StandInFaults {
   long chunk_beat = -1;  // flip a data bit of this encoder output beat
   long pixel_beat = -1;  // flip a sample bit of this decoder output beat
+  long input_stall = -1;  // encoder input ready low for one cycle after this many beats
+  long pixel_gap = -1;    // decoder output valid low for one cycle before this beat
+  long chunk_short = -1;  // this encoder chunk loses its last kept byte
 };
 
 template <int PixelsPerBeat>
@@ -110,7 +113,7 @@ class StandInEncoder : public StandInRegisters<PixelsPerBeat> {
       clock();
     }
     this->apb_outputs();
-    s_axis_tready = this->enabled_;
+    s_axis_tready = this->enabled_ && !stall_;
     m_axis_tvalid = !out_.empty();
     const ChunkBeat beat = out_.empty() ? ChunkBeat() : out_.front();
     write_words(m_axis_tdata, beat.data);
@@ -128,7 +131,9 @@ class StandInEncoder : public StandInRegisters<PixelsPerBeat> {
         this->status_ |= kFrameDone;
       }
     }
-    if (s_axis_tvalid && s_axis_tready) {
+    const bool take = s_axis_tvalid && s_axis_tready;
+    stall_ = take && ++accepted_ == faults_.input_stall;
+    if (take) {
       if (s_axis_tuser) {
         config_ = config_from_registers(this->staging_);
         pixels_.clear();
@@ -147,7 +152,8 @@ class StandInEncoder : public StandInRegisters<PixelsPerBeat> {
     frame.pix = pixels_;
     const hsr::EncodeResult result = hsr::encode(config_, frame);
     bool first = true;
-    for (const hsr::Chunk& chunk : result.chunks) {
+    for (hsr::Chunk chunk : result.chunks) {
+      if (chunks_sent_++ == faults_.chunk_short) chunk.bytes.pop_back();
       const int beats = hsr::chunk_beats(chunk.bits);
       for (int j = 0; j < beats; ++j) {
         ChunkBeat beat;
@@ -171,7 +177,8 @@ class StandInEncoder : public StandInRegisters<PixelsPerBeat> {
   hsr::Config config_;
   std::vector<uint64_t> pixels_;
   std::deque<ChunkBeat> out_;
-  long sent_ = 0;
+  long sent_ = 0, chunks_sent_ = 0, accepted_ = 0;
+  bool stall_ = false;
 };
 
 template <int PixelsPerBeat>
@@ -199,7 +206,7 @@ class StandInDecoder : public StandInRegisters<PixelsPerBeat> {
     }
     this->apb_outputs();
     s_axis_tready = this->enabled_;
-    m_axis_tvalid = !out_.empty();
+    m_axis_tvalid = !out_.empty() && !gap_;
     const Beat beat = out_.empty() ? Beat() : out_.front();
     for (int i = 0; i < PixelsPerBeat; ++i)
       set_bits(m_axis_tdata, 36 * i, 36, beat.pixels.empty() ? 0 : beat.pixels[i]);
@@ -214,8 +221,10 @@ class StandInDecoder : public StandInRegisters<PixelsPerBeat> {
   };
 
   void clock() {
+    gap_ = false;
     if (m_axis_tvalid && m_axis_tready) {
       out_.pop_front();
+      gap_ = ++delivered_ == faults_.pixel_gap;
       if (out_.empty()) {
         ++this->frame_count_;
         this->status_ |= kFrameDone;
@@ -263,7 +272,8 @@ class StandInDecoder : public StandInRegisters<PixelsPerBeat> {
   std::vector<hsr::Chunk> chunks_;
   hsr::Chunk current_;
   std::deque<Beat> out_;
-  long sent_ = 0;
+  long sent_ = 0, delivered_ = 0;
+  bool gap_ = false;
 };
 
 }  // namespace tb
