@@ -46,7 +46,7 @@ TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h
 # RTL_DEPENDS= keeps existing models while the RTL is being edited
 RTL_DEPENDS ?= $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/macro_models/*.sv)
 
-.PHONY: all build test test-long quality coverage selftest run-suite clean
+.PHONY: all build test test-long quality coverage selftest run-suite reset-seeds clean
 .DELETE_ON_ERROR:
 
 all: build
@@ -145,6 +145,21 @@ run-suite:
 	echo "$$known known failures, not counted below"; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+
+# RESET WITH MANY START STATES
+# Each random-reset seed gives the flops that reset does not reach other start
+# values, so the short tests below run once per seed and config.
+RESET_SEEDS ?= $(shell seq 1 16)
+RESET_TESTS ?= basic_rgb8 reset_first_cycle
+reset-seeds: build
+	@rm -rf $(OUT)/results/reset-seeds
+	@pass=0; fail=0; for c in $(CONFIGS); do for t in $(RESET_TESTS); do for s in $(RESET_SEEDS); do \
+	  dir=$(OUT)/results/reset-seeds/$$c/$$t/$$s; mkdir -p $$dir; \
+	  timeout $(TEST_TIMEOUT) $(OUT)/$$c/hsr_tb --suite test --test $$t --workdir $$dir \
+	    +verilator+rand+reset+2 +verilator+seed+$$s > $$dir/log 2>&1; \
+	  if grep -q "^RESULT PASS" $$dir/log; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); echo "FAIL  $$c/$$t seed $$s: $$(grep -m1 '%Error\|^RESULT' $$dir/log | cut -c1-220)"; fi; \
+	done; done; done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 # SELF-CHECK OF THE BENCH
 # The bench runs against behavioural stand-ins built on the model, first clean
