@@ -39,20 +39,27 @@ stand-ins              model-based blocks with the tops' ports, used to check
                        the testbench itself and to run one RTL block alone
 =====================  =======================================================
 
-Reset is asserted asynchronously before the first clock edge and held for
-eight cycles. The tops are built with ``--x-assign unique`` and
-``--x-initial unique`` and run with ``+verilator+rand+reset+2``, so every flop
-that reset does not reach starts at a random value. A failed RTL assertion is
-counted as a test error instead of stopping the run, so that the test still
+Both ``rst_n`` fall at time zero, before the first clock edge, and are held
+low for eight cycles, which covers the two-flop synchronizers and the register
+block's extra cycle. Verilator acts on an asynchronous reset only at an edge
+and has no unknown start value to fall from, so the testbench evaluates
+``rst_n`` high once at time zero and then low. The tops are built with
+``--x-assign unique`` and ``--x-initial unique`` and run with
+``+verilator+rand+reset+2``, so every flop that reset does not reach starts at
+a random value. A synchronized reset whose random start value is low sees no
+falling edge, so the flops behind it keep random values up to the first
+rising edge, where its low level clears them. The checkers of such a unit
+must be disabled by that unit's own reset. One seed gives one start state, so
+``make -C dv reset-seeds`` runs two short tests once for each of 16 seeds.
+
+Verilator's ``--x-initial-edge`` is not used. It gives every clocked block a
+rising edge at time zero, where the checkers would sample the random start
+state.
+
+A failed RTL assertion is counted as a test error at any cycle from time zero
+on, reset included, instead of stopping the run, so that the test still
 reports its result and its first data difference. A cycle watchdog ends a test
 that stops making progress.
-
-One exception is made at the first rising edge of reset. A flop cleared by an
-internal (synchronized) reset whose random start value is already low sees no
-falling edge, so it keeps its random value until that edge, and a checker that
-samples it there fails. Silicon clears such a flop by level. Assertion failures
-at that single edge are printed as a note and not counted. Every later one
-fails the test.
 
 Line timing
 ~~~~~~~~~~~
@@ -78,9 +85,9 @@ Link model
 The link carries exactly the chunk bits (``B(L)`` per chunk, no beat padding)
 at ``S x W x bpp_x16 / 16`` bits per line time. It starts a fixed offset after
 the first chunk of a frame is complete in the encoder output: 256 cycles in
-most tests, and none in ``product_line``, which measures the latency the way
-the latency budget counts it. A decoder beat is offered once the link has
-delivered its last bit. The test fails on:
+most tests, and none in ``product_line`` and the throughput tests, which
+measure the latency the way the latency budget counts it. A decoder beat is
+offered once the link has delivered its last bit. The test fails on:
 
 * underflow, when a bit is due on the link before the encoder has sent it;
 * overflow, when the link holds more than ``NUM_SLICES x 64 Kbit`` (the
@@ -212,6 +219,12 @@ test                   checks
 ``mandelbrot_12b``     and 12 bits
 ``product_line``       product geometry and line timing, four lines; fails
                        unless the targets below are met
+``throughput_*``       product geometry at 8, 129/16, 12.5 and 18 bpp, each
+                       on noise, text and a gradient, at product timing and
+                       at zero blanking, 16 lines, BP and ICH on; fails
+                       unless the throughput targets below are met
+``rate_129_3840``      small build: 129/16 bpp over a 3840-line slice row
+                       of 328 pixels with no blanking (corner cases below)
 ``random_00`` .. 07    random slices, width, rate, depth, format, heights and
                        image, with junk above the sample depth; every third
                        test with backpressure
@@ -319,15 +332,23 @@ reset would, so the encoder does not set ``EXTRA_LINES``.
 A test can be marked as a known failure while the RTL lacks a mode it needs.
 Such a test runs and its result is listed, but it does not fail ``make test``.
 A known failure that passes is printed as such, so the mark can be removed.
-``reset_encoder_mid_traffic`` is marked at present. The decoder takes frame
-1's chunks as the rest of the short frame 0, sends wrong lines for it and
-never starts frame 1.
+These tests are marked at present:
+
+* ``reset_encoder_mid_traffic``. The decoder takes frame 1's chunks as the
+  rest of the short frame 0, sends wrong lines for it and never starts frame
+  1.
+* ``zero_blanking``, the throughput tests at zero blanking and
+  ``rate_129_3840``. The decoder starts its lines further apart than the
+  source, so it falls behind the link by a few cycles on every line. Over
+  3840 lines this overruns the link model.
 
 The ``make test-long`` suite holds a full product frame at product timing
-(3840 lines on the large build, 2560 on the small), 129/16 bpp over a
-3840-line slice row of 200 pixels, 64 lines of the product geometry with no
-blanking, 64 lines with backpressure, sixteen larger random runs and every mode
-on wide frames. CI does not run it.
+(3840 lines on the large build, 2560 on the small), every throughput point at
+that full height (``throughput_*_full``), ``rate_129_3840`` on the large
+build, where it takes several times as long as on the small one, the same row
+at product timing on both builds (``rate_129_3840_product``), 64 lines of the
+product geometry with no blanking, 64 lines with backpressure, sixteen larger
+random runs and every mode on wide frames. CI does not run it.
 
 Images
 ~~~~~~
@@ -367,14 +388,26 @@ Corner cases
   peaks near 7140 at ``W = 960`` against ``RC_TH[14] = 7168``), so
   ``noise_low_th`` lowers ``RC_TH[14]`` to reach it on the large build
   too.
-* A 1/16 bpp fraction over a long slice row. ``rate_129_narrow`` (240 lines)
-  and ``rate_129_3840`` (3840 lines) use one slice of 200 pixels, where
+* A 1/16 bpp fraction over a long slice row. ``rate_129_narrow`` (240 lines
+  of 200 pixels at product timing) and ``rate_129_3840`` (3840 lines of 328
+  pixels with no blanking) use one slice at 129/16 bpp, where
   ``W x bpp_x16`` is not a multiple of 16, so half a bit carries from line to
   line and the budgets alternate (at ``W = 192`` the product is a multiple of
-  16 and nothing would carry). Every chunk length
-  and ``tkeep`` is compared, and the testbench checks independently of the
-  model that the budgets of a slice row add up to ``floor(SH x W x bpp_x16 /
-  16)``.
+  16 and nothing would carry). At ``W = 200`` every group of the text image
+  is coarse, so only the chunk lengths see the fraction. At ``W = 328`` most
+  groups of the UI image are free and the fraction also reaches the fullness
+  and the QP. Every chunk length and ``tkeep`` is compared, and the
+  testbench checks independently of the model that the budgets of a slice
+  row add up to ``floor(SH x W x bpp_x16 / 16)``. In every test each chunk on
+  the encoder output must take ``ceil(B(L) / 256)`` beats and ``ceil(B(L) / 8)`` kept
+  bytes with zero bits past ``B(L)``, where the testbench computes ``B(L)``
+  from its definition. ``rate_129_3840`` also checks that the chunks of the
+  row add up to exactly the bits that the link carries in 3840 line times
+  (``link_drift_bits``) and that the link model, which carries the model's
+  chunk lengths, ends exactly 3840 line times after its start
+  (``link_drift_cycles``). On the bus a chunk shows its length in bytes only,
+  so the half bit itself is seen through the bit-exact chunks and pixels of
+  the row.
 * Backpressure in the middle of a chunk, on both outputs.
 * A register write in the middle of a frame that must act only from the next
   frame.
@@ -410,6 +443,9 @@ latency                   first input beat of a line to its first   ``test``
                           output beat, in line times
 link buffer peak          largest number of bits sent by the        ``test``
                           encoder and not yet by the link
+link drift                bits and cycles by which a frame's        ``test``
+                          chunks and the link model depart from
+                          the exact rate (``rate_129_3840``)
 RGB PSNR                  own computation and ffmpeg's ``psnr``     ``quality``
                           filter on the raw source and decoded
                           images, which must agree within 0.01 dB
@@ -426,11 +462,15 @@ are not printed for the others. The targets are checked in ``product_line``:
   last beat of every line;
 * a latency below two line times.
 
-Sustained throughput is checked in ``zero_blanking`` (and
-``zero_blanking_product`` in the long suite): the mean time between the starts
-of decoder output lines must not exceed the source line time, or the decoder
-falls behind the link by the difference on every line. Every test prints that
-period as ``output_line_period``.
+The throughput tests (``throughput_*``) check the first two targets, and also
+that the link model carried every frame at the exact rate without underflow,
+overflow or overrun. They do not limit the latency.
+
+Sustained throughput is checked in ``zero_blanking``, in the throughput tests
+(and ``zero_blanking_product`` in the long suite): the mean time between the
+starts of decoder output lines must not exceed the source line time, or the
+decoder falls behind the link by the difference on every line. Every test
+prints that period as ``output_line_period``.
 
 The other tests print the same figures without a limit. Their lines are short
 and their blanking is often zero, so the figures are not the product's.
@@ -451,6 +491,10 @@ command                                   does
 ``make -C dv selftest``                   the testbench against its
                                           stand-ins, clean and with planted
                                           faults
+``make -C dv reset-seeds``                ``basic_rgb8`` and
+                                          ``reset_first_cycle`` once for each
+                                          of 16 random-reset seeds
+                                          (``RESET_SEEDS``)
 ``make -C dv test FRONTEND=simulator``    the same tests through the
                                           simulator's front end
 ``make -C dv test BLOCKS=dec``            the decoder RTL with a stand-in
