@@ -84,9 +84,9 @@ std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& bui
   const int full_height = build.num_slices == 8 ? 3840 : 2560;
   const bool small = build.max_slice_width >= 1280;
 
-  // The row takes 1.3 million cycles, which is over three minutes on the
-  // small build and several times that on the large one, so the test suite
-  // runs it on the small build and the long suite on the large.
+  // The row takes 1.3 million cycles, about three minutes on the small build
+  // and several times that on the large one, so the test suite runs it on the
+  // small build and the long suite on the large.
   TestCase fraction_row = long_fraction_row(LineTiming::kZeroBlanking);
   fraction_row.purpose += ". Known failure: the decoder starts its lines further apart than the source and falls "
                           "behind the link";
