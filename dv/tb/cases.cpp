@@ -115,7 +115,7 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   TestCase& zero_blanking =
       suite.add("zero_blanking",
                 "every slice at 288 pixels for 48 lines with no blanking. Known failure: the "
-                "decoder starts a line every 291 cycles against 288 at the source",
+                "decoder starts its lines further apart than the source",
                 make_config(8, false, 160, all, 288, 48, 48), "ui", 28);
   zero_blanking.check_sustained = true;
   zero_blanking.known_failure = true;
@@ -391,11 +391,6 @@ void add_long_suite(SuiteBuilder& suite, const hsr::Build& build) {
                              "text", 200);
   full.timing = LineTiming::kProduct;
 
-  suite.add("rate_129_3840",
-            "129/16 bpp over a 3840-line slice row of 296 pixels, the fraction carried throughout",
-            make_config(8, false, 129, 1, 296, 3840, 3840), "text", 201)
-      .timing = LineTiming::kProduct;
-
   suite.add("zero_blanking_product", "product geometry for 64 lines with no blanking",
             make_config(8, false, 128, all, build.max_slice_width, 64, 64), "text", 203)
       .check_sustained = true;
@@ -472,6 +467,7 @@ std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
   else throw std::invalid_argument("unknown suite " + name);
   std::vector<TestCase> tests = builder.take();
   if (name == "test") add_stream_error_cases(tests, build);
+  for (TestCase& test : rate_cases(name, build)) tests.push_back(test);
   return tests;
 }
 
