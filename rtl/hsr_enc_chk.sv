@@ -23,9 +23,14 @@ module hsr_enc_chk
 
   // RESET
   // The properties below cover the cycles after rst_n rises, up to the port opening. The
-  // cycles with rst_n low are checked here.
+  // cycles with rst_n low are checked here from the second edge of reset on. A flop whose
+  // reset starts low in simulation sees no falling edge and clears only at the first edge,
+  // where silicon has cleared it already.
+  logic reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    reset_edge_seen <= !rst_n;
+    if (!rst_n && reset_edge_seen) begin
       closed_while_reset : assert (!s_axis_tready && !m_axis_tvalid);
     end
   end

@@ -14,3 +14,6 @@ lint_off -rule SYNCASYNCNET -file "*/hsr_reset_sync.sv" -match "*sync_q'"
 // The RAM wrappers take the reset of the unit around them only for their bound checkers.
 lint_off -rule UNUSEDSIGNAL -file "*/hsr_ram_sp.sv" -match "*rst_n*"
 lint_off -rule UNUSEDSIGNAL -file "*/hsr_ram_1r1w.sv" -match "*rst_n*"
+
+// The port checkers count the edges of reset from a flag that starts at zero in simulation.
+lint_off -rule PROCASSINIT -file "*/hsr_enc_chk.sv" -match "*reset_edge_seen*"
