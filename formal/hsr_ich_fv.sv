@@ -1,8 +1,9 @@
-// Proof harness of the colour history: distinct entries, move to front and pixel order.
+// Proof harness of the colour history: distinct entries, move to front, pixel order and lag.
 module hsr_ich_fv
   import hsr_pkg::*;
 #(
-    parameter bit ORDER = 1'b0  // prove the pending queue instead of the history
+    parameter bit ORDER = 1'b0,  // prove the pending queue instead of the history
+    parameter bit LAG   = 1'b0   // compare the lookups with a history updated at the group start
 ) (
     input logic      clk,
     input logic      rst_n,
@@ -42,9 +43,13 @@ module hsr_ich_fv
 
   logic apply_en;
   hsr_cpix_t apply_pix;
+  hsr_cpix_t [ICH_ENTRIES-1:0] entry_pix_q;
+  logic [ICH_ENTRIES-1:0] entry_valid_q;
 
-  assign apply_en  = u_dut.apply_en;
+  assign apply_en = u_dut.apply_en;
   assign apply_pix = u_dut.queue_head;
+  assign entry_pix_q = u_dut.entry_pix_q;
+  assign entry_valid_q = u_dut.entry_valid_q;
 
   // DISTINCT ENTRIES
   logic entries_distinct;
@@ -60,7 +65,7 @@ module hsr_ich_fv
     end
   end
 
-  if (!ORDER) begin : g_history
+  if (!ORDER && !LAG) begin : g_history
     a_distinct :
     assert property (@(posedge clk) !rst_n || entries_distinct);
 
@@ -86,17 +91,18 @@ module hsr_ich_fv
     always_ff @(posedge clk) applied_pix_q <= apply_pix;
 
     a_applied_front :
-    assert property (@(posedge clk) !(rst_n && applied_q) || (entry_valid[0] && entry_pix[0] == applied_pix_q));
+    assert property (@(posedge clk)
+        !(rst_n && applied_q) || (entry_valid_q[0] && entry_pix_q[0] == applied_pix_q));
 
     a_cleared_empty :
-    assert property (@(posedge clk) !(rst_n && cleared_q) || entry_valid == '0);
+    assert property (@(posedge clk) !(rst_n && cleared_q) || entry_valid_q == '0);
 
     // At every apply the registered head and matches equal their direct forms.
     logic [ICH_ENTRIES-1:0] head_match;
 
     always_comb begin
       for (int j = 0; j < ICH_ENTRIES; j++) begin
-        head_match[j] = entry_valid[j] && entry_pix[j] == u_dut.queue_head;
+        head_match[j] = entry_valid_q[j] && entry_pix_q[j] == u_dut.queue_head;
       end
     end
 
@@ -109,8 +115,8 @@ module hsr_ich_fv
   end
 
   // ENVIRONMENT
-  // Groups start at least three cycles apart, a group is complete before the group two places
-  // later starts, and the pending queue is never overrun.
+  // Groups start at least three cycles apart once the history is released, a group is complete
+  // before its updates begin, and the pending queue is never overrun.
   logic [COUNT_W-1:0] pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,10 +128,103 @@ module hsr_ich_fv
   always_comb begin
     if (!fv_first) begin
       assume (!(clear && group_start));
-      assume (!group_start || u_dut.apply_left == '0);
-      assume (!(group_start && u_dut.groups_seen == 2'd2) || pending >= COUNT_W'(GROUP_PIXELS));
+      assume (!u_dut.group_start_q || u_dut.apply_left == '0);
+      assume (!u_dut.group_release || pending >= COUNT_W'(GROUP_PIXELS));
       assume (!(push_en && !apply_en) || pending < COUNT_W'(QUEUE_DEPTH));
     end
+  end
+
+  if (LAG) begin : g_lag
+    // REFERENCE HISTORY
+    // The same history with the updates of group n-2 applied from the start cycle of group n, in
+    // the order of the pushes and with a direct move to front.
+    hsr_cpix_t [QUEUE_DEPTH-1:0] ref_queue;
+    logic [2:0] ref_wr_ptr;
+    logic [2:0] ref_rd_ptr;
+    logic [COUNT_W-1:0] ref_pending;
+    logic [1:0] ref_seen;
+    logic [1:0] ref_left;
+    logic ref_release;
+    logic ref_apply;
+    hsr_cpix_t ref_head;
+    hsr_cpix_t [ICH_ENTRIES-1:0] ref_pix;
+    logic [ICH_ENTRIES-1:0] ref_valid;
+    hsr_cpix_t [ICH_ENTRIES-1:0] ref_pix_next;
+    logic [ICH_ENTRIES-1:0] ref_valid_next;
+
+    assign ref_release = group_start && (ref_seen == 2'd2);
+    assign ref_apply = ref_release || (ref_left != '0);
+    assign ref_head = ref_queue[ref_rd_ptr];
+
+    always_comb begin
+      logic found;
+      found = 1'b0;
+      ref_pix_next = ref_pix;
+      ref_valid_next = ref_valid;
+      ref_pix_next[0] = ref_head;
+      ref_valid_next[0] = 1'b1;
+      for (int j = 1; j < ICH_ENTRIES; j++) begin
+        found = found || (ref_valid[j-1] && ref_pix[j-1] == ref_head);
+        if (!found) begin
+          ref_pix_next[j] = ref_pix[j-1];
+          ref_valid_next[j] = ref_valid[j-1];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ref_wr_ptr <= '0;
+        ref_rd_ptr <= '0;
+        ref_pending <= '0;
+        ref_seen <= '0;
+        ref_left <= '0;
+        ref_valid <= '0;
+      end else if (clear) begin
+        ref_wr_ptr <= '0;
+        ref_rd_ptr <= '0;
+        ref_pending <= '0;
+        ref_seen <= '0;
+        ref_left <= '0;
+        ref_valid <= '0;
+      end else begin
+        if (push_en) ref_wr_ptr <= ref_wr_ptr + 1'b1;
+        if (ref_apply) ref_rd_ptr <= ref_rd_ptr + 1'b1;
+        ref_pending <= ref_pending + COUNT_W'(push_en) - COUNT_W'(ref_apply);
+        if (group_start && ref_seen != 2'd2) ref_seen <= ref_seen + 1'b1;
+        if (ref_release) ref_left <= 2'(GROUP_PIXELS - 1);
+        else if (ref_apply) ref_left <= ref_left - 1'b1;
+        if (ref_apply) ref_valid <= ref_valid_next;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push_en) ref_queue[ref_wr_ptr] <= push_pix;
+      if (ref_apply) ref_pix <= ref_pix_next;
+    end
+
+    // The users keep to the reference's timing: no group start while its updates run, and the
+    // group released at a start is complete in that cycle. Few pixel values, so that most
+    // updates find their pixel in the history.
+    always_comb begin
+      if (!fv_first) begin
+        assume (!group_start || ref_left == '0);
+        assume (!ref_release || ref_pending >= COUNT_W'(GROUP_PIXELS));
+        assume (push_pix[CPIX_W-1:2] == '0);
+      end
+    end
+
+    logic lookups_agree;
+
+    always_comb begin
+      lookups_agree = (entry_valid == ref_valid);
+      for (int j = 0; j < ICH_ENTRIES; j++) begin
+        if (ref_valid[j] && entry_pix[j] != ref_pix[j]) lookups_agree = 1'b0;
+      end
+    end
+
+    a_lookups_agree :
+    assert property (@(posedge clk) !rst_n || lookups_agree);
   end
 
   // PIXEL ORDER

@@ -8,7 +8,9 @@ module hsr_ich
     input  logic                        group_start,  // a group reads entry_pix this cycle
     input  logic                        push_en,      // reconstructed pixel, in order
     input  hsr_cpix_t                   push_pix,
-    output hsr_cpix_t [ICH_ENTRIES-1:0] entry_pix,    // history after group n-3
+    // History after group n-3 in the start cycle of group n. These are the next state of the
+    // entry registers, so that an update applied in the start cycle is already seen.
+    output hsr_cpix_t [ICH_ENTRIES-1:0] entry_pix,
     output logic      [ICH_ENTRIES-1:0] entry_valid
 );
 
@@ -27,10 +29,22 @@ module hsr_ich
 
   logic [1:0] groups_seen;  // groups since clear, saturating at 2
   logic [1:0] apply_left;  // released pixels not yet applied
+  logic group_start_q;
   logic group_release;
   logic apply_en;
 
-  assign group_release = group_start && (groups_seen == 2'd2);
+  // The updates run one cycle behind the group starts, so that the late start of the user drives
+  // one flop and not the whole history. Lookups read the next state of the entries, which keeps
+  // the lag of two groups exact.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_start_q <= 1'b0;
+    end else begin
+      group_start_q <= group_start;
+    end
+  end
+
+  assign group_release = group_start_q && (groups_seen == 2'd2);
   assign apply_en = group_release || (apply_left != 2'd0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,7 +102,7 @@ module hsr_ich
       groups_seen <= '0;
       apply_left  <= '0;
     end else begin
-      if (group_start && (groups_seen != 2'd2)) begin
+      if (group_start_q && (groups_seen != 2'd2)) begin
         groups_seen <= groups_seen + 1'b1;
       end
       if (group_release) begin
@@ -103,12 +117,15 @@ module hsr_ich
   // The matches against the head are registered. They are formed a cycle ahead against both
   // possible next heads: entry j keeps its place or takes that of entry j - 1, whose compare is
   // already there, and entry 0 takes the head itself.
-  logic [ICH_ENTRIES-1:0] entry_match;  // entry_valid[j] and entry_pix[j] equal to queue_head
+  hsr_cpix_t [ICH_ENTRIES-1:0] entry_pix_q;
+  logic [ICH_ENTRIES-1:0] entry_valid_q;
+
+  logic [ICH_ENTRIES-1:0] entry_match;  // entry_valid_q[j] and entry_pix_q[j] equal to the head
   logic [ICH_ENTRIES-1:0] entry_match_next;
   logic [ICH_ENTRIES-1:0] stay_match;  // against queue_head_stay
   logic [ICH_ENTRIES-1:0] advance_match;  // against queue_head_advance
   logic [ICH_ENTRIES-1:0] entry_shift;
-  logic                   match_any;
+  logic match_any;
 
   always_comb begin
     match_any = |entry_match;
@@ -120,8 +137,8 @@ module hsr_ich
 
   always_comb begin
     for (int unsigned j = 0; j < ICH_ENTRIES; j++) begin
-      stay_match[j] = entry_valid[j] && (entry_pix[j] == queue_head_stay);
-      advance_match[j] = entry_valid[j] && (entry_pix[j] == queue_head_advance);
+      stay_match[j] = entry_valid_q[j] && (entry_pix_q[j] == queue_head_stay);
+      advance_match[j] = entry_valid_q[j] && (entry_pix_q[j] == queue_head_advance);
     end
     if (clear) begin
       entry_match_next = '0;
@@ -143,29 +160,35 @@ module hsr_ich
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid <= '0;
-    end else if (clear) begin
-      entry_valid <= '0;
-    end else if (apply_en) begin
-      entry_valid[0] <= 1'b1;
+  // ENTRIES
+  always_comb begin
+    entry_pix   = entry_pix_q;
+    entry_valid = entry_valid_q;
+    if (apply_en) begin
+      entry_pix[0]   = queue_head;
+      entry_valid[0] = 1'b1;
       for (int unsigned j = 1; j < ICH_ENTRIES; j++) begin
         if (entry_shift[j]) begin
-          entry_valid[j] <= entry_valid[j-1];
+          entry_pix[j]   = entry_pix_q[j-1];
+          entry_valid[j] = entry_valid_q[j-1];
         end
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+    end else if (clear) begin
+      entry_valid_q <= '0;
+    end else if (apply_en) begin
+      entry_valid_q <= entry_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (apply_en) begin
-      entry_pix[0] <= queue_head;
-      for (int unsigned j = 1; j < ICH_ENTRIES; j++) begin
-        if (entry_shift[j]) begin
-          entry_pix[j] <= entry_pix[j-1];
-        end
-      end
+      entry_pix_q <= entry_pix;
     end
   end
 

@@ -6,6 +6,7 @@ module hsr_ich_chk
     input logic                        rst_n,
     input logic                        clear,
     input logic                        group_start,
+    input logic                        group_start_q,
     input logic                        push_en,
     input logic                        apply_en,
     input logic                        group_release,
@@ -78,7 +79,7 @@ module hsr_ich_chk
 
   // The previous group's updates are finished before the next lookup.
   a_caught_up :
-  assert property (@(posedge clk) disable iff (!rst_n) group_start |-> apply_left == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) group_start_q |-> apply_left == '0)
   else $error("hsr_ich: groups started closer than three cycles apart");
 
   a_no_clear_with_group :
@@ -105,6 +106,7 @@ bind hsr_ich hsr_ich_chk u_hsr_ich_chk (
     .rst_n        (rst_n),
     .clear        (clear),
     .group_start  (group_start),
+    .group_start_q(group_start_q),
     .push_en      (push_en),
     .apply_en     (apply_en),
     .group_release(group_release),
@@ -114,6 +116,6 @@ bind hsr_ich hsr_ich_chk u_hsr_ich_chk (
     .queue_rd_ptr (queue_rd_ptr),
     .queue_head   (queue_head),
     .entry_match  (entry_match),
-    .entry_pix    (entry_pix),
-    .entry_valid  (entry_valid)
+    .entry_pix    (entry_pix_q),
+    .entry_valid  (entry_valid_q)
 );
