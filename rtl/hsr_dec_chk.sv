@@ -1,6 +1,7 @@
 // Assertions at the decoder ports: nothing moves in reset or in the cycle after it.
 module hsr_dec_chk (
     input logic clk,
+    input logic rst_n,
     input logic port_open,
     input logic s_axis_tready,
     input logic m_axis_tvalid,
@@ -8,10 +9,11 @@ module hsr_dec_chk (
     input logic irq
 );
 
-  // port_open is low in reset and in the first cycle after it, so this is
-  // checked without a disable.
+  // Disabled while rst_n is low, because the synchronized reset can come out of an unknown
+  // state only at the first edges. The cycles after the release, while port_open is still low,
+  // are checked.
   a_closed_in_reset :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    !port_open |-> !s_axis_tready && !m_axis_tvalid && !pready && !irq)
   else $error("hsr_dec: a port is open in reset or in the first cycle after it");
 
@@ -19,6 +21,7 @@ endmodule
 
 bind hsr_dec hsr_dec_chk u_hsr_dec_chk (
     .clk          (clk),
+    .rst_n        (rst_n),
     .port_open    (port_open),
     .s_axis_tready(s_axis_tready),
     .m_axis_tvalid(m_axis_tvalid),
