@@ -101,6 +101,15 @@ module hsr_dec
       .slice_err_set(slice_err_set)
   );
 
+  // FRAME ABORT
+  // Tied low until the chunk demux raises it for a short frame
+  logic frame_abort;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic abort_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign frame_abort = 1'b0;
+
   // CHUNK DEMULTIPLEXER
   // The stream is held off while CTRL.ENABLE is clear.
   logic                   stream_open;
@@ -235,6 +244,7 @@ module hsr_dec
         .clk            (clk),
         .rst_n          (rst_sync_n),
         .cfg_bank       (cfg_bank),
+        .frame_abort    (frame_abort),
         .grp_valid      (grp_valid),
         .grp            (grp),
         .grp_ready      (grp_ready),
@@ -254,6 +264,7 @@ module hsr_dec
     ) u_outbuf (
         .clk             (clk),
         .rst_n           (rst_sync_n),
+        .frame_abort     (frame_abort),
         .wr_en           (out_valid),
         .wr_pix          (out_pix),
         .wr_line_first   (out_line_first),
@@ -272,6 +283,11 @@ module hsr_dec
 
   // RASTER OUTPUT
   logic raster_tvalid;
+  logic [1:0] bank_take;
+
+  assign bank_take = {
+    sof_ack && !sof_refused && sof_parity, sof_ack && !sof_refused && !sof_parity
+  };
 
   hsr_raster_out #(
       .NUM_SLICES     (NUM_SLICES),
@@ -282,6 +298,9 @@ module hsr_dec
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .cfg_bank            (cfg_bank),
+      .frame_abort         (frame_abort),
+      .bank_take           (bank_take),
+      .abort_done          (abort_done),
       .buf_rd_en           (buf_rd_en),
       .buf_rd_data         (buf_rd_data),
       .buf_rd_avail        (buf_rd_avail),

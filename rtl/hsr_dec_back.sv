@@ -9,6 +9,7 @@ module hsr_dec_back
     input  logic         clk,
     input  logic         rst_n,
     input  hsr_cfg_t     cfg_bank       [2],
+    input  logic         frame_abort,         // back to the reset state, the frame is dropped
     // parsed groups
     input  logic         grp_valid,
     input  hsr_group_t   grp,
@@ -55,6 +56,22 @@ module hsr_dec_back
     return comp;
   endfunction
 
+  // FRAME ABORT
+  // The state is cleared in the abort cycle and in the one after it, so that a group the front
+  // still offers in that cycle is dropped as well.
+  logic abort_q;
+  logic flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= frame_abort;
+    end
+  end
+
+  assign flush = frame_abort || abort_q;
+
   // GROUP REGISTER
   // The rate and syntax fields of the record are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -72,6 +89,9 @@ module hsr_dec_back
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      grp_held <= 1'b0;
+      pix_idx  <= '0;
+    end else if (flush) begin
       grp_held <= 1'b0;
       pix_idx  <= '0;
     end else begin
@@ -100,6 +120,7 @@ module hsr_dec_back
   logic [INFLIGHT_W-1:0] inflight;
   logic pipe_empty;
   logic line_end;
+  logic lb_wr_drop;  // the line buffer completes a word of a dropped line
   logic line_open;  // from idle, group 0 held
   logic line_chain;  // behind the last group, group 0 at the input
   logic line_start;
@@ -111,7 +132,7 @@ module hsr_dec_back
 
   assign pipe_empty = (inflight == '0);
   assign line_end   = group_done && grp_q.line_last;
-  assign line_open  = !line_run && grp_held && (pipe_empty || !grp_q.frame_first);
+  assign line_open  = !line_run && grp_held && !lb_wr_drop && (pipe_empty || !grp_q.frame_first);
   assign line_chain = line_end && grp_valid && grp.line_first && !grp.frame_first;
   assign line_start = line_open || line_chain;
   assign row_open   = (line_open && grp_q.row_first) || (line_chain && grp.row_first);
@@ -119,6 +140,9 @@ module hsr_dec_back
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      line_run <= 1'b0;
+      line_start_q <= 1'b0;
+    end else if (flush) begin
       line_run <= 1'b0;
       line_start_q <= 1'b0;
     end else begin
@@ -167,7 +191,7 @@ module hsr_dec_back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       x_q <= '0;
-    end else if (line_start) begin
+    end else if (flush || line_start) begin
       x_q <= '0;
     end else if (issue) begin
       x_q <= x_q + 1'b1;
@@ -181,6 +205,8 @@ module hsr_dec_back
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      credit <= CREDIT_W'(CREDIT_MAX);
+    end else if (flush) begin
       credit <= CREDIT_W'(CREDIT_MAX);
     end else begin
       credit <= credit - CREDIT_W'(issue && !pad) + (out_release ? CREDIT_W'(PIXELS_PER_BEAT) : '0);
@@ -239,6 +265,10 @@ module hsr_dec_back
   // An invalid index fills the whole group and the rest of its slice row.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ich_group_bad_q <= 1'b0;
+      row_error_q <= 1'b0;
+      slice_err <= 1'b0;
+    end else if (flush) begin
       ich_group_bad_q <= 1'b0;
       row_error_q <= 1'b0;
       slice_err <= 1'b0;
@@ -354,7 +384,7 @@ module hsr_dec_back
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= issue;
+      valid_s1 <= issue && !flush;
     end
   end
 
@@ -392,6 +422,7 @@ module hsr_dec_back
   ) u_loop (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (flush),
       .comp_max     (max_q),
       .in_valid     (valid_s1),
       .in_use_map   (use_map_s1),
@@ -419,10 +450,45 @@ module hsr_dec_back
   // LINE BUFFER
   // The read side restarts in the first cycle of the new line, after the last read of the old
   // one. The write side restarts when the first pixel of the new line is in stage 1, where a
-  // write in the same cycle is still the last pixel of the old line.
-  logic lb_wr_line_start;
+  // write in the same cycle is still the last pixel of the old line. An abort can drop that
+  // pixel after the read side has restarted, so the write side is then restarted by the abort
+  // to keep the two sides one line apart. Otherwise the write side is left inside a word of the
+  // dropped line. The line buffer packs four pixels a word, and that word is completed with
+  // dummy writes before the next line opens, because the restart of the next frame would push
+  // the partial word behind the new reader.
+  logic       lb_wr_line_start;
+  logic       lb_wr_due;  // read side restarted, write side not yet
+  logic       lb_wr_en;
+  logic [1:0] lb_wr_lane;  // pixels written into the current word
+  logic       lb_wr_pad;
 
-  assign lb_wr_line_start = valid_s1 && side_s1[2];
+  assign lb_wr_line_start = (valid_s1 && side_s1[2]) || (flush && lb_wr_due);
+  assign lb_wr_pad = lb_wr_drop && !flush && (lb_wr_lane != '0);
+  assign lb_wr_en = (valid_s2 && !pad_s2) || lb_wr_pad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_wr_due  <= 1'b0;
+      lb_wr_lane <= '0;
+      lb_wr_drop <= 1'b0;
+    end else begin
+      if (line_start_q) begin
+        lb_wr_due <= 1'b1;
+      end else if (lb_wr_line_start) begin
+        lb_wr_due <= 1'b0;
+      end
+      if (lb_wr_line_start) begin
+        lb_wr_lane <= '0;
+      end else if (lb_wr_en) begin
+        lb_wr_lane <= lb_wr_lane + 1'b1;
+      end
+      if (flush) begin
+        lb_wr_drop <= 1'b1;
+      end else if (lb_wr_lane == '0 || (lb_wr_pad && lb_wr_lane == 2'd3)) begin
+        lb_wr_drop <= 1'b0;
+      end
+    end
+  end
 
   hsr_linebuf #(
       .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH)
@@ -435,7 +501,7 @@ module hsr_dec_back
       .rd_next      (issue && !pad),
       .rd_pix       (lb_rd_pix),
       .rd_valid     (lb_rd_valid),
-      .wr_en        (valid_s2 && !pad_s2),
+      .wr_en        (lb_wr_en),
       .wr_pix       (rec_s2)
   );
 
@@ -448,6 +514,8 @@ module hsr_dec_back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_open_q <= '0;
+    end else if (flush) begin
+      row_open_q <= '0;
     end else begin
       row_open_q <= {row_open_q[0], row_open};
     end
@@ -458,7 +526,7 @@ module hsr_dec_back
   hsr_ich u_ich (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (row_open),
+      .clear      (row_open || flush),
       .group_start(group_start),
       .push_en    (ich_push_en),
       .push_pix   (rec_s2),
@@ -478,7 +546,7 @@ module hsr_dec_back
       .rst_n    (rst_n),
       .depth    (depth_q),
       .ycbcr    (ycbcr_q),
-      .in_valid (valid_s2 && !pad_s2),
+      .in_valid (valid_s2 && !pad_s2 && !flush),
       .in_pix   (rec_s2),
       .in_side  (side_s2[COLOR_SIDE_W-1:0]),
       .out_valid(color_valid),
@@ -490,7 +558,7 @@ module hsr_dec_back
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= color_valid;
+      out_valid <= color_valid && !flush;
     end
   end
 
@@ -506,6 +574,8 @@ module hsr_dec_back
   // PIXELS IN FLIGHT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      inflight <= '0;
+    end else if (flush) begin
       inflight <= '0;
     end else begin
       inflight <= inflight + INFLIGHT_W'(issue) - INFLIGHT_W'(valid_s2 && pad_s2)

@@ -30,7 +30,9 @@ module hsr_dec_back_chk
     input logic       [         3:0] inflight,
     input logic                      valid_s2,
     input logic                      pad_s2,
-    input logic                      out_valid
+    input logic                      out_valid,
+    input logic                      grp_held,
+    input logic                      abort_q
 );
 
   // GROUP HANDSHAKE
@@ -109,6 +111,14 @@ module hsr_dec_back_chk
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> credit != '0)
   else $error("hsr_dec_back: pixel issued without output room");
 
+  // FRAME ABORT
+  // In the cycle after an abort the back end is empty and sends nothing more of the frame.
+  a_abort_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_q |-> !grp_held && !line_run && inflight == '0 && !out_valid
+                   && credit == CREDIT_W'(CREDIT_MAX))
+  else $error("hsr_dec_back: state of the dropped frame left after an abort");
+
   // PIXELS IN FLIGHT
   a_inflight_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,5 +156,7 @@ bind hsr_dec_back hsr_dec_back_chk #(
     .inflight       (inflight),
     .valid_s2       (valid_s2),
     .pad_s2         (pad_s2),
-    .out_valid      (out_valid)
+    .out_valid      (out_valid),
+    .grp_held       (grp_held),
+    .abort_q        (abort_q)
 );

@@ -10,6 +10,7 @@ module hsr_dec_loop
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic                                 flush,          // drops the pixel in the loop
     input  logic      [NUM_COMP-1:0][COMP_W-1:0] comp_max,       // max_k, stable in a line
     // prepared pixel, registered
     input  logic                                 in_valid,
@@ -118,7 +119,7 @@ module hsr_dec_loop
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= in_valid;
+      out_valid <= in_valid && !flush;
     end
   end
 

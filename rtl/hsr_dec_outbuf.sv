@@ -8,6 +8,7 @@ module hsr_dec_outbuf
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
+    input  logic                               frame_abort,       // empties the buffer
     // pixels from the decoder back, one a cycle
     input  logic                               wr_en,
     input  hsr_bus_pix_t                       wr_pix,
@@ -52,6 +53,8 @@ module hsr_dec_outbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gather_lane <= '0;
+    end else if (frame_abort) begin
+      gather_lane <= '0;
     end else if (wr_en) begin
       gather_lane <= word_done ? '0 : gather_lane + 1'b1;
     end
@@ -68,6 +71,11 @@ module hsr_dec_outbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_addr <= '0;
+      rd_addr <= '0;
+      words_ready <= '0;
+      level <= '0;
+    end else if (frame_abort) begin
       wr_addr <= '0;
       rd_addr <= '0;
       words_ready <= '0;
@@ -113,6 +121,10 @@ module hsr_dec_outbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      line_wr_ptr <= '0;
+      line_rd_ptr <= '0;
+      line_count  <= '0;
+    end else if (frame_abort) begin
       line_wr_ptr <= '0;
       line_rd_ptr <= '0;
       line_count  <= '0;

@@ -10,6 +10,10 @@ module hsr_raster_out
     input  logic                                                            clk,
     input  logic                                                            rst_n,
     input  hsr_cfg_t                                                        cfg_bank            [2],
+    // frame abort
+    input  logic                                                            frame_abort,
+    input  logic         [                        1:0]                      bank_take,
+    output logic                                                            abort_done,
     // output buffers
     output logic         [             NUM_SLICES-1:0]                      buf_rd_en,
     input  hsr_bus_pix_t [             NUM_SLICES-1:0][PIXELS_PER_BEAT-1:0] buf_rd_data,
@@ -51,6 +55,15 @@ module hsr_raster_out
   } raster_state_e;
 
   raster_state_e raster_state;
+
+  // FRAME ABORT STATE
+  logic abort_run_q;
+  logic abort_keep_q;  // the line in progress at the port is still being completed
+  logic abort_any;
+  logic abort_drop;  // later beats leave the FIFO unsent
+  logic abort_finish;
+  logic beat_sent;
+  logic frame_end_sent;
 
   // LINE CONFIGURATION
   logic parity_q;
@@ -120,7 +133,10 @@ module hsr_raster_out
   logic [HEIGHT_W-1:0] line_q;
   logic frame_open_q;
   logic open_parity_q;
-  logic issue;
+  logic issue;  // a beat is read, or filled during an abort
+  logic read_issue;
+  logic fill_issue;
+  logic fifo_room;
   logic beat_first_q;
   logic slice_last_beat;
   logic line_last_beat;
@@ -135,20 +151,23 @@ module hsr_raster_out
   assign slice_last_beat = (beat_q == slice_beats_q - 1'b1);
   assign line_last_beat = slice_last_beat && (SLICE_CNT_W'(slice_q) == slices_q - 1'b1);
   assign frame_last_line = (line_q == frame_height_q - 1'b1);
-  assign line_wait_go = (raster_state == RASTER_WAIT) && (&slice_ready);
+  assign line_wait_go = (raster_state == RASTER_WAIT) && (&slice_ready) && !abort_any;
   // The next line of an open frame keeps the configuration and thresholds of the last one.
   // The frame is still open in the last beat of its last line, so a chain also checks the
   // line count.
   assign same_frame = frame_open_q && !buf_line_frame_first[0] && (buf_line_parity[0] == parity_q);
   assign line_chain = issue && line_last_beat && !frame_last_line && buf_line_valid[0]
-      && same_frame && (&chain_ready);
+      && same_frame && (&chain_ready) && !abort_any;
   assign line_go = line_wait_go || line_chain;
-  assign issue = (raster_state == RASTER_SEND) && buf_rd_avail[slice_q]
-      && ((fifo_count + FIFO_CNT_W'(read_pending_q)) < FIFO_CNT_W'(FIFO_DEPTH));
+  assign fifo_room = (fifo_count + FIFO_CNT_W'(read_pending_q)) < FIFO_CNT_W'(FIFO_DEPTH);
+  assign read_issue = (raster_state == RASTER_SEND) && !abort_run_q && buf_rd_avail[slice_q]
+      && fifo_room;
+  assign fill_issue = (raster_state == RASTER_SEND) && abort_run_q && abort_keep_q && fifo_room;
+  assign issue = read_issue || fill_issue;
 
   always_comb begin
     buf_rd_en = '0;
-    buf_rd_en[slice_q] = issue;
+    buf_rd_en[slice_q] = read_issue;
     buf_line_pop = line_go ? slice_active : '0;
   end
 
@@ -205,12 +224,30 @@ module hsr_raster_out
           end
         end
       endcase
+
+      // An abort lets only a line in the middle of its read run on, with fill beats, and only
+      // while the port is sending it.
+      if (frame_abort && raster_state != RASTER_SEND) begin
+        raster_state <= RASTER_IDLE;
+      end
+      if (abort_run_q && !abort_keep_q) begin
+        raster_state <= RASTER_IDLE;
+      end
+      if (abort_finish) begin
+        slice_q <= '0;
+        beat_q <= '0;
+        line_q <= '0;
+        frame_open_q <= 1'b0;
+        beat_first_q <= 1'b0;
+      end
     end
   end
 
   // READ DATA AND OUTPUT FIFO
   logic [SLICE_W-1:0] read_slice_q;
   logic [3:0] read_flags_q;  // frame end, parity, tlast, tuser
+  logic read_fill_q;
+  logic [DATA_W-1:0] read_data;
   logic fifo_full;
   logic fifo_empty;
   logic fifo_pop;
@@ -224,12 +261,21 @@ module hsr_raster_out
     end
   end
 
+  // A fill beat ends no frame and starts none.
   always_ff @(posedge clk) begin
     if (issue) begin
       read_slice_q <= slice_q;
-      read_flags_q <= {line_last_beat && frame_last_line, parity_q, line_last_beat, beat_first_q};
+      read_fill_q <= fill_issue;
+      read_flags_q <= {
+        line_last_beat && frame_last_line && !fill_issue,
+        parity_q,
+        line_last_beat,
+        beat_first_q && !fill_issue
+      };
     end
   end
+
+  assign read_data = read_fill_q ? '0 : buf_rd_data[read_slice_q];
 
   hsr_fifo #(
       .WIDTH(ENTRY_W),
@@ -238,7 +284,7 @@ module hsr_raster_out
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (read_pending_q),
-      .push_data({read_flags_q, buf_rd_data[read_slice_q]}),
+      .push_data({read_flags_q, read_data}),
       .full     (fifo_full),
       .pop      (fifo_pop),
       .pop_data (fifo_head),
@@ -246,30 +292,89 @@ module hsr_raster_out
       .count    (fifo_count)
   );
 
-  assign m_axis_tvalid = !fifo_empty;
+  // Beats that are dropped during an abort leave the FIFO without tvalid.
+  assign m_axis_tvalid = !fifo_empty && !abort_drop;
   assign m_axis_tdata = fifo_head[DATA_W-1:0];
   assign m_axis_tuser = fifo_head[DATA_W];
   assign m_axis_tlast = fifo_head[DATA_W+1];
-  assign fifo_pop = m_axis_tvalid && m_axis_tready;
+  assign beat_sent = m_axis_tvalid && m_axis_tready;
+  assign fifo_pop = beat_sent || (abort_drop && !fifo_empty);
+
+  // PORT LINE
+  // A line is in progress at the port from its first beat offered to its last beat taken. An
+  // offered beat must be taken, so it counts as sent.
+  logic port_line_q;  // a beat of the line was taken, its last one not yet
+  logic port_line_next;
+
+  assign port_line_next = beat_sent ? !m_axis_tlast : port_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_line_q <= 1'b0;
+    end else begin
+      port_line_q <= port_line_next;
+    end
+  end
+
+  // FRAME ABORT
+  // The line in progress at the port is completed, by beats already read and then by fill
+  // beats, and every later beat is dropped. Then the banks of the frames in the decoder are
+  // released without FRAME_DONE.
+  logic [1:0] bank_held_q;
+
+  assign abort_any = frame_abort || abort_run_q;
+  assign abort_drop = abort_run_q && !abort_keep_q;
+  assign abort_finish = abort_drop && fifo_empty && !read_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_run_q  <= 1'b0;
+      abort_keep_q <= 1'b0;
+    end else begin
+      if (frame_abort) begin
+        abort_run_q  <= 1'b1;
+        abort_keep_q <= port_line_next || (m_axis_tvalid && !m_axis_tready);
+      end else if (abort_finish) begin
+        abort_run_q  <= 1'b0;
+        abort_keep_q <= 1'b0;
+      end else if (abort_run_q && beat_sent && m_axis_tlast) begin
+        abort_keep_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_held_q <= '0;
+    end else begin
+      bank_held_q <= (bank_held_q & ~bank_release) | bank_take;
+    end
+  end
 
   // FRAME END
   // A frame start that finds a frame still open abandons it and releases its bank.
   logic abandon;
 
   assign abandon = line_wait_go && frame_first_q && frame_open_q;
+  assign frame_end_sent = beat_sent && fifo_head[DATA_W+3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_done   <= 1'b0;
       bank_release <= '0;
+      abort_done   <= 1'b0;
     end else begin
-      frame_done   <= fifo_pop && fifo_head[DATA_W+3];
+      frame_done   <= frame_end_sent;
+      abort_done   <= abort_finish;
       bank_release <= '0;
-      if (fifo_pop && fifo_head[DATA_W+3]) begin
+      if (frame_end_sent) begin
         bank_release[fifo_head[DATA_W+2]] <= 1'b1;
       end
       if (abandon) begin
         bank_release[open_parity_q] <= 1'b1;
+      end
+      if (abort_finish) begin
+        bank_release <= bank_held_q & ~bank_release;
       end
     end
   end

@@ -22,7 +22,10 @@ module hsr_raster_out_chk #(
     input logic [NUM_SLICES-1:0] slice_active,
     input logic [NUM_SLICES-1:0] buf_line_frame_first,
     input logic [NUM_SLICES-1:0] buf_line_parity,
-    input logic [           1:0] bank_release
+    input logic [           1:0] bank_release,
+    input logic                  frame_abort,
+    input logic                  abort_run,
+    input logic [           1:0] bank_held
 );
 
   // PIXEL STREAM
@@ -72,6 +75,19 @@ module hsr_raster_out_chk #(
                    && (buf_line_frame_first & slice_active) == '0)
   else $error("hsr_raster_out: a line of a new frame started without its configuration");
 
+  // FRAME ABORT
+  a_abort_single :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_abort |-> !abort_run)
+  else $error("hsr_raster_out: frame abort while the last one is still running");
+
+  a_abort_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_run |-> buf_rd_en == '0)
+  else $error("hsr_raster_out: output buffer read during an abort");
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_release & ~bank_held) == '0)
+  else $error("hsr_raster_out: release of a bank that no frame in the decoder holds");
+
   a_release_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(bank_release))
   else $error("hsr_raster_out: bank_release unknown");
@@ -91,7 +107,7 @@ bind hsr_raster_out hsr_raster_out_chk #(
     .m_axis_tlast        (m_axis_tlast),
     .buf_rd_en           (buf_rd_en),
     .buf_rd_avail        (buf_rd_avail),
-    .slice_starved       ((raster_state == RASTER_SEND) && !buf_rd_avail[slice_q]),
+    .slice_starved       ((raster_state == RASTER_SEND) && !abort_run_q && !buf_rd_avail[slice_q]),
     .fifo_full           (fifo_full),
     .read_pending_q      (read_pending_q),
     .line_go             (line_go),
@@ -101,5 +117,8 @@ bind hsr_raster_out hsr_raster_out_chk #(
     .slice_active        (slice_active),
     .buf_line_frame_first(buf_line_frame_first),
     .buf_line_parity     (buf_line_parity),
-    .bank_release        (bank_release)
+    .bank_release        (bank_release),
+    .frame_abort         (frame_abort),
+    .abort_run           (abort_run_q),
+    .bank_held           (bank_held_q)
 );
