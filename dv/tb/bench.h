@@ -1047,8 +1047,17 @@ class Bench {
       fail("decoder sent a pixel beat after the last expected frame");
       return;
     }
-    // The output of a frame cut by an encoder reset may stop anywhere.
+    // The output of a frame cut by an encoder reset may stop at any line end. The line in
+    // progress at the cut is completed with fill beats (zero samples), and the next frame
+    // starts right after it.
+    if (cut_fill_ && out_beat_ == 0 && !dec_.m_axis_tuser) {
+      char text[160];
+      snprintf(text, sizeof text, "decoder sent line %d of frame %d after a line completed with fill beats",
+               out_line_, out_frame_);
+      fail(text);
+    }
     if (out_frame_ == cut_frame_ && dec_.m_axis_tuser && (out_line_ || out_beat_)) {
+      cut_fill_ = false;
       printf("decoder output of frame %d stopped at line %d beat %d, frame %d starts at cycle %ld\n", out_frame_,
              out_line_, out_beat_, out_frame_ + 1, cycle_);
       ++out_frame_;
@@ -1088,11 +1097,24 @@ class Bench {
         ++measurements_.latency_lines;
       }
     }
+    bool fill_beat = out_frame_ == cut_frame_;
+    for (int i = 0; i < beat; ++i)
+      fill_beat &= get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels) == 0;
+    if (cut_fill_ && !fill_beat) {
+      char text[160];
+      snprintf(text, sizeof text, "pixel beat at frame %d line %d beat %d follows a fill beat and is not one",
+               out_frame_, out_line_, out_beat_);
+      fail(text);
+    }
     for (int i = 0; i < beat; ++i) {
       const size_t index = size_t(out_line_) * width + out_beat_ * beat + i;
       const uint64_t got = get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels);
       frame.received.pix[index] = got;
       const uint64_t want = frame.expected.decoded.pix[index];
+      if (got != want && fill_beat) {
+        cut_fill_ = true;
+        continue;
+      }
       if (got != want && pixel_errors_++ < 4) {
         const int x = out_beat_ * beat + i;
         char text[200];
@@ -1112,7 +1134,8 @@ class Bench {
     }
     out_beat_ = 0;
     if (++out_line_ < frame.config.frame_height) return;
-    check_quantization(frame);
+    if (!cut_fill_) check_quantization(frame);
+    cut_fill_ = false;
     out_line_ = 0;
     ++out_frame_;
   }
@@ -1407,6 +1430,7 @@ class Bench {
   int released_reads_ = 0;
   long block_reset_cycle_ = -1;
   int cut_frame_ = -1;  // decoder output frame that may stop early
+  bool cut_fill_ = false;  // the current line of the cut frame is being filled
   uint32_t enc_lost_frames_ = 0, dec_lost_frames_ = 0, dec_extra_status_ = 0;  // highest frame whose configuration each block has
   bool any_refused_ = false;
   std::vector<long> decoder_beats_;  // chunk beats the decoder has taken, per frame
