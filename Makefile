@@ -86,7 +86,7 @@ elab: $(addprefix elab.,$(RUNS))
 # TESTBENCH
 # The unit benches and the model's self-test run first; the top-level suite prints the
 # closing count.
-UNIT_BENCHES := enc_core:run enc_mux:run dec_front:test
+UNIT_BENCHES := enc_core:run enc_mux:run dec_front:test dec_abort:raster
 
 test: test-unit
 	$(MAKE) -C dv test

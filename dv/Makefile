@@ -65,15 +65,16 @@ $(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
 COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/images.o $(BUILD)/common/cases.o
 
 # VERILATED TOPS
-# $(1) config, $(2) block (enc or dec)
+# $(1) config, $(2) block (enc or dec). WRAP_<block> names a wrapper with the block's ports
+# and TOP_<block> its module, for a unit bench that stands in for part of the block.
 define verilate_block
-$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS)
+$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS) $(WRAP_$(2))
 	@test -n "$(VERILATE)" || { echo "no front end command for FRONTEND=$(FRONTEND) (tools/tools.mk defines SIM_VERILATE)"; exit 1; }
 	@test -f $(RTL)/hsr_$(2).f || { echo "rtl/hsr_$(2).f is missing"; exit 1; }
 	@mkdir -p $$(@D)
-	cd $(ROOT) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module hsr_$(2) --Mdir $$(@D) \
+	cd $(ROOT) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module $(or $(TOP_$(2)),hsr_$(2)) --Mdir $$(@D) \
 	  -GNUM_SLICES=$(word 1,$(PARAMS_$(1))) -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) \
-	  -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) $(addprefix -F ,$(MACROS)) -F $(RTL)/hsr_$(2).f
+	  -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) $(addprefix -F ,$(MACROS)) -F $(RTL)/hsr_$(2).f $(WRAP_$(2))
 	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j 2 Vhsr_$(2)__ALL.a libverilated.a OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 endef
 
