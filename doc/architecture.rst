@@ -150,6 +150,11 @@ it sees the early frame-start beat:
 * the raster output then releases the old frame's bank and raises
   ``abort_done`` for one cycle.
 
+A frame that is still leaving the raster output when the next one is
+abandoned shares the output buffers with it. It loses the lines that had not
+started and its bank is released as well. A beat already offered on
+``m_axis`` counts as sent, because the stream may not withdraw it.
+
 The demux holds the new frame-start beat until ``abort_done``, so no unit sees
 a beat of the new frame before it has dropped the old one. The register block
 is not reset, and ``SHORT_FRAME`` is set by the demux's pulse.
