@@ -307,10 +307,11 @@ test                           checks
                                frame 0 and programmed again, and the source
                                starts over with frame 1; the link delivers
                                the part of frame 0 that was sent, the decoder
-                               output of frame 0 may stop anywhere but must
-                               be exact up to there, ``SHORT_FRAME`` must be
-                               set once frame 1 comes out, and frame 1 is
-                               bit-exact on both blocks
+                               output of frame 0 stops at a line end and is
+                               exact up to the line in progress at the cut,
+                               which may end in fill beats (zero samples),
+                               ``SHORT_FRAME`` must be set once frame 1 comes
+                               out, and frame 1 is bit-exact on both blocks
 =============================  ===============================================
 
 The source drops its beat when the encoder is reset, as a source on the same
@@ -319,9 +320,14 @@ reset would, so the encoder does not set ``EXTRA_LINES``.
 A test can be marked as a known failure while the RTL lacks a mode it needs.
 Such a test runs and its result is listed, but it does not fail ``make test``.
 A known failure that passes is printed as such, so the mark can be removed.
-``reset_encoder_mid_traffic`` is marked at present. The decoder takes frame
+``reset_encoder_mid_traffic`` is marked at present, because the chunk demux
+does not yet raise ``frame_abort`` for a short frame. The decoder takes frame
 1's chunks as the rest of the short frame 0, sends wrong lines for it and
-never starts frame 1.
+never starts frame 1. The back half's part of the abort is tested by
+``make -C dv/unit/dec_abort test``. Its ``traffic`` target runs the reset tests
+with the decoder in a wrapper that stands in for the demux's part, and there
+the test passes. Its ``raster`` target, which ``make test-unit`` runs, drives
+the output buffers and the raster output with hundreds of aborts a seed.
 
 The ``make test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), 129/16 bpp over a
