@@ -320,10 +320,11 @@ test                           checks
                                frame 0 and programmed again, and the source
                                starts over with frame 1; the link delivers
                                the part of frame 0 that was sent, the decoder
-                               output of frame 0 may stop anywhere but must
-                               be exact up to there, ``SHORT_FRAME`` must be
-                               set once frame 1 comes out, and frame 1 is
-                               bit-exact on both blocks
+                               output of frame 0 stops at a line end and is
+                               exact up to the line in progress at the cut,
+                               which may end in fill beats (zero samples),
+                               ``SHORT_FRAME`` must be set once frame 1 comes
+                               out, and frame 1 is bit-exact on both blocks
 =============================  ===============================================
 
 The source drops its beat when the encoder is reset, as a source on the same
@@ -341,6 +342,11 @@ These tests are marked at present:
   ``rate_129_3840``. The decoder starts its lines further apart than the
   source, so it falls behind the link by a few cycles on every line. Over
   3840 lines this overruns the link model.
+
+The back half's part of the frame abort is also tested alone by
+``make -C dv/unit/dec_abort test``. Its ``raster`` target, which ``make test-unit``
+runs, drives the output buffers and the raster output with hundreds of aborts
+a seed.
 
 The ``make test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), every throughput point at
