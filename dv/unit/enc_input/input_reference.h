@@ -74,7 +74,7 @@ void put_field(T& signal, int low, int width, uint64_t value) {
 struct Config {
   int depth_code = 0;  // 0: 8, 1: 10, 2: 12, 3: refused
   bool ycbcr = false;
-  int slices = 1, width = 192, slice_height = 8, frame_height = 8, bpp_x16 = 128;
+  int slices = 1, width = TB_MIN_SLICE_WIDTH, slice_height = 8, frame_height = 8, bpp_x16 = 128;
   int model_size = 8192, init_offset = 6144;
 };
 
