@@ -4,6 +4,7 @@ module hsr_dec_rxbuf
 (
     input  logic                   clk,
     input  logic                   rst_n,
+    input  logic                   flush,               // frame abort, drop every chunk
     // from the chunk demultiplexer
     input  logic                   wr_valid,
     output logic                   wr_ready,
@@ -23,16 +24,20 @@ module hsr_dec_rxbuf
     input  logic                   chunk_done,          // front has finished the head chunk
     // beats of the head chunk, in order
     output logic                   beat_avail,
-    input  logic                   beat_req,
+    output logic                   next_beat_avail,     // first beat of the chunk after the head
+    input  logic                   beat_req,            // with chunk_done: first beat of the next
     output logic                   beat_valid,          // one cycle after beat_req
     output logic [CHUNK_BUS_W-1:0] beat_data
 );
 
   localparam int unsigned DEPTH_BEATS = 256;
+  localparam int unsigned BANK_DEPTH = DEPTH_BEATS / 2;
   localparam int unsigned ADDR_W = $clog2(DEPTH_BEATS);
   localparam int unsigned PTR_W = ADDR_W + 2;  // signed distances up to twice the depth
-  localparam int unsigned WFIFO_DEPTH = 2;
+  localparam int unsigned WQ_DEPTH = 4;
+  localparam int unsigned WQ_IDX_W = $clog2(WQ_DEPTH);
   localparam int unsigned DESC_DEPTH = 4;
+  localparam int unsigned DESC_IDX_W = $clog2(DESC_DEPTH);
   localparam int unsigned BEAT_CNT_W = 8;
 
   typedef struct packed {
@@ -43,83 +48,109 @@ module hsr_dec_rxbuf
     logic                   parity;
   } chunk_desc_t;
 
-  logic                                      wfifo_push;
-  logic                                      wfifo_pop;
-  logic                                      wfifo_full;
-  logic                                      wfifo_empty;
-  logic        [            CHUNK_BUS_W-1:0] wfifo_head;
-  logic        [$clog2(WFIFO_DEPTH + 1)-1:0] wfifo_count;
+  // WRITE QUEUE AND DESCRIPTORS
+  logic        [CHUNK_BUS_W-1:0] wq_data                                            [  WQ_DEPTH];
+  logic        [ DESC_IDX_W-1:0] desc_wr_index;
+  logic        [ DESC_IDX_W-1:0] desc_rd_index;
+  logic        [   DESC_IDX_W:0] desc_count;
+  chunk_desc_t                   desc_entry                                         [DESC_DEPTH];
+  chunk_desc_t                   desc_head;
+  logic        [      PTR_W-1:0] next_base;
+  logic        [LINE_BITS_W-1:0] next_line_bits;
+  logic                          desc_full;
+  logic                          next_valid;
+  logic                          accept;
+  logic                          wq_full;
+  logic                          desc_push;
 
-  logic                                      desc_push;
-  logic                                      desc_full;
-  logic                                      desc_empty;
-  chunk_desc_t                               desc_in;
-  chunk_desc_t                               desc_head;
-  logic        [ $clog2(DESC_DEPTH + 1)-1:0] desc_count;
+  // POINTERS
+  logic        [      PTR_W-1:0] alloc_ptr;  // beats accepted
+  logic        [      PTR_W-1:0] write_ptr;  // beats written to the RAM
+  logic        [      PTR_W-1:0] release_ptr;  // beats read or skipped by the front
+  logic        [ BEAT_CNT_W-1:0] read_offset;  // beats of the head chunk read
+  logic signed [      PTR_W-1:0] held;  // beats accepted and not released
+  logic        [      PTR_W-1:0] wq_count;
+  logic signed [      PTR_W-1:0] arrived;
+  logic signed [      PTR_W-1:0] next_arrived;
+  logic        [ BEAT_CNT_W-1:0] head_beats;
+  logic        [ BEAT_CNT_W-1:0] next_beats;
+  logic                          buffer_full;
 
-  logic        [                  PTR_W-1:0] alloc_ptr;  // beats accepted
-  logic        [                  PTR_W-1:0] write_ptr;  // beats written to the RAM
-  logic        [                  PTR_W-1:0] release_ptr;  // beats read or skipped by the front
-  logic        [             BEAT_CNT_W-1:0] read_offset;  // beats of the head chunk read
-  logic signed [                  PTR_W-1:0] occupancy;
-  logic signed [                  PTR_W-1:0] arrived;
-  logic        [             BEAT_CNT_W-1:0] head_beats;
-  logic                                      ram_write;
-  logic        [                 ADDR_W-1:0] ram_addr;
+  // RAM PORTS
+  logic        [     ADDR_W-1:0] read_addr;
+  logic                          write_first;
+  logic                          write_second;
+  logic        [            1:0] bank_read;
+  logic        [            1:0] bank_write;
+  logic        [            1:0] bank_en;
+  logic        [     ADDR_W-2:0] bank_addr                                          [         2];
+  logic        [CHUNK_BUS_W-1:0] bank_wdata                                         [         2];
+  logic        [CHUNK_BUS_W-1:0] bank_rdata                                         [         2];
+  logic                          read_bank_q;
 
-  // INPUT QUEUES
-  assign wr_ready = !wfifo_full && !(wr_chunk_first && desc_full);
-  assign wfifo_push = wr_valid && wr_ready;
-  assign desc_push = wfifo_push && wr_chunk_first;
+  // INPUT
+  // The write queue drains two beats in a cycle without a read and one beside a read, so it
+  // does not fill while the buffer has room. Its term in the ready only guards the data.
+  assign held = signed'(alloc_ptr - release_ptr);
+  assign buffer_full = (held >= signed'(PTR_W'(DEPTH_BEATS)));
+  assign wq_count = alloc_ptr - write_ptr;
+  assign wq_full = (wq_count >= PTR_W'(WQ_DEPTH));
+  assign wr_ready = !buffer_full && !wq_full && !(wr_chunk_first && desc_full);
+  assign accept = wr_valid && wr_ready && !flush;
+  assign desc_push = accept && wr_chunk_first;
 
-  assign desc_in = '{
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      wq_data[alloc_ptr[WQ_IDX_W-1:0]] <= wr_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_push) begin
+      desc_entry[desc_wr_index] <= '{
           base: alloc_ptr,
           line_bits: wr_line_bits,
           row_first: wr_row_first,
           frame_first: wr_frame_first,
           parity: wr_parity
       };
+    end
+  end
 
-  hsr_fifo #(
-      .WIDTH(CHUNK_BUS_W),
-      .DEPTH(WFIFO_DEPTH)
-  ) u_write_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (wfifo_push),
-      .push_data(wr_data),
-      .full     (wfifo_full),
-      .pop      (wfifo_pop),
-      .pop_data (wfifo_head),
-      .empty    (wfifo_empty),
-      .count    (wfifo_count)
-  );
+  assign desc_full = (desc_count == (DESC_IDX_W + 1)'(DESC_DEPTH));
+  assign desc_head = desc_entry[desc_rd_index];
+  assign next_base = desc_entry[desc_rd_index+1'b1].base;
+  assign next_line_bits = desc_entry[desc_rd_index+1'b1].line_bits;
+  assign next_valid = (desc_count >= (DESC_IDX_W + 1)'(2));
 
-  hsr_fifo #(
-      .WIDTH($bits(chunk_desc_t)),
-      .DEPTH(DESC_DEPTH)
-  ) u_desc_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (desc_push),
-      .push_data(desc_in),
-      .full     (desc_full),
-      .pop      (chunk_done),
-      .pop_data (desc_head),
-      .empty    (desc_empty),
-      .count    (desc_count)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_wr_index <= '0;
+      desc_rd_index <= '0;
+      desc_count    <= '0;
+    end else if (flush) begin
+      desc_wr_index <= '0;
+      desc_rd_index <= '0;
+      desc_count    <= '0;
+    end else begin
+      if (desc_push) begin
+        desc_wr_index <= desc_wr_index + 1'b1;
+      end
+      if (chunk_done) begin
+        desc_rd_index <= desc_rd_index + 1'b1;
+      end
+      desc_count <= desc_count + (DESC_IDX_W + 1)'(desc_push) - (DESC_IDX_W + 1)'(chunk_done);
+    end
+  end
 
   // POINTERS
   // The front may finish a chunk before its padding beats arrive, so
   // release_ptr can run ahead of write_ptr. Those beats are still written, into
   // slots that are already free, and the distances are kept signed.
-  assign occupancy  = signed'(write_ptr - release_ptr);
-  assign arrived    = signed'(write_ptr - desc_head.base);
-  assign head_beats = BEAT_CNT_W'((desc_head.line_bits + LINE_BITS_W'(255)) >> 8);
-
-  assign ram_write  = !wfifo_empty && !beat_req && (occupancy < signed'(PTR_W'(DEPTH_BEATS)));
-  assign wfifo_pop  = ram_write;
+  assign arrived      = signed'(write_ptr - desc_head.base);
+  assign next_arrived = signed'(write_ptr - next_base);
+  assign head_beats   = BEAT_CNT_W'((desc_head.line_bits + LINE_BITS_W'(255)) >> 8);
+  assign next_beats   = BEAT_CNT_W'((next_line_bits + LINE_BITS_W'(255)) >> 8);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,16 +158,19 @@ module hsr_dec_rxbuf
       write_ptr   <= '0;
       release_ptr <= '0;
       read_offset <= '0;
+    end else if (flush) begin
+      alloc_ptr   <= '0;
+      write_ptr   <= '0;
+      release_ptr <= '0;
+      read_offset <= '0;
     end else begin
-      if (wfifo_push) begin
+      if (accept) begin
         alloc_ptr <= alloc_ptr + 1'b1;
       end
-      if (ram_write) begin
-        write_ptr <= write_ptr + 1'b1;
-      end
+      write_ptr <= write_ptr + PTR_W'(write_first) + PTR_W'(write_second);
       if (chunk_done) begin
-        release_ptr <= desc_head.base + PTR_W'(head_beats);
-        read_offset <= '0;
+        release_ptr <= desc_head.base + PTR_W'(head_beats) + PTR_W'(beat_req);
+        read_offset <= BEAT_CNT_W'(beat_req);
       end else if (beat_req) begin
         release_ptr <= release_ptr + 1'b1;
         read_offset <= read_offset + 1'b1;
@@ -145,7 +179,7 @@ module hsr_dec_rxbuf
   end
 
   // HEAD CHUNK
-  assign chunk_valid = !desc_empty;
+  assign chunk_valid = (desc_count != '0);
   assign chunk_line_bits = desc_head.line_bits;
   assign chunk_row_first = desc_head.row_first;
   assign chunk_frame_first = desc_head.frame_first;
@@ -153,43 +187,93 @@ module hsr_dec_rxbuf
 
   assign beat_avail = chunk_valid && (read_offset < head_beats) &&
       (signed'(PTR_W'(read_offset)) < arrived);
+  assign next_beat_avail = next_valid && (next_arrived > 0);
+
+  // The arrived bits are registered for the chunk that is the head after this cycle, so a
+  // chunk released by the front shows its successor's bits in the next cycle.
+  function automatic logic [LINE_BITS_W-1:0] arrived_bits(
+      input logic valid, input logic signed [PTR_W-1:0] beats, input logic [BEAT_CNT_W-1:0] total,
+      input logic [LINE_BITS_W-1:0] line_bits);
+    if (!valid || beats <= 0) begin
+      return '0;
+    end else if (beats >= signed'(PTR_W'(total))) begin
+      return line_bits;
+    end else begin
+      return LINE_BITS_W'(unsigned'(beats)) << 8;
+    end
+  endfunction
+
+  logic [LINE_BITS_W-1:0] head_bits_arrived;
+  logic [LINE_BITS_W-1:0] next_bits_arrived;
+
+  assign head_bits_arrived = arrived_bits(chunk_valid, arrived, head_beats, desc_head.line_bits);
+  assign next_bits_arrived = arrived_bits(next_valid, next_arrived, next_beats, next_line_bits);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_bits_arrived <= '0;
-    end else if (!chunk_valid || arrived <= 0) begin
+    end else if (flush) begin
       chunk_bits_arrived <= '0;
-    end else if (arrived >= signed'(PTR_W'(head_beats))) begin
-      chunk_bits_arrived <= desc_head.line_bits;
     end else begin
-      chunk_bits_arrived <= LINE_BITS_W'(unsigned'(arrived)) << 8;
+      chunk_bits_arrived <= chunk_done ? next_bits_arrived : head_bits_arrived;
     end
   end
 
-  // RAM
-  // A read of the front takes the port before a queued write, because the
-  // front must never wait once a line has started. The write queue absorbs
-  // the lost cycle.
-  assign ram_addr = beat_req ? ADDR_W'(desc_head.base + PTR_W'(read_offset)) : write_ptr[ADDR_W-1:0];
+  // RAM BANKS
+  // Even beats sit in bank 0 and odd beats in bank 1. A read of the front takes its bank
+  // first, because the front must never wait once a line has started. The oldest queued beat
+  // is written when its bank is free, and the one behind it as well in a cycle without a read.
+  assign read_addr = chunk_done ? next_base[ADDR_W-1:0] :
+      ADDR_W'(desc_head.base + PTR_W'(read_offset));
+  assign bank_read = beat_req ? {read_addr[0], !read_addr[0]} : 2'b00;
+  assign write_first = (wq_count != '0) && !bank_read[write_ptr[0]] && !flush;
+  assign write_second = write_first && (wq_count >= PTR_W'(2)) && !beat_req;
 
-  hsr_ram_sp #(
-      .DEPTH(DEPTH_BEATS),
-      .WIDTH(CHUNK_BUS_W)
-  ) u_ram (
-      .clk  (clk),
-      .en   (beat_req || ram_write),
-      .we   (ram_write),
-      .addr (ram_addr),
-      .wdata(wfifo_head),
-      .rdata(beat_data)
-  );
+  always_comb begin
+    bank_write = '0;
+    if (write_first) begin
+      bank_write[write_ptr[0]] = 1'b1;
+    end
+    if (write_second) begin
+      bank_write[!write_ptr[0]] = 1'b1;
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic [ADDR_W-1:0] bank_write_addr;
+
+    // The beat for this bank is the oldest queued one or the one behind it.
+    assign bank_write_addr = (write_ptr[0] == 1'(bank)) ? write_ptr[ADDR_W-1:0] :
+        write_ptr[ADDR_W-1:0] + 1'b1;
+    assign bank_en[bank] = bank_read[bank] || bank_write[bank];
+    assign bank_addr[bank] = bank_read[bank] ? read_addr[ADDR_W-1:1] : bank_write_addr[ADDR_W-1:1];
+    assign bank_wdata[bank] = wq_data[bank_write_addr[WQ_IDX_W-1:0]];
+
+    hsr_ram_sp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(CHUNK_BUS_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (bank_en[bank]),
+        .we   (bank_write[bank]),
+        .addr (bank_addr[bank]),
+        .wdata(bank_wdata[bank]),
+        .rdata(bank_rdata[bank])
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid <= 1'b0;
+      beat_valid  <= 1'b0;
+      read_bank_q <= 1'b0;
     end else begin
       beat_valid <= beat_req;
+      if (beat_req) begin
+        read_bank_q <= read_addr[0];
+      end
     end
   end
+
+  assign beat_data = bank_rdata[read_bank_q];
 
 endmodule

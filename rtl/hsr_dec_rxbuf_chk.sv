@@ -10,15 +10,17 @@ module hsr_dec_rxbuf_chk
     input logic                          wr_chunk_first,
     input logic                          beat_req,
     input logic                          beat_avail,
+    input logic                          next_beat_avail,
     input logic                          chunk_done,
     input logic                          chunk_valid,
-    input logic signed [            9:0] occupancy,
-    input logic        [            1:0] wfifo_count,
-    input logic        [            2:0] desc_count,
-    input logic                          wfifo_push,
-    input logic                          wfifo_full,
+    input logic signed [            9:0] held,
+    input logic                          buffer_full,
+    input logic                          desc_full,
     input logic                          desc_push,
-    input logic                          desc_full
+    input logic        [            2:0] desc_count,
+    input logic                          wq_full,
+    input logic        [            1:0] bank_read,
+    input logic        [            1:0] bank_write
 );
 
   // The reset is asynchronous in the design and only disables the properties here.
@@ -33,47 +35,63 @@ module hsr_dec_rxbuf_chk
       wr_chunk_first
   ));
 
-  wfifo_push_a :
-  assert property (@(posedge clk) disable iff (!rst_n) wfifo_push |-> !wfifo_full);
+  // Ready is low only for a full buffer: 256 beats held, or a chunk's first beat while four
+  // chunks are held. A read of the front never takes a write's place, because the write queue
+  // drains two beats in a cycle without a read and one beside a read.
+  ready_only_when_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !wr_ready |-> buffer_full || (wr_chunk_first && desc_full));
+
+  wq_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !wq_full);
 
   desc_push_a :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> !desc_full);
-
-  wfifo_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n) wfifo_count <= 2'd2);
 
   desc_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) desc_count <= 3'd4);
 
   // READ SIDE
+  // A read in the release cycle of a chunk is the first beat of the next chunk.
   beat_req_a :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_req |-> beat_avail && chunk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_req |-> (chunk_done ? next_beat_avail : beat_avail && chunk_valid));
 
   chunk_done_a :
-  assert property (@(posedge clk) disable iff (!rst_n) chunk_done |-> chunk_valid && !beat_req);
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_done |-> chunk_valid);
+
+  // RAM BANKS
+  // One access of each bank in a cycle, and the read never waits.
+  bank_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_read & bank_write) == 2'b00);
+
+  bank_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_req |-> $onehot(bank_read));
 
   // The RAM never holds more beats than it has slots.
-  occupancy_a :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= 10'sd256);
+  held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= 10'sd256);
 
 endmodule
 
 bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .wr_valid      (wr_valid),
-    .wr_ready      (wr_ready),
-    .wr_data       (wr_data),
-    .wr_chunk_first(wr_chunk_first),
-    .beat_req      (beat_req),
-    .beat_avail    (beat_avail),
-    .chunk_done    (chunk_done),
-    .chunk_valid   (chunk_valid),
-    .occupancy     (occupancy),
-    .wfifo_count   (wfifo_count),
-    .desc_count    (desc_count),
-    .wfifo_push    (wfifo_push),
-    .wfifo_full    (wfifo_full),
-    .desc_push     (desc_push),
-    .desc_full     (desc_full)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .wr_valid       (wr_valid),
+    .wr_ready       (wr_ready),
+    .wr_data        (wr_data),
+    .wr_chunk_first (wr_chunk_first),
+    .beat_req       (beat_req),
+    .beat_avail     (beat_avail),
+    .next_beat_avail(next_beat_avail),
+    .chunk_done     (chunk_done),
+    .chunk_valid    (chunk_valid),
+    .held           (held),
+    .buffer_full    (buffer_full),
+    .desc_full      (desc_full),
+    .desc_push      (desc_push),
+    .desc_count     (desc_count),
+    .wq_full        (wq_full),
+    .bank_read      (bank_read),
+    .bank_write     (bank_write)
 );
