@@ -5,6 +5,7 @@ module hsr_dec_front
     input  logic                         clk,
     input  logic                         rst_n,
     input  hsr_cfg_t                     cfg_bank          [2],
+    input  logic                         flush,                  // frame abort, drop the frame
     // head chunk of the receive buffer
     input  logic                         chunk_valid,
     input  logic       [LINE_BITS_W-1:0] chunk_line_bits,
@@ -15,6 +16,7 @@ module hsr_dec_front
     output logic                         chunk_done,
     // beats of the head chunk
     input  logic                         beat_avail,
+    input  logic                         next_beat_avail,
     output logic                         beat_req,
     input  logic                         beat_valid,
     input  logic       [CHUNK_BUS_W-1:0] beat_data,
@@ -36,7 +38,7 @@ module hsr_dec_front
 
   typedef enum logic [2:0] {
     ST_IDLE,
-    ST_WAIT,
+    ST_LOAD,    // clear the funnels for the line start
     ST_COMMIT,  // decide the next group and refill the funnels
     ST_PARSE,
     ST_REPORT,  // report the content, take the stuffing, drop the content bits
@@ -46,18 +48,44 @@ module hsr_dec_front
 
   state_e state;
   logic report_cycle;  // state is ST_REPORT, as a flop of its own for the stuffing path
+  // The rate model reads its own copy of the bank, so only the line's format fields are used.
+  /* verilator lint_off UNUSEDSIGNAL */
   hsr_cfg_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // LINE STATE
   logic line_parity;
   logic line_row_first;
   logic line_frame_first;
   logic [LINE_BITS_W-1:0] line_bits;
-  logic [LINE_BITS_W-1:0] start_threshold;
   logic row_error;
   logic [GROUP_IDX_W-1:0] group_index;
   logic line_first_commit;
   logic [LINE_BITS_W-1:0] word_bits;  // bits of the words taken
+  logic line_open;  // head chunk of the receive buffer is the line's own
+  logic [1:0][START_W-1:0] start_need;  // start rule of each bank, before the budget bound
+  logic start_ok;
+  logic start_idle;
+  logic start_overlap;  // next line starts while the last group of this one is parsed
+  logic enter_error;
+  logic line_latch;
+  logic commit_last;
+
+  // Context of the group between commit and record.
+  typedef struct packed {
+    logic line_first;
+    logic line_last;
+    logic row_first;
+    logic frame_first;
+    logic parity;
+  } group_ctx_t;
+
+  group_ctx_t group_ctx;
+
+  // FRAME ABORT
+  logic abort_hold;  // abort seen, a group is still between decision and report
+  logic aborting;
+  logic abort_reset;
 
   // GROUP STATE
   logic [QP_W-1:0] group_qp;
@@ -77,9 +105,6 @@ module hsr_dec_front
   logic [WORDS_OUT-1:0][MUX_WORD_W-1:0] words;
   logic [4:0] words_avail;
   logic [2:0] words_total;
-  logic wordq_busy;
-  logic wordq_clear;
-  logic fetch_en;
   logic funnel_clear;
   logic consume_en;
   logic refill_en;
@@ -110,10 +135,12 @@ module hsr_dec_front
 
   logic [NUM_SUBSTREAMS-1:0][SUFFIX_W-1:0] suffix_s2;
   logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ich_index_s2;
-  logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] stuff_s2;
+  logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] stuff_s2;  // funnel's share, zero at the line start
+  logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] record_stuff_s2;
   logic record_pending;
 
   // RATE CONTROL
+  hsr_cfg_t rc_cfg;  // bank of the line in the rate model, or of the next chunk between lines
   logic rc_line_start;
   logic rc_decide_ready;
   logic rc_decide_en;
@@ -130,7 +157,6 @@ module hsr_dec_front
   logic stuff_load;
 
   // COMMIT CONDITIONS
-  logic last_group;
   logic words_past_end;
   logic words_ready;
   logic record_free;
@@ -150,23 +176,69 @@ module hsr_dec_front
 
   assign cfg = cfg_bank[line_parity];
 
+  // LINE START
+  // The start rule of each bank is registered. A bank is loaded several cycles before the
+  // first beat of its frame can count as arrived, so the registered value is always current.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_need <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        start_need[bank] <= START_W'(cfg_bank[bank].model_size) -
+            START_W'(cfg_bank[bank].init_offset) + START_W'(cfg_bank[bank].flush_bound) +
+            START_W'(cfg_bank[bank].start_extra);
+      end
+    end
+  end
+
+  // A line starts once min(need, B(L)) bits of its chunk have arrived. The arrived count never
+  // exceeds B(L), so reaching B(L) is the whole chunk.
+  assign start_ok = chunk_valid && ((START_W'(chunk_bits_arrived) >= start_need[chunk_parity]) ||
+                                    (chunk_bits_arrived == chunk_line_bits));
+
+  // The chunk after the one just released can start in the parse cycle of the last group, two
+  // cycles before its first commit, which is the rate model's decision latency. A row in error
+  // skips the start rule.
+  assign enter_error = (state == ST_IDLE) && chunk_valid && row_error && !chunk_row_first &&
+      !aborting;
+  assign start_idle = (state == ST_IDLE) && start_ok && !rc_drain &&
+      !(row_error && !chunk_row_first) && !aborting;
+  assign start_overlap = (state == ST_PARSE) && group_ctx.line_last && start_ok && !aborting;
+
+  // A frame abort returns the front to its reset state once no group is left between the rate
+  // model's decision and report, which takes at most the parse cycle of a group. No group is
+  // committed meanwhile, so the rate model's queue of groups in flight ends empty.
+  assign aborting = flush || abort_hold;
+  assign abort_reset = aborting && (state != ST_PARSE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_hold <= 1'b0;
+    end else begin
+      abort_hold <= aborting && !abort_reset;
+    end
+  end
+  assign line_latch = start_idle || start_overlap || enter_error;
+
   // CONTROL
-  assign last_group = !line_first_commit && (group_index == cfg.groups - 1'b1);
   assign words_total = 3'(word_need[0]) + 3'(word_need[1]) + 3'(word_need[2]);
   assign words_past_end = (17'(word_bits) + 17'(words_total) * 17'(MUX_WORD_W)) > 17'(line_bits);
   assign words_ready = (words_avail >= 5'(words_total));
   assign record_free = !record_pending || !fifo_full;
 
-  // Leaving the commit state either starts the next group or ends the
-  // parsed part of the line (last group, syntax error, words past B(L)).
+  // Leaving the commit state either starts the next group or ends the parsed part of the line
+  // on an error (syntax error, words past B(L)). The last group of a line is never followed by
+  // a commit of the same line.
   assign parse_failed = !line_first_commit && error_s1;
-  assign commit_stop = (state == ST_COMMIT) && record_free &&
-      (last_group || parse_failed || words_past_end);
+  assign commit_stop = (state == ST_COMMIT) && record_free && (parse_failed || words_past_end) &&
+      !aborting;
   assign commit_next = (state == ST_COMMIT) && record_free && !commit_stop && words_ready &&
-      rc_decide_ready;
+      rc_decide_ready && !aborting;
+  assign commit_last = line_first_commit ? (cfg.groups == GROUP_IDX_W'(1)) :
+      (group_index == cfg.groups - GROUP_IDX_W'(2));
   // The first commit of a line waits on the fetch pipeline, never on the
   // link, because the start rule already holds more than its six words.
-  assign word_wait = (state == ST_COMMIT) && !line_first_commit && !last_group && !parse_failed &&
+  assign word_wait = (state == ST_COMMIT) && !line_first_commit && !parse_failed &&
       !words_past_end && !words_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,7 +248,7 @@ module hsr_dec_front
       line_row_first    <= 1'b0;
       line_frame_first  <= 1'b0;
       line_bits         <= '0;
-      start_threshold   <= '0;
+      line_open         <= 1'b0;
       row_error         <= 1'b0;
       group_index       <= '0;
       line_first_commit <= 1'b0;
@@ -186,46 +258,23 @@ module hsr_dec_front
       slice_err <= 1'b0;
       case (state)
         ST_IDLE: begin
-          if (chunk_valid) begin
-            line_parity <= chunk_parity;
-            line_row_first <= chunk_row_first;
-            line_frame_first <= chunk_frame_first;
-            line_bits <= chunk_line_bits;
-            start_threshold <= start_bits(
-                cfg_bank[chunk_parity].model_size,
-                cfg_bank[chunk_parity].init_offset,
-                cfg_bank[chunk_parity].flush_bound,
-                cfg_bank[chunk_parity].start_extra,
-                chunk_line_bits
-            );
-            group_index <= '0;
-            if (chunk_row_first) begin
-              row_error <= 1'b0;
-            end
-            state <= (row_error && !chunk_row_first) ? ST_ERROR : ST_WAIT;
+          if (enter_error) begin
+            state <= ST_ERROR;
+          end else if (start_idle) begin
+            state <= ST_LOAD;
           end
         end
-        ST_WAIT: begin
-          if (chunk_bits_arrived >= start_threshold) begin
-            line_first_commit <= 1'b1;
-            word_bits         <= '0;
-            state             <= ST_COMMIT;
-          end
+        ST_LOAD: begin
+          line_first_commit <= 1'b1;
+          state             <= ST_COMMIT;
         end
         ST_COMMIT: begin
           if (commit_stop) begin
-            if (last_group) begin
-              state <= ST_END;
-            end else begin
-              group_index <= group_index + 1'b1;
-              state       <= ST_ERROR;
-              if (!parse_failed) begin
-                row_error <= 1'b1;
-                slice_err <= 1'b1;
-              end
-            end
-            if (line_first_commit) begin
-              group_index <= '0;
+            group_index <= line_first_commit ? '0 : group_index + 1'b1;
+            state       <= ST_ERROR;
+            if (!parse_failed) begin
+              row_error <= 1'b1;
+              slice_err <= 1'b1;
             end
           end else if (commit_next) begin
             line_first_commit <= 1'b0;
@@ -242,10 +291,16 @@ module hsr_dec_front
           state <= ST_REPORT;
         end
         ST_REPORT: begin
-          if (!last_group) begin
+          // The line started in the parse cycle takes the error path if this group failed.
+          if (!group_ctx.line_last) begin
             state <= ST_COMMIT;
+          end else if (!line_open) begin
+            state <= ST_IDLE;
+          end else if (row_error) begin
+            state <= ST_ERROR;
           end else begin
-            state <= chunk_done ? ST_IDLE : ST_END;
+            line_first_commit <= 1'b1;
+            state             <= ST_COMMIT;
           end
         end
         ST_ERROR: begin
@@ -264,6 +319,47 @@ module hsr_dec_front
         end
         default: state <= ST_IDLE;
       endcase
+
+      if (chunk_done) begin
+        line_open <= 1'b0;
+      end
+
+      // A parse error of the last group belongs to the old row when the new line starts one.
+      if (line_latch) begin
+        line_parity      <= chunk_parity;
+        line_row_first   <= chunk_row_first;
+        line_frame_first <= chunk_frame_first;
+        line_bits        <= chunk_line_bits;
+        line_open        <= 1'b1;
+        group_index      <= '0;
+        word_bits        <= '0;
+        if (chunk_row_first) begin
+          row_error <= 1'b0;
+        end
+      end
+
+      if (abort_reset) begin
+        state             <= ST_IDLE;
+        line_open         <= 1'b0;
+        row_error         <= 1'b0;
+        group_index       <= '0;
+        line_first_commit <= 1'b0;
+        word_bits         <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_ctx <= '0;
+    end else if (commit_next) begin
+      group_ctx <= '{
+          line_first: line_first_commit,
+          line_last: commit_last,
+          row_first: line_row_first,
+          frame_first: line_frame_first && line_first_commit,
+          parity: line_parity
+      };
     end
   end
 
@@ -276,26 +372,12 @@ module hsr_dec_front
     end
   end
 
-  function automatic logic [LINE_BITS_W-1:0] start_bits(
-      input logic [FULL_W-1:0] model_size, input logic [FULL_W-1:0] init_offset,
-      input logic [9:0] flush_bound, input logic [FULL_W-1:0] start_extra,
-      input logic [LINE_BITS_W-1:0] budget);
-    logic [START_W-1:0] need;
-    need = START_W'(model_size) - START_W'(init_offset) + START_W'(flush_bound) +
-        START_W'(start_extra);
-    return (need < START_W'(budget)) ? LINE_BITS_W'(need) : budget;
-  endfunction
-
-  // The last record leaves before the line state of the next chunk is latched. A chunk can end
-  // in the report of its last group, whose record is pushed in the next cycle, while the FIFO
-  // has room, because no other record is pending then.
-  assign chunk_done = !wordq_busy && !rc_drain &&
-      (((state == ST_END) && record_free) || (report_cycle && last_group && !fifo_full));
-  assign wordq_clear = chunk_done;
-  // Words of a chunk are not fetched behind the commit of its last group.
-  assign fetch_en = (state == ST_IDLE) || (state == ST_WAIT) || (state == ST_COMMIT) ||
-      (((state == ST_PARSE) || (state == ST_REPORT)) && !last_group);
-  assign funnel_clear = (state == ST_WAIT);
+  // A chunk is released with the commit of its last group, which takes its last words, or at
+  // the end of a line in error once the rate model has run to the line end. The records carry
+  // their own line context, so the next chunk can start behind them.
+  assign chunk_done = (commit_next && commit_last) ||
+      ((state == ST_END) && record_free && !rc_drain && !aborting);
+  assign funnel_clear = (state == ST_LOAD) || (report_cycle && group_ctx.line_last && line_open);
   assign consume_en = report_cycle && !error_s1;
   assign refill_en = commit_next;
 
@@ -303,19 +385,19 @@ module hsr_dec_front
   hsr_dec_wordq #(
       .WORDS_OUT(WORDS_OUT)
   ) u_wordq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (wordq_clear),
-      .fetch_en   (fetch_en),
-      .beat_avail (beat_avail),
-      .beat_req   (beat_req),
-      .beat_valid (beat_valid),
-      .beat_data  (beat_data),
-      .words      (words),
-      .words_avail(words_avail),
-      .pop        (commit_next),
-      .pop_count  (words_total),
-      .busy       (wordq_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .restart        (chunk_done),
+      .flush          (aborting),
+      .beat_avail     (beat_avail),
+      .next_beat_avail(next_beat_avail),
+      .beat_req       (beat_req),
+      .beat_valid     (beat_valid),
+      .beat_data      (beat_data),
+      .words          (words),
+      .words_avail    (words_avail),
+      .pop            (commit_next),
+      .pop_count      (words_total)
   );
 
   // Substream s takes the words after those of substreams 0 .. s-1, at most
@@ -363,8 +445,9 @@ module hsr_dec_front
   end
 
   // RATE CONTROL
-  assign rc_line_start = (state == ST_WAIT) && (chunk_bits_arrived >= start_threshold);
-  assign rc_decide_en = commit_next || (rc_drain && !rc_drain_report && rc_decide_ready);
+  assign rc_line_start = start_idle || start_overlap;
+  assign rc_decide_en = commit_next ||
+      (rc_drain && !rc_drain_report && rc_decide_ready && !aborting);
   assign rc_decide_flat = !rc_drain && !line_first_commit && (mode_s1 != MODE_COARSE) && flat_s1;
   // A group in error is still reported, with no content, so that the rate
   // model holds no group between decision and report when the line is dropped.
@@ -376,9 +459,9 @@ module hsr_dec_front
   hsr_rate_ctrl u_rate_ctrl (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg          (cfg),
+      .cfg          (rc_cfg),
       .line_start   (rc_line_start),
-      .row_start    (line_row_first),
+      .row_start    (chunk_row_first),
       .decide_ready (rc_decide_ready),
       .decide_en    (rc_decide_en),
       .decide_flat  (rc_decide_flat),
@@ -391,6 +474,8 @@ module hsr_dec_front
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign rc_cfg = cfg_bank[line_open?line_parity : chunk_parity];
+
   // The rate model only starts a line once the last one is complete. A line
   // dropped on an error is therefore run to its end with empty groups.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -398,7 +483,10 @@ module hsr_dec_front
       rc_drain        <= 1'b0;
       rc_drain_report <= 1'b0;
       rc_drain_index  <= '0;
-    end else if (commit_stop && !last_group) begin
+    end else if (abort_reset) begin
+      rc_drain        <= 1'b0;
+      rc_drain_report <= 1'b0;
+    end else if (commit_stop) begin
       rc_drain        <= 1'b1;
       rc_drain_report <= 1'b0;
       rc_drain_index  <= line_first_commit ? '0 : group_index + 1'b1;
@@ -432,7 +520,7 @@ module hsr_dec_front
   localparam stuff_table_t STUFF_SPLIT = stuff_split_table();
 
   // The funnels take the share with the content drop, or zero at the line start.
-  assign stuff_load  = (state == ST_WAIT) || report_cycle;
+  assign stuff_load  = funnel_clear || report_cycle;
   assign stuff_share = (report_cycle && !error_s1) ? STUFF_SPLIT[rc_report_stuff] : '0;
 
   // DECISION
@@ -471,7 +559,7 @@ module hsr_dec_front
     if (!rst_n) begin
       last_size  <= '0;
       last_shift <= '0;
-    end else if (state == ST_WAIT) begin
+    end else if (funnel_clear) begin
       last_size  <= '0;
       last_shift <= '0;
     end else if (state == ST_PARSE && !(|parse_error) &&
@@ -532,7 +620,15 @@ module hsr_dec_front
     if (!rst_n) begin
       stuff_s2 <= '0;
     end else if (stuff_load) begin
-      stuff_s2 <= stuff_share;
+      stuff_s2 <= funnel_clear ? '0 : stuff_share;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_stuff_s2 <= '0;
+    end else if (report_cycle) begin
+      record_stuff_s2 <= stuff_share;
     end
   end
 
@@ -563,6 +659,8 @@ module hsr_dec_front
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_pending <= 1'b0;
+    end else if (abort_reset) begin
+      record_pending <= 1'b0;
     end else if (state == ST_REPORT) begin
       record_pending <= 1'b1;
     end else if (!fifo_full) begin
@@ -591,7 +689,7 @@ module hsr_dec_front
   always_comb begin
     record_parsed           = '0;
     record_parsed.mode      = mode_s1;
-    record_parsed.flat_next = (mode_s1 != MODE_COARSE) && !last_group && flat_s1;
+    record_parsed.flat_next = (mode_s1 != MODE_COARSE) && !group_ctx.line_last && flat_s1;
     record_parsed.bp_offset = (mode_s1 == MODE_BP) ? bp_field_s1 + 1'b1 : '0;
     record_parsed.qp        = group_qp;
     record_parsed.shift     = group_shift;
@@ -606,14 +704,14 @@ module hsr_dec_front
       if (mode_s1 == MODE_DPCM || mode_s1 == MODE_BP) begin
         record_parsed.pred_size[k] = pred_size_s1[k];
       end
-      record_parsed.stuff[k]    = stuff_s2[k];
-      record_parsed.elem_len[k] = content_len_s1[k] + ELEM_LEN_W'(stuff_s2[k]);
+      record_parsed.stuff[k]    = record_stuff_s2[k];
+      record_parsed.elem_len[k] = content_len_s1[k] + ELEM_LEN_W'(record_stuff_s2[k]);
     end
-    record_parsed.line_first  = (group_index == '0);
-    record_parsed.line_last   = last_group;
-    record_parsed.row_first   = line_row_first;
-    record_parsed.frame_first = line_frame_first && (group_index == '0);
-    record_parsed.parity      = line_parity;
+    record_parsed.line_first  = group_ctx.line_first;
+    record_parsed.line_last   = group_ctx.line_last;
+    record_parsed.row_first   = group_ctx.row_first;
+    record_parsed.frame_first = group_ctx.frame_first;
+    record_parsed.parity      = group_ctx.parity;
     record_parsed.error       = error_s1;
     if (error_s1) begin
       record_parsed.flat_next = 1'b0;
@@ -636,23 +734,51 @@ module hsr_dec_front
     record_error.error       = 1'b1;
   end
 
-  assign fifo_push = !fifo_full && (record_pending || (state == ST_ERROR));
+  assign fifo_push = !fifo_full && !aborting && (record_pending || (state == ST_ERROR));
   assign fifo_push_data = record_pending ? record_parsed : record_error;
 
-  hsr_fifo #(
-      .WIDTH($bits(hsr_group_t)),
-      .DEPTH(GROUP_FIFO_DEPTH)
-  ) u_group_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (fifo_push),
-      .push_data(fifo_push_data),
-      .full     (fifo_full),
-      .pop      (grp_valid && grp_ready),
-      .pop_data (grp),
-      .empty    (fifo_empty),
-      .count    (fifo_count)
-  );
+  // The group FIFO is emptied by a frame abort, so it is built here rather than on hsr_fifo.
+  localparam int unsigned GROUP_PTR_W = $clog2(GROUP_FIFO_DEPTH);
+
+  hsr_group_t                   group_entry    [GROUP_FIFO_DEPTH];
+  logic       [GROUP_PTR_W-1:0] group_wr_index;
+  logic       [GROUP_PTR_W-1:0] group_rd_index;
+  logic                         fifo_pop;
+
+  assign fifo_pop = grp_valid && grp_ready;
+  assign fifo_full = (fifo_count == ($clog2(GROUP_FIFO_DEPTH + 1))'(GROUP_FIFO_DEPTH));
+  assign fifo_empty = (fifo_count == '0);
+  assign grp = group_entry[group_rd_index];
+
+  always_ff @(posedge clk) begin
+    if (fifo_push) begin
+      group_entry[group_wr_index] <= fifo_push_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_wr_index <= '0;
+      group_rd_index <= '0;
+      fifo_count     <= '0;
+    end else if (abort_reset) begin
+      group_wr_index <= '0;
+      group_rd_index <= '0;
+      fifo_count     <= '0;
+    end else begin
+      if (fifo_push) begin
+        group_wr_index <= group_wr_index + 1'b1;
+      end
+      if (fifo_pop) begin
+        group_rd_index <= group_rd_index + 1'b1;
+      end
+      fifo_count <= fifo_count + ($clog2(
+          GROUP_FIFO_DEPTH + 1
+      ))'(fifo_push) - ($clog2(
+          GROUP_FIFO_DEPTH + 1
+      ))'(fifo_pop);
+    end
+  end
 
   assign grp_valid = !fifo_empty;
 

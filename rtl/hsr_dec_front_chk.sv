@@ -11,6 +11,7 @@ module hsr_dec_front_chk
     input logic                                            chunk_done,
     input logic                                            beat_req,
     input logic                                            beat_avail,
+    input logic                                            next_beat_avail,
     input logic                                            fifo_push,
     input logic                                            fifo_full,
     input logic       [               2:0]                 fifo_count,
@@ -31,7 +32,13 @@ module hsr_dec_front_chk
     input logic       [               4:0]                 words_avail,
     input logic                                            word_wait,
     input logic                                            rc_line_start,
-    input logic                                            rc_drain
+    input logic                                            rc_drain,
+    input logic                                            record_push,
+    input logic                                            record_line_first,
+    input logic                                            record_wait,
+    input logic                                            start_missed,
+    input logic                                            aborting,
+    input logic                                            abort_reset
 );
 
   // The reset is asynchronous in the design and only disables the properties here.
@@ -66,8 +73,10 @@ module hsr_dec_front_chk
   end
 
   // GROUP STREAM
+  // A frame abort empties the group FIFO, and the back end drops the frame at the same time.
   grp_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n) grp_valid && !grp_ready |=> grp_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grp_valid && !grp_ready && !abort_reset |=> grp_valid && $stable(
       grp
   ));
 
@@ -78,11 +87,61 @@ module hsr_dec_front_chk
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd4);
 
   // RECEIVE BUFFER
+  // In the release cycle the read is the first beat of the next chunk.
   beat_req_a :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_req |-> beat_avail);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_req |-> (chunk_done ? next_beat_avail : beat_avail));
 
   chunk_done_a :
-  assert property (@(posedge clk) disable iff (!rst_n) chunk_done |-> chunk_valid && !beat_req);
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_done |-> chunk_valid);
+
+  // GROUP RATE
+  // Parsed records leave at most three cycles apart, across line starts too, unless the input
+  // or the back held the front: the next chunk missing or short of its start rule in the parse
+  // cycle of the last group, a wait for words after the line start, a full group FIFO, a
+  // slice row in error, or a frame abort.
+  logic [1:0] record_gap;  // cycles since the last parsed record, saturating at 3
+  logic record_seen;
+  logic record_excused;
+  logic late_start;  // from a missed start up to the first record of the next line
+  logic record_hold;
+
+  assign record_hold = record_wait || late_start || start_missed;
+
+  // The front is back in its reset state within two cycles of the abort.
+  abort_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n) aborting |-> ##[0:1] abort_reset);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_start <= 1'b0;
+    end else if (start_missed) begin
+      late_start <= 1'b1;
+    end else if (record_push && record_line_first) begin
+      late_start <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_gap     <= '0;
+      record_seen    <= 1'b0;
+      record_excused <= 1'b0;
+    end else if (record_push) begin
+      record_gap     <= 2'd1;
+      record_seen    <= 1'b1;
+      record_excused <= 1'b0;
+    end else begin
+      if (record_gap != 2'd3) begin
+        record_gap <= record_gap + 1'b1;
+      end
+      record_excused <= record_excused || record_hold;
+    end
+  end
+
+  group_rate_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_seen && record_gap == 2'd3 && !record_excused && !record_hold |-> record_push);
 
   // RATE MODEL
   decide_a :
@@ -132,34 +191,43 @@ module hsr_dec_front_chk
 endmodule
 
 bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .grp_valid         (grp_valid),
-    .grp_ready         (grp_ready),
-    .grp               (grp),
-    .chunk_valid       (chunk_valid),
-    .chunk_done        (chunk_done),
-    .beat_req          (beat_req),
-    .beat_avail        (beat_avail),
-    .fifo_push         (fifo_push),
-    .fifo_full         (fifo_full),
-    .fifo_count        (fifo_count),
-    .rc_decide_en      (rc_decide_en),
-    .rc_decide_ready   (rc_decide_ready),
-    .rc_report_en      (rc_report_en),
-    .parse_valid       (state == ST_PARSE),
-    .parse_error       (parse_error),
-    .parse_len         (parse_len),
-    .funnel_fill       (funnel_fill),
-    .refill_en         (refill_en),
-    .stuff_len         (stuff_s2),
-    .funnel_rest       (funnel_rest),
-    .word_need         (word_need),
-    .lmax              (cfg.lmax),
-    .commit_state      (state == ST_COMMIT),
+    .clk(clk),
+    .rst_n(rst_n),
+    .grp_valid(grp_valid),
+    .grp_ready(grp_ready),
+    .grp(grp),
+    .chunk_valid(chunk_valid),
+    .chunk_done(chunk_done),
+    .beat_req(beat_req),
+    .beat_avail(beat_avail),
+    .next_beat_avail(next_beat_avail),
+    .fifo_push(fifo_push),
+    .fifo_full(fifo_full),
+    .fifo_count(fifo_count),
+    .rc_decide_en(rc_decide_en),
+    .rc_decide_ready(rc_decide_ready),
+    .rc_report_en(rc_report_en),
+    .parse_valid(state == ST_PARSE),
+    .parse_error(parse_error),
+    .parse_len(parse_len),
+    .funnel_fill(funnel_fill),
+    .refill_en(refill_en),
+    .stuff_len(stuff_s2),
+    .funnel_rest(funnel_rest),
+    .word_need(word_need),
+    .lmax(cfg.lmax),
+    .commit_state(state == ST_COMMIT),
     .report_cycle_exact(report_cycle == (state == ST_REPORT)),
-    .words_avail       (words_avail),
-    .word_wait         (word_wait),
-    .rc_line_start     (rc_line_start),
-    .rc_drain          (rc_drain)
+    .words_avail(words_avail),
+    .word_wait(word_wait),
+    .rc_line_start(rc_line_start),
+    .rc_drain(rc_drain),
+    .record_push(fifo_push && record_pending),
+    .record_line_first(group_ctx.line_first),
+    .record_wait       ((state == ST_ERROR) || (state == ST_END) || word_wait ||
+                        ((state == ST_COMMIT) && !record_free) || (record_pending && fifo_full) ||
+                        rc_drain || aborting),
+    .aborting(aborting),
+    .abort_reset(abort_reset),
+    .start_missed((state == ST_PARSE) && group_ctx.line_last && !start_ok)
 );

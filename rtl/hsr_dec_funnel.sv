@@ -61,6 +61,10 @@ module hsr_dec_funnel
         word_need_next = 2'd2;
       end
     end
+    // The line start empties the funnel and drops any share of the last line's final group.
+    if (clear) begin
+      word_need_next = (lmax > ELEM_LEN_W'(MUX_WORD_W)) ? 2'd2 : 2'd1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

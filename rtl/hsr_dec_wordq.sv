@@ -6,19 +6,19 @@ module hsr_dec_wordq
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
-    input  logic                                   clear,        // chunk finished, drop all
-    input  logic                                   fetch_en,
+    input  logic                                   restart,          // chunk released, drop all
+    input  logic                                   flush,            // frame abort, drop all
     // receive buffer
     input  logic                                   beat_avail,
-    output logic                                   beat_req,
+    input  logic                                   next_beat_avail,
+    output logic                                   beat_req,         // with restart: next chunk
     input  logic                                   beat_valid,
     input  logic [CHUNK_BUS_W-1:0]                 beat_data,
     // words, next one in words[0]
     output logic [  WORDS_OUT-1:0][MUX_WORD_W-1:0] words,
     output logic [            4:0]                 words_avail,
     input  logic                                   pop,
-    input  logic [            2:0]                 pop_count,
-    output logic                                   busy          // a read is in flight
+    input  logic [            2:0]                 pop_count
 );
 
   // Three beats hold exactly sixteen words, so beats land in one of three
@@ -50,8 +50,10 @@ module hsr_dec_wordq
   end
 
   // FETCH
-  assign beat_req = fetch_en && !clear && beat_avail &&
-      (occupancy <= 6'(RING_HALVES - BEAT_HALVES));
+  // A restart drops the words of the released chunk and asks for the first beat of the next
+  // one in the same cycle. The beat that arrives in that cycle belongs to the released chunk.
+  assign beat_req = !flush && (restart ? next_beat_avail :
+      (beat_avail && (occupancy <= 6'(RING_HALVES - BEAT_HALVES))));
 
   assign beat_words = (write_slot == 2'd2) ? 3'd6 : 3'd5;
   assign pop_halves = pop ? 6'(pop_count) * 6'(WORD_HALVES) : '0;
@@ -62,15 +64,12 @@ module hsr_dec_wordq
       read_word   <= '0;
       occupancy   <= '0;
       words_avail <= '0;
-      busy        <= 1'b0;
-    end else if (clear) begin
+    end else if (restart || flush) begin
       write_slot  <= '0;
       read_word   <= '0;
-      occupancy   <= '0;
+      occupancy   <= beat_req ? 6'(BEAT_HALVES) : 6'd0;
       words_avail <= '0;
-      busy        <= 1'b0;
     end else begin
-      busy      <= beat_req;
       occupancy <= occupancy + (beat_req ? 6'(BEAT_HALVES) : 6'd0) - pop_halves;
       if (beat_valid) begin
         write_slot <= (write_slot == 2'd2) ? 2'd0 : write_slot + 1'b1;
@@ -85,7 +84,7 @@ module hsr_dec_wordq
   // RING
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < RING_BEATS; slot++) begin
-      if (beat_valid && !clear && write_slot == 2'(slot)) begin
+      if (beat_valid && !restart && !flush && write_slot == 2'(slot)) begin
         ring[RING_W-1-slot*CHUNK_BUS_W-:CHUNK_BUS_W] <= beat_ordered;
       end
     end
