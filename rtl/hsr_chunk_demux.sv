@@ -4,34 +4,37 @@ module hsr_chunk_demux
 #(
     parameter int unsigned NUM_SLICES = 8
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  hsr_cfg_t                    cfg_bank      [2],
+    input logic clk,
+    input logic rst_n,
+    input hsr_cfg_t cfg_bank[2],
     // chunk stream
-    input  logic                        s_axis_tvalid,
-    output logic                        s_axis_tready,
-    input  logic     [ CHUNK_BUS_W-1:0] s_axis_tdata,
-    input  logic     [CHUNK_KEEP_W-1:0] s_axis_tkeep,
-    input  logic                        s_axis_tlast,
-    input  logic                        s_axis_tuser,
+    input logic s_axis_tvalid,
+    output logic s_axis_tready,
+    input logic [CHUNK_BUS_W-1:0] s_axis_tdata,
+    input logic [CHUNK_KEEP_W-1:0] s_axis_tkeep,
+    input logic s_axis_tlast,
+    input logic s_axis_tuser,
     // frame start, to hsr_regs
-    output logic                        sof_req,
-    input  logic                        sof_ack,
-    input  logic                        sof_parity,
-    input  logic                        sof_refused,
+    output logic sof_req,
+    input logic sof_ack,
+    input logic sof_parity,
+    input logic sof_refused,
     // receive buffers, one valid per engine, payload shared
-    output logic     [  NUM_SLICES-1:0] rx_valid,
-    input  logic     [  NUM_SLICES-1:0] rx_ready,
-    output logic     [ CHUNK_BUS_W-1:0] rx_data,
-    output logic                        rx_chunk_first,     // first beat of a chunk
-    output logic     [ LINE_BITS_W-1:0] rx_line_bits,       // B(L) of the chunk
-    output logic                        rx_row_first,       // chunk of line 0 of a slice row
-    output logic                        rx_frame_first,     // chunk of the first line of a frame
-    output logic                        rx_parity,          // bank of the frame
+    output logic [NUM_SLICES-1:0] rx_valid,
+    input logic [NUM_SLICES-1:0] rx_ready,
+    output logic [CHUNK_BUS_W-1:0] rx_data,
+    output logic rx_chunk_first,  // first beat of a chunk
+    output logic [LINE_BITS_W-1:0] rx_line_bits,  // B(L) of the chunk
+    output logic rx_row_first,  // chunk of line 0 of a slice row
+    output logic rx_frame_first,  // chunk of the first line of a frame
+    output logic rx_parity,  // bank of the frame
+    // frame abort
+    output logic frame_abort,  // pulse, the frame in progress is dropped
+    input logic abort_done,  // every unit has dropped it
     // errors and events (pulses)
-    output logic     [  NUM_SLICES-1:0] slice_err,          // tlast, tkeep or tuser mismatch
-    output logic                        sof_early,          // tuser inside a frame
-    output logic                        stray_beat          // beat outside a frame
+    output logic [NUM_SLICES-1:0] slice_err,  // tlast, tkeep or tuser mismatch
+    output logic sof_early,  // short frame, with frame_abort
+    output logic stray_beat  // beat outside a frame
 );
 
   localparam int unsigned BEAT_CNT_W = 8;  // up to 90 beats a chunk
@@ -43,7 +46,8 @@ module hsr_chunk_demux
     ST_REQUEST,
     ST_LOAD,
     ST_RUN,
-    ST_DROP
+    ST_DROP,
+    ST_ABORT  // early frame start held until the old frame is dropped
   } state_e;
 
   state_e                      state;
@@ -80,6 +84,7 @@ module hsr_chunk_demux
   logic                        err_keep;
   logic                        err_user;
   logic                        frame_first_beat;
+  logic                        start_early;  // frame start before the frame's last chunk
 
   assign cfg = cfg_bank[frame_parity];
 
@@ -107,7 +112,14 @@ module hsr_chunk_demux
           state <= ST_RUN;
         end
         ST_RUN: begin
-          if (beat_accept && beat_last && chunk_last_of_line && line_last_of_frame) begin
+          if (start_early) begin
+            state <= ST_ABORT;
+          end else if (beat_accept && beat_last && chunk_last_of_line && line_last_of_frame) begin
+            state <= ST_IDLE;
+          end
+        end
+        ST_ABORT: begin
+          if (abort_done) begin
             state <= ST_IDLE;
           end
         end
@@ -136,21 +148,25 @@ module hsr_chunk_demux
     end
   end
 
+  // A frame start inside a frame is held, and the frame in progress is abandoned. A chunk cut
+  // by it is not flagged, because all of its frame is dropped.
+  assign start_early = (state == ST_RUN) && s_axis_tvalid && s_axis_tuser && !frame_first_beat;
+
   always_comb begin
     case (state)
       ST_IDLE: s_axis_tready = running && !s_axis_tuser;
-      ST_RUN:  s_axis_tready = rx_ready[slice_index];
+      ST_RUN:  s_axis_tready = rx_ready[slice_index] && !start_early;
       ST_DROP: s_axis_tready = drop_first || !s_axis_tuser;
       default: s_axis_tready = 1'b0;
     endcase
   end
 
-  assign beat_accept = (state == ST_RUN) && s_axis_tvalid && rx_ready[slice_index];
+  assign beat_accept = (state == ST_RUN) && s_axis_tvalid && rx_ready[slice_index] && !start_early;
 
   always_comb begin
     rx_valid = '0;
     if (state == ST_RUN) begin
-      rx_valid[slice_index] = s_axis_tvalid;
+      rx_valid[slice_index] = s_axis_tvalid && !start_early;
     end
   end
 
@@ -235,23 +251,26 @@ module hsr_chunk_demux
     end
   end
 
+  // The short frame is flagged with the abort.
+  assign sof_early = frame_abort;
+
   // FRAMING CHECKS
-  assign err_last = (s_axis_tlast != beat_last);
-  assign err_keep = (s_axis_tkeep != (beat_last ? keep_last : '1));
-  assign err_user = (s_axis_tuser != frame_first_beat);
+  assign err_last  = (s_axis_tlast != beat_last);
+  assign err_keep  = (s_axis_tkeep != (beat_last ? keep_last : '1));
+  assign err_user  = (s_axis_tuser != frame_first_beat);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slice_err  <= '0;
-      sof_early  <= 1'b0;
-      stray_beat <= 1'b0;
+      slice_err   <= '0;
+      frame_abort <= 1'b0;
+      stray_beat  <= 1'b0;
     end else begin
       slice_err <= '0;
       if (beat_accept && (err_last || err_keep || err_user)) begin
         slice_err[slice_index] <= 1'b1;
       end
-      sof_early  <= beat_accept && s_axis_tuser && !frame_first_beat;
-      stray_beat <= (state == ST_IDLE) && running && s_axis_tvalid && !s_axis_tuser;
+      frame_abort <= start_early;
+      stray_beat  <= (state == ST_IDLE) && running && s_axis_tvalid && !s_axis_tuser;
     end
   end
 

@@ -16,7 +16,11 @@ module hsr_chunk_demux_chk
     input logic                    sof_ack,
     input logic [  NUM_SLICES-1:0] rx_valid,
     input logic [  NUM_SLICES-1:0] rx_ready,
-    input logic [  NUM_SLICES-1:0] slice_err
+    input logic [  NUM_SLICES-1:0] slice_err,
+    input logic                    running,
+    input logic                    run_state,
+    input logic                    start_held,
+    input logic                    target_ready
 );
 
   // The reset is asynchronous in the design and only disables the properties here.
@@ -46,6 +50,14 @@ module hsr_chunk_demux_chk
   rx_one_target_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rx_valid));
 
+  // Ready is low only in the first cycle after reset, while a frame-start beat waits for its
+  // bank (the bank is loaded from the staging registers when the beat is accepted) or for the
+  // abort of a short frame, or while the receive buffer of the beat's slice is full, which its
+  // own checker bounds.
+  in_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_tvalid && !s_axis_tready |-> !running || start_held || (run_state && !target_ready));
+
   rx_accept_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_tvalid && s_axis_tready && (|rx_valid) |-> (|(rx_valid & rx_ready)));
@@ -58,17 +70,22 @@ endmodule
 bind hsr_chunk_demux hsr_chunk_demux_chk #(
     .NUM_SLICES(NUM_SLICES)
 ) u_hsr_chunk_demux_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
+    .clk(clk),
+    .rst_n(rst_n),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .s_axis_tkeep (s_axis_tkeep),
-    .s_axis_tlast (s_axis_tlast),
-    .s_axis_tuser (s_axis_tuser),
-    .sof_req      (sof_req),
-    .sof_ack      (sof_ack),
-    .rx_valid     (rx_valid),
-    .rx_ready     (rx_ready),
-    .slice_err    (slice_err)
+    .s_axis_tdata(s_axis_tdata),
+    .s_axis_tkeep(s_axis_tkeep),
+    .s_axis_tlast(s_axis_tlast),
+    .s_axis_tuser(s_axis_tuser),
+    .sof_req(sof_req),
+    .sof_ack(sof_ack),
+    .rx_valid(rx_valid),
+    .rx_ready(rx_ready),
+    .slice_err(slice_err),
+    .running(running),
+    .run_state(state == ST_RUN),
+    .start_held   ((state == ST_REQUEST) || (state == ST_LOAD) ||
+                   (s_axis_tuser && !(state == ST_RUN && frame_first_beat))),
+    .target_ready(rx_ready[slice_index])
 );

@@ -101,6 +101,23 @@ module hsr_dec
       .slice_err_set(slice_err_set)
   );
 
+  // FRAME ABORT
+  // The raster output is to answer the abort once the back half has dropped the frame. Until it
+  // does, the answer comes after the two cycles that the input side takes.
+  logic       frame_abort;
+  logic       abort_done;
+  logic [1:0] abort_delay;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      abort_delay <= '0;
+    end else begin
+      abort_delay <= {abort_delay[0], frame_abort};
+    end
+  end
+
+  assign abort_done = abort_delay[1];
+
   // CHUNK DEMULTIPLEXER
   // The stream is held off while CTRL.ENABLE is clear.
   logic                   stream_open;
@@ -144,6 +161,8 @@ module hsr_dec
       .rx_row_first  (rx_row_first),
       .rx_frame_first(rx_frame_first),
       .rx_parity     (rx_parity),
+      .frame_abort   (frame_abort),
+      .abort_done    (abort_done),
       .slice_err     (demux_slice_err),
       .sof_early     (sof_early),
       .stray_beat    (stray_beat)
@@ -170,6 +189,7 @@ module hsr_dec
     logic         [LINE_BITS_W-1:0] chunk_bits_arrived;
     logic                           chunk_done;
     logic                           beat_avail;
+    logic                           next_beat_avail;
     logic                           beat_req;
     logic                           beat_valid;
     logic         [CHUNK_BUS_W-1:0] beat_data;
@@ -185,6 +205,7 @@ module hsr_dec
     hsr_dec_rxbuf u_rxbuf (
         .clk               (clk),
         .rst_n             (rst_sync_n),
+        .flush             (frame_abort),
         .wr_valid          (rx_valid[s]),
         .wr_ready          (rx_ready[s]),
         .wr_data           (rx_data),
@@ -201,6 +222,7 @@ module hsr_dec
         .chunk_bits_arrived(chunk_bits_arrived),
         .chunk_done        (chunk_done),
         .beat_avail        (beat_avail),
+        .next_beat_avail   (next_beat_avail),
         .beat_req          (beat_req),
         .beat_valid        (beat_valid),
         .beat_data         (beat_data)
@@ -210,6 +232,7 @@ module hsr_dec
         .clk               (clk),
         .rst_n             (rst_sync_n),
         .cfg_bank          (cfg_bank),
+        .flush             (frame_abort),
         .chunk_valid       (chunk_valid),
         .chunk_line_bits   (chunk_line_bits),
         .chunk_row_first   (chunk_row_first),
@@ -218,6 +241,7 @@ module hsr_dec
         .chunk_bits_arrived(chunk_bits_arrived),
         .chunk_done        (chunk_done),
         .beat_avail        (beat_avail),
+        .next_beat_avail   (next_beat_avail),
         .beat_req          (beat_req),
         .beat_valid        (beat_valid),
         .beat_data         (beat_data),
