@@ -79,6 +79,7 @@ module tb_dec_front
   logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_bits_arrived;
   logic       [NUM_ENGINES-1:0]                  chunk_done;
   logic       [NUM_ENGINES-1:0]                  beat_avail;
+  logic       [NUM_ENGINES-1:0]                  next_beat_avail;
   logic       [NUM_ENGINES-1:0]                  beat_req;
   logic       [NUM_ENGINES-1:0]                  beat_valid;
   logic       [NUM_ENGINES-1:0][CHUNK_BUS_W-1:0] beat_data;
@@ -134,6 +135,23 @@ module tb_dec_front
     end
   end
 
+  // FRAME ABORT
+  // The back half of a decoder is not here, so the abort is answered after the two cycles that
+  // the receive buffers and fronts take.
+  logic       frame_abort;
+  logic       abort_done;
+  logic [1:0] abort_delay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_delay <= '0;
+    end else begin
+      abort_delay <= {abort_delay[0], frame_abort};
+    end
+  end
+
+  assign abort_done = abort_delay[1];
+
   // DEMULTIPLEXER
   hsr_chunk_demux #(
       .NUM_SLICES(NUM_ENGINES)
@@ -159,6 +177,8 @@ module tb_dec_front
       .rx_row_first  (rx_row_first),
       .rx_frame_first(rx_frame_first),
       .rx_parity     (rx_parity),
+      .frame_abort   (frame_abort),
+      .abort_done    (abort_done),
       .slice_err     (demux_slice_err),
       .sof_early     (sof_early),
       .stray_beat    (stray_beat)
@@ -169,6 +189,7 @@ module tb_dec_front
     hsr_dec_rxbuf u_rxbuf (
         .clk               (clk),
         .rst_n             (rst_n),
+        .flush             (frame_abort),
         .wr_valid          (rx_valid[engine]),
         .wr_ready          (rx_ready[engine]),
         .wr_data           (rx_data),
@@ -185,6 +206,7 @@ module tb_dec_front
         .chunk_bits_arrived(chunk_bits_arrived[engine]),
         .chunk_done        (chunk_done[engine]),
         .beat_avail        (beat_avail[engine]),
+        .next_beat_avail   (next_beat_avail[engine]),
         .beat_req          (beat_req[engine]),
         .beat_valid        (beat_valid[engine]),
         .beat_data         (beat_data[engine])
@@ -194,6 +216,7 @@ module tb_dec_front
         .clk               (clk),
         .rst_n             (rst_n),
         .cfg_bank          (cfg_bank),
+        .flush             (frame_abort),
         .chunk_valid       (chunk_valid[engine]),
         .chunk_line_bits   (chunk_line_bits[engine]),
         .chunk_row_first   (chunk_row_first[engine]),
@@ -202,6 +225,7 @@ module tb_dec_front
         .chunk_bits_arrived(chunk_bits_arrived[engine]),
         .chunk_done        (chunk_done[engine]),
         .beat_avail        (beat_avail[engine]),
+        .next_beat_avail   (next_beat_avail[engine]),
         .beat_req          (beat_req[engine]),
         .beat_valid        (beat_valid[engine]),
         .beat_data         (beat_data[engine]),

@@ -415,6 +415,7 @@ struct CaseResult {
   long groups = 0, checked = 0, mismatches = 0, cycles = 0;
   long front_errors = 0, demux_errors = 0, word_waits = 0;
   long coarse = 0, stuffed = 0;
+  long short_frames = 0, dropped = 0;
   bool timeout = false;
 };
 
@@ -519,13 +520,16 @@ class Bench {
 };
 
 // refuse_first: the register block refuses the first frame, whose chunks are then dropped.
+// cut_first: the first frame is cut by the next frame start at a random beat, so the front
+// gives any leading part of its records and then exactly those of the next frame.
 CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int frames,
-                    int error_lines, bool tlast_fault, bool refuse_first, int valid_pct,
-                    int ready_pct) {
+                    int error_lines, bool tlast_fault, bool refuse_first, bool cut_first,
+                    int valid_pct, int ready_pct) {
   CaseResult result;
   LineWriter writer(cfg, rng);
   std::deque<Beat> beats;
   std::deque<Record> expected[kEngines];
+  std::deque<Record> cut_records[kEngines];  // records of the cut frame
   int fraction[kEngines] = {0, 0};
   bool row_error[kEngines] = {false, false};
   int planned_errors = 0;
@@ -534,6 +538,15 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
   size_t refused_beats = 0;
 
   for (int frame = 0; frame < frames; frame++) {
+    if (cut_first && frame == 1) {
+      // Cut before the frame's last chunk, anywhere in a chunk or between chunks.
+      size_t keep = 1 + rng() % (beats.size() - 1);
+      beats.resize(keep);
+      for (int e = 0; e < kEngines; e++) {
+        result.groups -= static_cast<long>(expected[e].size());
+        cut_records[e].swap(expected[e]);
+      }
+    }
     for (int line = 0; line < cfg.frame_height; line++) {
       int row_line = line % cfg.slice_height;
       for (int slice = 0; slice < cfg.slices; slice++) {
@@ -608,6 +621,24 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
     for (int e = 0; e < kEngines; e++) {
       if (!((top->grp_valid >> e) & 1) || !((ready >> e) & 1)) continue;
       Record got = unpack(top->grp_bits.data(), e * kRecordWidth);
+      // The cut frame's records stop at any point, and its bad tail never reaches the output.
+      if (!cut_records[e].empty()) {
+        if (result.short_frames > 0 && got.frame_first) {
+          result.dropped += static_cast<long>(cut_records[e].size());
+          cut_records[e].clear();
+        } else {
+          Record want = cut_records[e].front();
+          cut_records[e].pop_front();
+          if (!same(got, want)) {
+            if (result.mismatches < 5) {
+              std::printf("FAIL: engine %d record of the cut frame\n  got  %s\n  want %s\n", e,
+                          describe(got).c_str(), describe(want).c_str());
+            }
+            result.mismatches++;
+          }
+          continue;
+        }
+      }
       if (expected[e].empty()) {
         std::printf("FAIL: engine %d produced a record nobody expects: %s\n", e,
                     describe(got).c_str());
@@ -630,6 +661,7 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
     }
     result.front_errors += __builtin_popcount(top->front_slice_err);
     result.demux_errors += __builtin_popcount(top->demux_slice_err);
+    result.short_frames += top->sof_early;
 
     bench.high();
     result.cycles++;
@@ -650,6 +682,10 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
   if (result.front_errors != planned_errors) {
     std::printf("FAIL: %ld front slice errors, %d written\n", result.front_errors,
                 planned_errors);
+    result.mismatches++;
+  }
+  if (result.short_frames != (cut_first ? 1 : 0)) {
+    std::printf("FAIL: %ld short frames flagged, %d cut\n", result.short_frames, cut_first ? 1 : 0);
     result.mismatches++;
   }
   if (result.demux_errors != demux_faults) {
@@ -706,6 +742,7 @@ int main(int argc, char** argv) {
     int error_lines = 0;
     bool tlast_fault = false;
     bool refuse_first = false;
+    bool cut_first = false;
     int valid_pct = 60 + static_cast<int>(rng() % 41);
     int ready_pct = 50 + static_cast<int>(rng() % 51);
     if (index == 0) {
@@ -716,17 +753,25 @@ int main(int argc, char** argv) {
       error_lines = (index % 3 == 0) ? 3 : 0;
       tlast_fault = (index % 5 == 0);
       refuse_first = (index % 7 == 3);
+      cut_first = !refuse_first && (index % 4 == 2);
+      if (cut_first) {
+        error_lines = 0;
+        tlast_fault = false;
+      }
     }
     int frames = 2;
     CaseResult r = run_case(bench, cfg, rng, frames, error_lines, tlast_fault, refuse_first,
-                            valid_pct, ready_pct);
+                            cut_first, valid_pct, ready_pct);
     bool ok = r.mismatches == 0 && !r.timeout && r.word_waits == 0 && !Verilated::gotFinish();
     std::printf(
         "case %2d: bd %2d %s W %4d bpp_x16 %3d S %d SH %d H %d: %5ld groups, %5ld coarse, "
-        "%5ld stuffed, %ld errors, %ld framing errors,%s %ld word waits, %6ld cycles: %s\n",
+        "%5ld stuffed, %ld errors, %ld framing errors,%s%s %ld word waits, %6ld cycles: %s\n",
         index, cfg.bd, cfg.ycbcr ? "YCbCr" : "RGB  ", cfg.width, cfg.bpp_x16, cfg.slices,
         cfg.slice_height, cfg.frame_height, r.groups, r.coarse, r.stuffed, r.front_errors,
-        r.demux_errors, refuse_first ? " first frame refused," : "", r.word_waits, r.cycles,
+        r.demux_errors, refuse_first ? " first frame refused," : "",
+        cut_first ? (" first frame cut, " + std::to_string(r.dropped) + " records dropped,").c_str()
+                  : "",
+        r.word_waits, r.cycles,
         ok ? "pass" : "FAIL");
     if (ok) {
       passed++;
