@@ -110,13 +110,10 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
             make_config(8, false, 129, 1, 200, 240, 240), "text", 6)
       .timing = LineTiming::kProduct;
 
-  TestCase& zero_blanking =
-      suite.add("zero_blanking",
-                "every slice at 192 pixels for 48 lines with no blanking. Known failure: the "
-                "decoder starts a line every 198 cycles against 192 at the source",
-                make_config(8, false, 160, all, 192, 48, 48), "ui", 28);
+  TestCase& zero_blanking = suite.add("zero_blanking",
+                                      "every slice at 192 pixels for 48 lines with no blanking",
+                                      make_config(8, false, 160, all, 192, 48, 48), "ui", 28);
   zero_blanking.check_sustained = true;
-  zero_blanking.known_failure = true;
 
   suite.add("rate_fraction_3",
             "a rate whose W x bpp_x16 is not a multiple of 16 on several slices",
