@@ -110,7 +110,7 @@ unit                       job
 =========================  ===================================================
 ``hsr_chunk_demux``        gives each chunk to its slice by order, checks
                            ``tlast``, ``tkeep`` and the frame start
-receive buffer             8 KB per engine
+receive buffer             8 KB per engine in two banks (even and odd beats)
 decoder front              three funnel shifters and substream decoders in
                            parallel, one group per three cycles, the rate
                            model for QP, coarse and stuffing
@@ -128,6 +128,72 @@ The front needs ``QP(n)`` and the coarse flag before it can parse group
 a parsed-group FIFO. A line starts once the start rule of
 ``rate_control.rst`` holds, and from then on the front does not wait on the
 link.
+
+Decoder front
+~~~~~~~~~~~~~
+
+The front handles one group in three states, and every mode takes the same
+three:
+
+=============  ==================================================================
+state          work
+=============  ==================================================================
+commit         the rate model's decision of group ``n`` (QP, coarse) is taken,
+               the stuffing share of group ``n - 1`` is dropped and the funnels
+               take the words that the request model asks for (up to six)
+parse          the three substream decoders read the element heads (prefix,
+               header, size, length) from the top 40 bits of each funnel
+report         the content is dropped from the funnels, the content length goes
+               to the rate model, which returns the stuffing ``u``, and the
+               suffixes are cut out of the funnel heads
+=============  ==================================================================
+
+The record of group ``n`` is pushed in the cycle after its report, which is
+the commit of group ``n + 1``. We checked each resource that could lengthen
+the sequence:
+
+* Rate model: the decision of group ``n + 1`` needs the fullness of group
+  ``n - 1``, which was reported two cycles before the commit. The region stage
+  runs in the cycle after a decision, so the next decision is ready three
+  cycles after the last one.
+* Words: a group takes at most six words, two per substream, and the word
+  queue holds 16 words and takes a beat (5 1/3 words) a cycle. Three cycles
+  bring up to 16 words, more than the six a group can take, at every rate up
+  to 18 bpp (54 bits a group).
+* Funnels: the request model leaves at least ``Lmax_s`` bits in each funnel
+  before the parse, so the longest element at QP 0 (73 bits with its header
+  for 12-bit RGB) is parsed in one cycle. A refill leaves at most
+  ``Lmax_s + 47`` bits, below the 128 bits of the funnel.
+* Stuffing: the share is dropped by the refill of the next commit, in the same
+  shift as the new words, so a stuffed group costs no cycle.
+* Prefix decode: at QP 0 a prefix is at most ``2 x smax + 1`` bits, 29 for
+  the 13-bit chroma of 12-bit RGB and 27 for its luma, which substream 0
+  follows with the 7-bit header. Both stay inside the 40 bits that the
+  decoders read.
+
+The line boundary takes no cycle of its own. The commit of a line's last group
+releases its chunk in the receive buffer and asks for the first beat of the
+next chunk in the same cycle. In the parse cycle of the last group the front
+tests the start rule on the next chunk and starts the rate model's line, whose
+first decision is ready two cycles later. The report cycle of the last group
+also empties the funnels, and the next cycle is the first commit of the new
+line. Its words come from the two beats read in the release and parse cycles.
+
+=========================================  =====================  ==========
+sequence                                   states                 cycles
+=========================================  =====================  ==========
+group inside a line                        commit, parse, report  3
+last group, next chunk meets the start     commit, parse, report  3
+rule in the parse cycle
+last group, start rule met later           idle (until the rule   3 + wait
+                                           holds), load           + 2
+group of a slice row in error              error                  1
+=========================================  =====================  ==========
+
+A bound checker asserts the result. Two parsed records leave the front at
+most three cycles apart unless the front waited for the next chunk or its
+start rule, for words after the line start, or for room in the group FIFO, or
+the slice row is in error.
 
 Raster output of line ``L`` starts once every slice ``s`` has written at least
 ``W - (s + 1) x W / PIXELS_PER_BEAT + 1`` pixels of it, plus the output
@@ -155,7 +221,8 @@ memory             side    logical size per engine (large)     wrapper
 =================  ======  ==================================  ==================
 input FIFO         enc     120 x 288 (8 pixels a word)         ``hsr_ram_1r1w``
 line buffer        both    240 x 152 (4 pixels a word)         ``hsr_ram_sp``
-rate buffer        both    256 x 256 (8 KB)                    ``hsr_ram_sp``
+rate buffer        enc     256 x 256 (8 KB)                    ``hsr_ram_sp``
+receive buffer     dec     2 x 128 x 256 (8 KB)                ``hsr_ram_sp``
 balance FIFOs      enc     3 x 192 x 49 (a word and a tag)     ``hsr_ram_1r1w``
 output buffer      dec     128 x 288 (8 pixels a word)         ``hsr_ram_1r1w``
 =================  ======  ==================================  ==================
@@ -187,10 +254,14 @@ Flow control
   while the link drains.
 * The chunk packer keeps strict order and starts chunk ``(L, s)`` only once
   it is complete in the rate buffer.
-* The decoder accepts a beat unless the target receive buffer is full or the
-  block is in reset. The front stalls when its next word has not arrived. The
-  back stalls when the output buffer is full, so output backpressure reaches
-  the input.
+* The decoder accepts a beat unless the target receive buffer is full (256
+  beats, or four chunks when the beat starts a chunk), the block is in reset
+  or in the first cycle after it, or a frame-start beat waits for its bank.
+  The receive buffer keeps even and odd beats in two single-port banks. A read
+  of the front takes its bank first, and queued beats are written to the free
+  bank, two in a cycle without a read, so a read never holds off the input.
+  The front stalls when its next word has not arrived. The back stalls when
+  the output buffer is full, so output backpressure reaches the input.
 
 Configuration banks
 -------------------
