@@ -254,6 +254,7 @@ module hsr_dec_rxbuf
         .WIDTH(CHUNK_BUS_W)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (bank_en[bank]),
         .we   (bank_write[bank]),
         .addr (bank_addr[bank]),
