@@ -173,7 +173,11 @@ the sequence:
 
 The line boundary takes no cycle of its own. The commit of a line's last group
 releases its chunk in the receive buffer and asks for the first beat of the
-next chunk in the same cycle. In the parse cycle of the last group the front
+next chunk in the same cycle. That commit waits until the whole chunk has
+arrived, because the padding check reads the position of the chunk's last one
+bit, which the receive buffer records as the beats are accepted. The bits
+behind the last element in each funnel are checked in the report of the last
+group. In the parse cycle of the last group the front
 tests the start rule on the next chunk and starts the rate model's line, whose
 first decision is ready two cycles later. The report cycle of the last group
 also empties the funnels, and the next cycle is the first commit of the new

@@ -398,6 +398,10 @@ A decoder that meets any of these in a slice flags a slice error:
 * an ICH index to an invalid entry;
 * a word request past the end of the chunk, that is past ``B(L)`` or past the
   bits that the chunk actually carried;
+* a one bit in the padding of a chunk, that is behind the last element of a
+  substream (its stuffing share included) within that substream's words, or
+  between the line's last word and ``B(L)``. The failing group is the line's
+  last group;
 * a chunk whose ``tlast`` or ``tkeep`` disagrees with ``B(L)``.
 
 The groups decoded before the failing group keep their pixels. From the

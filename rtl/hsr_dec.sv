@@ -187,6 +187,8 @@ module hsr_dec
     logic                           chunk_frame_first;
     logic                           chunk_parity;
     logic         [LINE_BITS_W-1:0] chunk_bits_arrived;
+    logic                           chunk_pad_any;
+    logic         [LINE_BITS_W-1:0] chunk_pad_last;
     logic                           chunk_done;
     logic                           beat_avail;
     logic                           next_beat_avail;
@@ -220,6 +222,8 @@ module hsr_dec
         .chunk_frame_first (chunk_frame_first),
         .chunk_parity      (chunk_parity),
         .chunk_bits_arrived(chunk_bits_arrived),
+        .chunk_pad_any     (chunk_pad_any),
+        .chunk_pad_last    (chunk_pad_last),
         .chunk_done        (chunk_done),
         .beat_avail        (beat_avail),
         .next_beat_avail   (next_beat_avail),
@@ -239,6 +243,8 @@ module hsr_dec
         .chunk_frame_first (chunk_frame_first),
         .chunk_parity      (chunk_parity),
         .chunk_bits_arrived(chunk_bits_arrived),
+        .chunk_pad_any     (chunk_pad_any),
+        .chunk_pad_last    (chunk_pad_last),
         .chunk_done        (chunk_done),
         .beat_avail        (beat_avail),
         .next_beat_avail   (next_beat_avail),

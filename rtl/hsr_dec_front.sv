@@ -13,6 +13,8 @@ module hsr_dec_front
     input  logic                         chunk_frame_first,
     input  logic                         chunk_parity,
     input  logic       [LINE_BITS_W-1:0] chunk_bits_arrived,
+    input  logic                         chunk_pad_any,
+    input  logic       [LINE_BITS_W-1:0] chunk_pad_last,
     output logic                         chunk_done,
     // beats of the head chunk
     input  logic                         beat_avail,
@@ -81,6 +83,17 @@ module hsr_dec_front
   } group_ctx_t;
 
   group_ctx_t group_ctx;
+
+  // PADDING
+  logic chunk_complete;
+  logic [LINE_BITS_W-1:0] word_bits_next;
+  logic pad_tail;  // a one bit between the last word taken and B(L)
+  logic [NUM_SUBSTREAMS-1:0] residue_any_s1;
+  logic [NUM_SUBSTREAMS-1:0][6:0] residue_last_s1;  // last one bit of the funnel, from the top
+  logic pad_residue;
+  logic pad_error;  // the line's last record is an error, held until the next report
+  logic pad_pulse;
+  logic pad_stop;
 
   // FRAME ABORT
   logic abort_hold;  // abort seen, a group is still between decision and report
@@ -199,10 +212,10 @@ module hsr_dec_front
   // The chunk after the one just released can start in the parse cycle of the last group, two
   // cycles before its first commit, which is the rate model's decision latency. A row in error
   // skips the start rule.
-  assign enter_error = (state == ST_IDLE) && chunk_valid && row_error && !chunk_row_first &&
-      !aborting;
+  assign enter_error = (state == ST_IDLE) && chunk_valid && (row_error || pad_pulse) &&
+      !chunk_row_first && !aborting;
   assign start_idle = (state == ST_IDLE) && start_ok && !rc_drain &&
-      !(row_error && !chunk_row_first) && !aborting;
+      !((row_error || pad_pulse) && !chunk_row_first) && !aborting;
   assign start_overlap = (state == ST_PARSE) && group_ctx.line_last && start_ok && !aborting;
 
   // A frame abort returns the front to its reset state once no group is left between the rate
@@ -222,6 +235,7 @@ module hsr_dec_front
 
   // CONTROL
   assign words_total = 3'(word_need[0]) + 3'(word_need[1]) + 3'(word_need[2]);
+  assign word_bits_next = word_bits + LINE_BITS_W'(words_total) * LINE_BITS_W'(MUX_WORD_W);
   assign words_past_end = (17'(word_bits) + 17'(words_total) * 17'(MUX_WORD_W)) > 17'(line_bits);
   assign words_ready = (words_avail >= 5'(words_total));
   assign record_free = !record_pending || !fifo_full;
@@ -230,16 +244,76 @@ module hsr_dec_front
   // on an error (syntax error, words past B(L)). The last group of a line is never followed by
   // a commit of the same line.
   assign parse_failed = !line_first_commit && error_s1;
-  assign commit_stop = (state == ST_COMMIT) && record_free && (parse_failed || words_past_end) &&
-      !aborting;
+  assign commit_stop = (state == ST_COMMIT) && record_free &&
+      (parse_failed || words_past_end || pad_stop) && !aborting;
+  // The last commit also waits for the whole chunk, whose padding is then known.
   assign commit_next = (state == ST_COMMIT) && record_free && !commit_stop && words_ready &&
-      rc_decide_ready && !aborting;
+      rc_decide_ready && (chunk_complete || !commit_last) && !aborting;
   assign commit_last = line_first_commit ? (cfg.groups == GROUP_IDX_W'(1)) :
       (group_index == cfg.groups - GROUP_IDX_W'(2));
   // The first commit of a line waits on the fetch pipeline, never on the
   // link, because the start rule already holds more than its six words.
   assign word_wait = (state == ST_COMMIT) && !line_first_commit && !parse_failed &&
       !words_past_end && !words_ready;
+
+  // PADDING CHECK
+  // The bits behind the last word taken are checked through the receive buffer's last one bit,
+  // and the bits behind the last element in each funnel in its report. A nonzero padding makes
+  // the line's last group a slice error, and the rest of the slice row follows it.
+  assign chunk_complete = (chunk_bits_arrived == chunk_line_bits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pad_tail <= 1'b0;
+    end else if (commit_next && commit_last) begin
+      pad_tail <= chunk_pad_any && (chunk_pad_last >= word_bits_next);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residue_any_s1  <= '0;
+      residue_last_s1 <= '0;
+    end else if (state == ST_PARSE) begin
+      for (int ss = 0; ss < NUM_SUBSTREAMS; ss++) begin
+        residue_any_s1[ss]  <= |funnel_head[ss];
+        residue_last_s1[ss] <= '0;
+        for (int bit_index = 0; bit_index < FUNNEL_W; bit_index++) begin
+          if (funnel_head[ss][FUNNEL_W-1-bit_index]) begin
+            residue_last_s1[ss] <= 7'(bit_index);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    pad_residue = 1'b0;
+    for (int ss = 0; ss < NUM_SUBSTREAMS; ss++) begin
+      if (residue_any_s1[ss] && (8'(residue_last_s1[ss]) >=
+                                 8'(content_len_s1[ss]) + 8'(stuff_share[ss]))) begin
+        pad_residue = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pad_error <= 1'b0;
+      pad_pulse <= 1'b0;
+    end else if (abort_reset) begin
+      pad_error <= 1'b0;
+      pad_pulse <= 1'b0;
+    end else begin
+      pad_pulse <= report_cycle && group_ctx.line_last && !error_s1 && (pad_tail || pad_residue);
+      if (report_cycle) begin
+        pad_error <= group_ctx.line_last && !error_s1 && (pad_tail || pad_residue);
+      end
+    end
+  end
+
+  // A line already started in the same slice row stops at its first commit.
+  assign pad_stop = pad_error && line_first_commit && !line_row_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,6 +348,8 @@ module hsr_dec_front
             state       <= ST_ERROR;
             if (!parse_failed) begin
               row_error <= 1'b1;
+            end
+            if (!parse_failed && !pad_stop) begin
               slice_err <= 1'b1;
             end
           end else if (commit_next) begin
@@ -322,6 +398,14 @@ module hsr_dec_front
 
       if (chunk_done) begin
         line_open <= 1'b0;
+      end
+
+      // The padding error belongs to the row of the line before any line opened since.
+      if (pad_pulse) begin
+        slice_err <= 1'b1;
+        if (!(line_open && line_row_first)) begin
+          row_error <= 1'b1;
+        end
       end
 
       // A parse error of the last group belongs to the old row when the new line starts one.
@@ -712,8 +796,8 @@ module hsr_dec_front
     record_parsed.row_first   = group_ctx.row_first;
     record_parsed.frame_first = group_ctx.frame_first;
     record_parsed.parity      = group_ctx.parity;
-    record_parsed.error       = error_s1;
-    if (error_s1) begin
+    record_parsed.error       = error_s1 || (group_ctx.line_last && pad_error);
+    if (record_parsed.error) begin
       record_parsed.flat_next = 1'b0;
       record_parsed.size      = '0;
       record_parsed.pred_size = '0;

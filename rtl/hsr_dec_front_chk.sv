@@ -226,7 +226,8 @@ bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
     .record_line_first(group_ctx.line_first),
     .record_wait       ((state == ST_ERROR) || (state == ST_END) || word_wait ||
                         ((state == ST_COMMIT) && !record_free) || (record_pending && fifo_full) ||
-                        rc_drain || aborting),
+                        rc_drain || aborting ||
+                        ((state == ST_COMMIT) && commit_last && !chunk_complete)),
     .aborting(aborting),
     .abort_reset(abort_reset),
     .start_missed((state == ST_PARSE) && group_ctx.line_last && !start_ok)

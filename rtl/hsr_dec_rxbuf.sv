@@ -21,6 +21,8 @@ module hsr_dec_rxbuf
     output logic                   chunk_frame_first,
     output logic                   chunk_parity,
     output logic [LINE_BITS_W-1:0] chunk_bits_arrived,  // bits of the head chunk held, up to B(L)
+    output logic                   chunk_pad_any,       // a one bit below B(L) in the head chunk
+    output logic [LINE_BITS_W-1:0] chunk_pad_last,      // last such bit, valid once all arrived
     input  logic                   chunk_done,          // front has finished the head chunk
     // beats of the head chunk, in order
     output logic                   beat_avail,
@@ -46,6 +48,8 @@ module hsr_dec_rxbuf
     logic                   row_first;
     logic                   frame_first;
     logic                   parity;
+    logic                   pad_any;
+    logic [LINE_BITS_W-1:0] pad_last;
   } chunk_desc_t;
 
   // WRITE QUEUE AND DESCRIPTORS
@@ -105,6 +109,46 @@ module hsr_dec_rxbuf
     end
   end
 
+  // LAST ONE BIT
+  // The position of the last one bit below B(L) is kept with each chunk as its beats are
+  // accepted, so the front can check the padding behind its last word without reading it.
+  logic [ BEAT_CNT_W-1:0] wr_beat_count;  // beats of the chunk in reception, accepted so far
+  logic [ BEAT_CNT_W-1:0] wr_beat_index;
+  logic [LINE_BITS_W-1:0] wr_beat_start;
+  logic [            8:0] wr_beat_valid;  // bits of the beat below B(L)
+  logic [CHUNK_BUS_W-1:0] wr_ordered;  // chunk bit i of the beat at index i
+  logic                   wr_one_any;
+  logic [            7:0] wr_one_last;
+
+  assign wr_beat_index = wr_chunk_first ? '0 : wr_beat_count;
+  assign wr_beat_start = LINE_BITS_W'(wr_beat_index) << 8;
+  assign wr_beat_valid = (wr_line_bits >= wr_beat_start + LINE_BITS_W'(256)) ? 9'd256 :
+      9'(wr_line_bits - wr_beat_start);
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
+      wr_ordered[bit_index] = wr_data[8*(bit_index/8)+7-(bit_index%8)];
+    end
+    wr_one_any  = 1'b0;
+    wr_one_last = '0;
+    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
+      if (wr_ordered[bit_index] && (9'(bit_index) < wr_beat_valid)) begin
+        wr_one_any  = 1'b1;
+        wr_one_last = 8'(bit_index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_beat_count <= '0;
+    end else if (flush) begin
+      wr_beat_count <= '0;
+    end else if (accept) begin
+      wr_beat_count <= wr_beat_index + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (desc_push) begin
       desc_entry[desc_wr_index] <= '{
@@ -112,8 +156,13 @@ module hsr_dec_rxbuf
           line_bits: wr_line_bits,
           row_first: wr_row_first,
           frame_first: wr_frame_first,
-          parity: wr_parity
+          parity: wr_parity,
+          pad_any: wr_one_any,
+          pad_last: LINE_BITS_W'(wr_one_last)
       };
+    end else if (accept && wr_one_any) begin
+      desc_entry[desc_wr_index-1'b1].pad_any  <= 1'b1;
+      desc_entry[desc_wr_index-1'b1].pad_last <= wr_beat_start | LINE_BITS_W'(wr_one_last);
     end
   end
 
@@ -184,6 +233,8 @@ module hsr_dec_rxbuf
   assign chunk_row_first = desc_head.row_first;
   assign chunk_frame_first = desc_head.frame_first;
   assign chunk_parity = desc_head.parity;
+  assign chunk_pad_any = desc_head.pad_any;
+  assign chunk_pad_last = desc_head.pad_last;
 
   assign beat_avail = chunk_valid && (read_offset < head_beats) &&
       (signed'(PTR_W'(read_offset)) < arrived);

@@ -77,6 +77,8 @@ module tb_dec_front
   logic       [NUM_ENGINES-1:0]                  chunk_frame_first;
   logic       [NUM_ENGINES-1:0]                  chunk_parity;
   logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_bits_arrived;
+  logic       [NUM_ENGINES-1:0]                  chunk_pad_any;
+  logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_pad_last;
   logic       [NUM_ENGINES-1:0]                  chunk_done;
   logic       [NUM_ENGINES-1:0]                  beat_avail;
   logic       [NUM_ENGINES-1:0]                  next_beat_avail;
@@ -204,6 +206,8 @@ module tb_dec_front
         .chunk_frame_first (chunk_frame_first[engine]),
         .chunk_parity      (chunk_parity[engine]),
         .chunk_bits_arrived(chunk_bits_arrived[engine]),
+        .chunk_pad_any     (chunk_pad_any[engine]),
+        .chunk_pad_last    (chunk_pad_last[engine]),
         .chunk_done        (chunk_done[engine]),
         .beat_avail        (beat_avail[engine]),
         .next_beat_avail   (next_beat_avail[engine]),
@@ -223,6 +227,8 @@ module tb_dec_front
         .chunk_frame_first (chunk_frame_first[engine]),
         .chunk_parity      (chunk_parity[engine]),
         .chunk_bits_arrived(chunk_bits_arrived[engine]),
+        .chunk_pad_any     (chunk_pad_any[engine]),
+        .chunk_pad_last    (chunk_pad_last[engine]),
         .chunk_done        (chunk_done[engine]),
         .beat_avail        (beat_avail[engine]),
         .next_beat_avail   (next_beat_avail[engine]),

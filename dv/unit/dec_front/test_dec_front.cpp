@@ -76,6 +76,10 @@ struct Bits {
 // Error kinds written into a group.
 enum ErrorKind { kNoError = 0, kBadOffset, kBadSize, kBadCoarse };
 
+// A one bit written into the padding of a line: behind the last word, or behind the last
+// element of a substream inside its words.
+enum PadFault { kNoPadFault = 0, kPadTail, kPadResidue };
+
 struct Chunk {
   int engine = 0;
   uint32_t budget = 0;
@@ -100,7 +104,8 @@ class LineWriter {
 
   // fraction: drain fraction carried from the previous line of the slice row.
   Chunk write(int& fraction, int row_line, bool row_first_line, bool frame_first_line, int parity,
-              int error_group, ErrorKind error_kind, int size_cap, std::vector<Record>& out) {
+              int error_group, ErrorKind error_kind, int size_cap, std::vector<Record>& out,
+              PadFault pad_fault = kNoPadFault, bool* pad_written = nullptr) {
     const int groups = cfg_.groups;
     if (row_first_line) fraction = 0;
 
@@ -268,11 +273,13 @@ class LineWriter {
 
     // Mux words in the request order of the decoder model.
     std::vector<uint8_t> chunk;
+    std::vector<size_t> word_start[3];
     int fill[3] = {0, 0, 0};
     size_t pos[3] = {0, 0, 0};
     for (int n = 0; n < groups; n++) {
       for (int s = 0; s < 3; s++) {
         while (fill[s] < cfg_.lmax[s]) {
+          word_start[s].push_back(chunk.size());
           for (int i = 0; i < kWordBits; i++) {
             size_t at = pos[s] + i;
             chunk.push_back(at < stream[s].bit.size() ? stream[s].bit[at] : 0);
@@ -297,7 +304,23 @@ class LineWriter {
       chunk.resize(budget);
     }
     padding_min_ = std::min(padding_min_, static_cast<long>(budget) - static_cast<long>(chunk.size()));
+    const size_t mux_bits = chunk.size();
     chunk.resize(budget, 0);
+
+    if (pad_written) *pad_written = false;
+    if (pad_fault == kPadTail && mux_bits < budget && !in_error) {
+      chunk[mux_bits + rng_() % (budget - mux_bits)] = 1;
+      if (pad_written) *pad_written = true;
+    } else if (pad_fault == kPadResidue && !in_error) {
+      for (int s = 0; s < 3; s++) {
+        if (pos[s] <= stream[s].bit.size()) continue;
+        size_t at = stream[s].bit.size() + rng_() % (pos[s] - stream[s].bit.size());
+        chunk[word_start[s][at / kWordBits] + at % kWordBits] = 1;
+        if (pad_written) *pad_written = true;
+        break;
+      }
+    }
+    if (pad_written && *pad_written) out.back().error = 1;
 
     Chunk result;
     result.budget = budget;
@@ -415,7 +438,7 @@ struct CaseResult {
   long groups = 0, checked = 0, mismatches = 0, cycles = 0;
   long front_errors = 0, demux_errors = 0, word_waits = 0;
   long coarse = 0, stuffed = 0;
-  long short_frames = 0, dropped = 0;
+  long short_frames = 0, dropped = 0, pad_faults = 0;
   bool timeout = false;
 };
 
@@ -523,8 +546,8 @@ class Bench {
 // cut_first: the first frame is cut by the next frame start at a random beat, so the front
 // gives any leading part of its records and then exactly those of the next frame.
 CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int frames,
-                    int error_lines, bool tlast_fault, bool refuse_first, bool cut_first,
-                    int valid_pct, int ready_pct) {
+                    int error_lines, int pad_lines, bool tlast_fault, bool refuse_first,
+                    bool cut_first, int valid_pct, int ready_pct) {
   CaseResult result;
   LineWriter writer(cfg, rng);
   std::deque<Beat> beats;
@@ -560,9 +583,20 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
           error_lines--;
           planned_errors++;
         }
+        PadFault pad_fault = kNoPadFault;
+        if (!refused && !row_error[slice] && error_group < 0 && pad_lines > 0 && rng() % 4 == 0) {
+          pad_fault = (rng() & 1) ? kPadTail : kPadResidue;
+        }
+        bool pad_written = false;
         std::vector<Record> records;
         Chunk chunk = writer.write(fraction[slice], row_line, row_line == 0, line == 0,
-                                   frame & 1, error_group, kind, size_cap, records);
+                                   frame & 1, error_group, kind, size_cap, records, pad_fault,
+                                   &pad_written);
+        if (pad_written) {
+          pad_lines--;
+          planned_errors++;
+          result.pad_faults++;
+        }
         if (tlast_fault && !refused && frame == 0 && line == 1 && slice == 0) {
           chunk.bad_tlast = true;
           demux_faults++;
@@ -740,6 +774,7 @@ int main(int argc, char** argv) {
   for (int index = 0; index < cases; index++) {
     Config cfg;
     int error_lines = 0;
+    int pad_lines = 0;
     bool tlast_fault = false;
     bool refuse_first = false;
     bool cut_first = false;
@@ -751,24 +786,27 @@ int main(int argc, char** argv) {
     } else {
       cfg = random_config(rng);
       error_lines = (index % 3 == 0) ? 3 : 0;
+      pad_lines = (index % 3 == 1) ? 3 : 0;
       tlast_fault = (index % 5 == 0);
       refuse_first = (index % 7 == 3);
       cut_first = !refuse_first && (index % 4 == 2);
       if (cut_first) {
         error_lines = 0;
+        pad_lines = 0;
         tlast_fault = false;
       }
     }
     int frames = 2;
-    CaseResult r = run_case(bench, cfg, rng, frames, error_lines, tlast_fault, refuse_first,
-                            cut_first, valid_pct, ready_pct);
+    CaseResult r = run_case(bench, cfg, rng, frames, error_lines, pad_lines, tlast_fault,
+                            refuse_first, cut_first, valid_pct, ready_pct);
     bool ok = r.mismatches == 0 && !r.timeout && r.word_waits == 0 && !Verilated::gotFinish();
     std::printf(
         "case %2d: bd %2d %s W %4d bpp_x16 %3d S %d SH %d H %d: %5ld groups, %5ld coarse, "
-        "%5ld stuffed, %ld errors, %ld framing errors,%s%s %ld word waits, %6ld cycles: %s\n",
+        "%5ld stuffed, %ld errors (%ld in padding), %ld framing errors,%s%s %ld word waits, "
+        "%6ld cycles: %s\n",
         index, cfg.bd, cfg.ycbcr ? "YCbCr" : "RGB  ", cfg.width, cfg.bpp_x16, cfg.slices,
         cfg.slice_height, cfg.frame_height, r.groups, r.coarse, r.stuffed, r.front_errors,
-        r.demux_errors, refuse_first ? " first frame refused," : "",
+        r.pad_faults, r.demux_errors, refuse_first ? " first frame refused," : "",
         cut_first ? (" first frame cut, " + std::to_string(r.dropped) + " records dropped,").c_str()
                   : "",
         r.word_waits, r.cycles,
