@@ -508,7 +508,8 @@ module hsr_dec_front
   for (genvar ss = 0; ss < NUM_SUBSTREAMS; ss++) begin : g_funnel
     hsr_dec_funnel #(
         .FUNNEL_W(FUNNEL_W),
-        .FILL_W  (FILL_W)
+        .FILL_W  (FILL_W),
+        .FIRST   (ss == 0)
     ) u_funnel (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -516,8 +517,9 @@ module hsr_dec_front
         .lmax       (cfg.lmax[ss]),
         .consume_en (consume_en),
         .consume_len(content_len_s1[ss]),
-        .stuff_load (stuff_load),
-        .stuff_next (stuff_share[ss]),
+        .stuff_load (report_cycle),
+        .stuff_none (error_s1),
+        .stuff_total(rc_report_stuff),
         .refill_en  (refill_en),
         .stuff_len  (stuff_s2[ss]),
         .words      (funnel_words[ss]),
