@@ -32,7 +32,7 @@ module hsr_chunk_demux
     output logic frame_abort,  // pulse, the frame in progress is dropped
     input logic abort_done,  // every unit has dropped it
     // errors and events (pulses)
-    output logic [NUM_SLICES-1:0] slice_err,  // tlast, tkeep or tuser mismatch
+    output logic [NUM_SLICES-1:0] slice_err,  // tlast or tkeep mismatch
     output logic sof_early,  // short frame, with frame_abort
     output logic stray_beat  // beat outside a frame
 );
@@ -82,7 +82,6 @@ module hsr_chunk_demux
 
   logic                        err_last;
   logic                        err_keep;
-  logic                        err_user;
   logic                        frame_first_beat;
   logic                        start_early;  // frame start before the frame's last chunk
 
@@ -257,7 +256,6 @@ module hsr_chunk_demux
   // FRAMING CHECKS
   assign err_last  = (s_axis_tlast != beat_last);
   assign err_keep  = (s_axis_tkeep != (beat_last ? keep_last : '1));
-  assign err_user  = (s_axis_tuser != frame_first_beat);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,7 +264,7 @@ module hsr_chunk_demux
       stray_beat  <= 1'b0;
     end else begin
       slice_err <= '0;
-      if (beat_accept && (err_last || err_keep || err_user)) begin
+      if (beat_accept && (err_last || err_keep)) begin
         slice_err[slice_index] <= 1'b1;
       end
       frame_abort <= start_early;
