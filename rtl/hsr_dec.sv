@@ -186,6 +186,7 @@ module hsr_dec
     logic                           chunk_row_first;
     logic                           chunk_frame_first;
     logic                           chunk_parity;
+    logic                           chunk_parity_q;
     logic         [LINE_BITS_W-1:0] chunk_bits_arrived;
     logic                           chunk_pad_any;
     logic         [LINE_BITS_W-1:0] chunk_pad_last;
@@ -221,6 +222,7 @@ module hsr_dec
         .chunk_row_first   (chunk_row_first),
         .chunk_frame_first (chunk_frame_first),
         .chunk_parity      (chunk_parity),
+        .chunk_parity_q    (chunk_parity_q),
         .chunk_bits_arrived(chunk_bits_arrived),
         .chunk_pad_any     (chunk_pad_any),
         .chunk_pad_last    (chunk_pad_last),
@@ -242,6 +244,7 @@ module hsr_dec
         .chunk_row_first   (chunk_row_first),
         .chunk_frame_first (chunk_frame_first),
         .chunk_parity      (chunk_parity),
+        .chunk_parity_q    (chunk_parity_q),
         .chunk_bits_arrived(chunk_bits_arrived),
         .chunk_pad_any     (chunk_pad_any),
         .chunk_pad_last    (chunk_pad_last),

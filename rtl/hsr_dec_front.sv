@@ -12,6 +12,7 @@ module hsr_dec_front
     input  logic                         chunk_row_first,
     input  logic                         chunk_frame_first,
     input  logic                         chunk_parity,
+    input  logic                         chunk_parity_q,
     input  logic       [LINE_BITS_W-1:0] chunk_bits_arrived,
     input  logic                         chunk_pad_any,
     input  logic       [LINE_BITS_W-1:0] chunk_pad_last,
@@ -144,6 +145,9 @@ module hsr_dec_front
   logic [NUM_COMP-1:0][SIZE_W-1:0] size_s1;
   logic [NUM_COMP-1:0][SIZE_W-1:0] pred_size_s1;
   logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] content_len_s1;
+  // The content lengths again for the rate model and the funnels, zero for a group in error, so
+  // that the stuffing path starts at flops of its own rather than at the record's.
+  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] drop_len_s1;
   logic error_s1;
 
   logic [NUM_SUBSTREAMS-1:0][SUFFIX_W-1:0] suffix_s2;
@@ -508,18 +512,16 @@ module hsr_dec_front
   for (genvar ss = 0; ss < NUM_SUBSTREAMS; ss++) begin : g_funnel
     hsr_dec_funnel #(
         .FUNNEL_W(FUNNEL_W),
-        .FILL_W  (FILL_W),
-        .FIRST   (ss == 0)
+        .FILL_W  (FILL_W)
     ) u_funnel (
         .clk        (clk),
         .rst_n      (rst_n),
         .clear      (funnel_clear),
         .lmax       (cfg.lmax[ss]),
         .consume_en (consume_en),
-        .consume_len(content_len_s1[ss]),
-        .stuff_load (report_cycle),
-        .stuff_none (error_s1),
-        .stuff_total(rc_report_stuff),
+        .consume_len(drop_len_s1[ss]),
+        .stuff_load (stuff_load),
+        .stuff_next (stuff_share[ss]),
         .refill_en  (refill_en),
         .stuff_len  (stuff_s2[ss]),
         .words      (funnel_words[ss]),
@@ -538,8 +540,8 @@ module hsr_dec_front
   // A group in error is still reported, with no content, so that the rate
   // model holds no group between decision and report when the line is dropped.
   assign rc_report_en = report_cycle || (rc_drain && rc_drain_report);
-  assign rc_report_con  = (error_s1 || !report_cycle) ? '0 : GROUP_BITS_W'(content_len_s1[0]) +
-      GROUP_BITS_W'(content_len_s1[1]) + GROUP_BITS_W'(content_len_s1[2]);
+  assign rc_report_con = report_cycle ? GROUP_BITS_W'(drop_len_s1[0]) +
+      GROUP_BITS_W'(drop_len_s1[1]) + GROUP_BITS_W'(drop_len_s1[2]) : '0;
 
   /* verilator lint_off PINCONNECTEMPTY */
   hsr_rate_ctrl u_rate_ctrl (
@@ -560,7 +562,7 @@ module hsr_dec_front
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rc_cfg = cfg_bank[line_open?line_parity : chunk_parity];
+  assign rc_cfg = cfg_bank[line_open?line_parity : chunk_parity_q];
 
   // The rate model only starts a line once the last one is complete. A line
   // dropped on an error is therefore run to its end with empty groups.
@@ -687,6 +689,7 @@ module hsr_dec_front
       size_s1        <= '0;
       pred_size_s1   <= '0;
       content_len_s1 <= '0;
+      drop_len_s1    <= '0;
       error_s1       <= 1'b0;
     end else if (state == ST_PARSE) begin
       mode_s1        <= parse_mode[0];
@@ -697,6 +700,7 @@ module hsr_dec_front
       size_s1        <= parse_size;
       pred_size_s1   <= pred_size;
       content_len_s1 <= parse_len;
+      drop_len_s1    <= (|parse_error) ? '0 : parse_len;
       error_s1       <= |parse_error;
     end
   end

@@ -20,6 +20,7 @@ module hsr_dec_rxbuf
     output logic                   chunk_row_first,
     output logic                   chunk_frame_first,
     output logic                   chunk_parity,
+    output logic                   chunk_parity_q,      // chunk_parity a cycle later
     output logic [LINE_BITS_W-1:0] chunk_bits_arrived,  // bits of the head chunk held, up to B(L)
     output logic                   chunk_pad_any,       // a one bit below B(L) in the head chunk
     output logic [LINE_BITS_W-1:0] chunk_pad_last,      // last such bit, valid once all arrived
@@ -111,41 +112,59 @@ module hsr_dec_rxbuf
 
   // LAST ONE BIT
   // The position of the last one bit below B(L) is kept with each chunk as its beats are
-  // accepted, so the front can check the padding behind its last word without reading it.
+  // accepted, so the front can check the padding behind its last word without reading it. The
+  // search runs a cycle after the accept, from a copy of the beat, and still ends before the beat
+  // counts as arrived.
   logic [ BEAT_CNT_W-1:0] wr_beat_count;  // beats of the chunk in reception, accepted so far
   logic [ BEAT_CNT_W-1:0] wr_beat_index;
   logic [LINE_BITS_W-1:0] wr_beat_start;
   logic [            8:0] wr_beat_valid;  // bits of the beat below B(L)
-  logic [CHUNK_BUS_W-1:0] wr_ordered;  // chunk bit i of the beat at index i
-  logic                   wr_one_any;
-  logic [            7:0] wr_one_last;
+  logic                   pad_valid;
+  logic [ DESC_IDX_W-1:0] pad_index;
+  logic [LINE_BITS_W-1:0] pad_start;
+  logic [            8:0] pad_bits;
+  logic [CHUNK_BUS_W-1:0] pad_data;
+  logic                   pad_one_any;
+  logic [            7:0] pad_one_last;
 
   assign wr_beat_index = wr_chunk_first ? '0 : wr_beat_count;
   assign wr_beat_start = LINE_BITS_W'(wr_beat_index) << 8;
   assign wr_beat_valid = (wr_line_bits >= wr_beat_start + LINE_BITS_W'(256)) ? 9'd256 :
       9'(wr_line_bits - wr_beat_start);
 
-  always_comb begin
-    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
-      wr_ordered[bit_index] = wr_data[8*(bit_index/8)+7-(bit_index%8)];
-    end
-    wr_one_any  = 1'b0;
-    wr_one_last = '0;
-    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
-      if (wr_ordered[bit_index] && (9'(bit_index) < wr_beat_valid)) begin
-        wr_one_any  = 1'b1;
-        wr_one_last = 8'(bit_index);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_beat_count <= '0;
+      pad_valid     <= 1'b0;
+    end else if (flush) begin
+      wr_beat_count <= '0;
+      pad_valid     <= 1'b0;
+    end else begin
+      pad_valid <= accept;
+      if (accept) begin
+        wr_beat_count <= wr_beat_index + 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_beat_count <= '0;
-    end else if (flush) begin
-      wr_beat_count <= '0;
-    end else if (accept) begin
-      wr_beat_count <= wr_beat_index + 1'b1;
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      pad_index <= wr_chunk_first ? desc_wr_index : desc_wr_index - 1'b1;
+      pad_start <= wr_beat_start;
+      pad_bits  <= wr_beat_valid;
+      pad_data  <= wr_data;
+    end
+  end
+
+  // Chunk bit i of the beat sits at bit 7 - (i mod 8) of byte lane i / 8.
+  always_comb begin
+    pad_one_any  = 1'b0;
+    pad_one_last = '0;
+    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
+      if (pad_data[8*(bit_index/8)+7-(bit_index%8)] && (9'(bit_index) < pad_bits)) begin
+        pad_one_any  = 1'b1;
+        pad_one_last = 8'(bit_index);
+      end
     end
   end
 
@@ -157,12 +176,13 @@ module hsr_dec_rxbuf
           row_first: wr_row_first,
           frame_first: wr_frame_first,
           parity: wr_parity,
-          pad_any: wr_one_any,
-          pad_last: LINE_BITS_W'(wr_one_last)
+          pad_any: 1'b0,
+          pad_last: '0
       };
-    end else if (accept && wr_one_any) begin
-      desc_entry[desc_wr_index-1'b1].pad_any  <= 1'b1;
-      desc_entry[desc_wr_index-1'b1].pad_last <= wr_beat_start | LINE_BITS_W'(wr_one_last);
+    end
+    if (pad_valid && pad_one_any) begin
+      desc_entry[pad_index].pad_any  <= 1'b1;
+      desc_entry[pad_index].pad_last <= pad_start | LINE_BITS_W'(pad_one_last);
     end
   end
 
@@ -259,6 +279,17 @@ module hsr_dec_rxbuf
 
   assign head_bits_arrived = arrived_bits(chunk_valid, arrived, head_beats, desc_head.line_bits);
   assign next_bits_arrived = arrived_bits(next_valid, next_arrived, next_beats, next_line_bits);
+
+  // The parity is registered in the same way for the rate model's bank select, which must not
+  // wait on the descriptor read. It is a cycle late only after a chunk enters an empty buffer,
+  // long before its start rule can hold.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_parity_q <= 1'b0;
+    end else begin
+      chunk_parity_q <= chunk_done ? desc_entry[desc_rd_index+1'b1].parity : desc_head.parity;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

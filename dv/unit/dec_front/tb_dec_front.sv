@@ -76,6 +76,7 @@ module tb_dec_front
   logic       [NUM_ENGINES-1:0]                  chunk_row_first;
   logic       [NUM_ENGINES-1:0]                  chunk_frame_first;
   logic       [NUM_ENGINES-1:0]                  chunk_parity;
+  logic       [NUM_ENGINES-1:0]                  chunk_parity_q;
   logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_bits_arrived;
   logic       [NUM_ENGINES-1:0]                  chunk_pad_any;
   logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_pad_last;
@@ -205,6 +206,7 @@ module tb_dec_front
         .chunk_row_first   (chunk_row_first[engine]),
         .chunk_frame_first (chunk_frame_first[engine]),
         .chunk_parity      (chunk_parity[engine]),
+        .chunk_parity_q    (chunk_parity_q[engine]),
         .chunk_bits_arrived(chunk_bits_arrived[engine]),
         .chunk_pad_any     (chunk_pad_any[engine]),
         .chunk_pad_last    (chunk_pad_last[engine]),
@@ -226,6 +228,7 @@ module tb_dec_front
         .chunk_row_first   (chunk_row_first[engine]),
         .chunk_frame_first (chunk_frame_first[engine]),
         .chunk_parity      (chunk_parity[engine]),
+        .chunk_parity_q    (chunk_parity_q[engine]),
         .chunk_bits_arrived(chunk_bits_arrived[engine]),
         .chunk_pad_any     (chunk_pad_any[engine]),
         .chunk_pad_last    (chunk_pad_last[engine]),
