@@ -402,7 +402,10 @@ A decoder that meets any of these in a slice flags a slice error:
   substream (its stuffing share included) within that substream's words, or
   between the line's last word and ``B(L)``. The failing group is the line's
   last group;
-* a chunk whose ``tlast`` or ``tkeep`` disagrees with ``B(L)``.
+* a chunk whose ``tlast`` or ``tkeep`` disagrees with ``B(L)``. This is seen
+  only when the chunk's last beat arrives, so the failing group is the first
+  group of the slice's next line, and the damaged line itself is decoded from
+  the beats as the chunk demux placed them.
 
 The groups decoded before the failing group keep their pixels. From the
 failing group to the end of the slice row the slice outputs the fill value
