@@ -29,8 +29,10 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # ENGINES
 # The modules of one slice engine stay apart, built in place with the timing of the whole, so
-# that the cell report gives the area of each engine.
-SYNTH_KEEP_hsr_enc ?= hsr_enc_infifo hsr_enc_core hsr_enc_ssenc hsr_enc_balance \
+# that the cell report gives the area of each engine. The colour history match is kept inside
+# the core to give its own figure. A module that a checker reads by hierarchical name is
+# flattened whatever this list says.
+SYNTH_KEEP_hsr_enc ?= hsr_enc_infifo hsr_enc_core hsr_enc_ich_match hsr_enc_ssenc hsr_enc_balance \
   hsr_enc_muxmodel hsr_enc_ratebuf
 SYNTH_KEEP_hsr_dec ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf
 SYNTH_ENGINE_hsr_enc ?= slice0:g_slice[0].

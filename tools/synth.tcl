@@ -235,19 +235,29 @@ foreach macro $macros {
 }
 
 set module_cells [dict create]
+set module_lines {}
 set module {}
 foreach line [split [read_text $out/cells.rpt] "\n"] {
   if {[regexp {^=== (.+) ===$} $line -> module]} {
-    dict set module_cells $module [dict create cells 0 area 0 macros 0 macro_area 0]
+    dict set module_cells $module [dict create cells 0 area 0 macros 0 macro_area 0 children 0]
   } elseif {$module ne "" && [regexp {^\s+(\d+)\s+([0-9.]+)\s+cells$} $line -> count area]} {
     dict set module_cells $module cells $count
     dict set module_cells $module area $area
+  } elseif {$module ne "" && [regexp {^\s+(\d+)\s+-\s+(\S+)$} $line -> count type]} {
+    lappend module_lines [list $module $count $type]
   } elseif {$module ne "" && [regexp {^\s+(\d+)\s+([0-9.]+)\s+(\S+)$} $line -> count area type]} {
     if {$type in $macro_types} {
       dict set module_cells $module macros [expr {[dict get $module_cells $module macros] + $count}]
       dict set module_cells $module macro_area \
         [expr {[dict get $module_cells $module macro_area] + $area}]
     }
+  }
+}
+
+foreach entry $module_lines {
+  lassign $entry module count type
+  if {[dict exists $module_cells $type]} {
+    dict set module_cells $module children [expr {[dict get $module_cells $module children] + $count}]
   }
 }
 
@@ -259,14 +269,36 @@ write_text $out/top.tsv [format "top\tcells\tarea_um2\tmacros\tmacro_area_um2\n%
 
 # ENGINES
 # Each engine is "NAME PREFIX": the cells of the kept instances whose names begin with PREFIX,
-# from the cell report and the instances of the netlist.
+# from the cell report and the instances of the netlist. A kept module inside a kept module is
+# listed under its full name, and the cell report's count of its parent, which holds it as one
+# cell, is taken without it.
 set instances {}
+set children [dict create]
+set parent {}
 foreach line [split [read_text $out/$top.v] "\n"] {
+  if {[regexp {^module\s+\\?([^\s(]+)} $line -> parent]} {
+    continue
+  }
   if {[regexp {^\s*(\S+)\s+\\?(\S+)\s+\($} $line -> type instance]} {
     if {[dict exists $module_cells $type] && $type ne $top} {
-      lappend instances [list $instance $type]
+      if {$parent eq $top} {
+        lappend instances [list $instance $type]
+      } else {
+        dict lappend children $parent [list $instance $type]
+      }
     }
   }
+}
+
+proc expand_instance {instance type children} {
+  set rows [list [list $instance $type]]
+  if {[dict exists $children $type]} {
+    foreach child [lsort -index 0 [dict get $children $type]] {
+      lassign $child child_name child_type
+      lappend rows {*}[expand_instance "$instance.$child_name" $child_type $children]
+    }
+  }
+  return $rows
 }
 
 set table "engine\tinstance\tmodule\tcells\tarea_um2\tmacros\tmacro_area_um2\n"
@@ -278,13 +310,17 @@ foreach engine [dict get $settings engine] {
     if {[string first $prefix $instance_name] != 0} {
       continue
     }
-    set figures [dict get $module_cells $type]
-    append table "$name\t$instance_name\t$type"
-    foreach key {cells area macros macro_area} {
-      append table "\t[dict get $figures $key]"
-      dict set total $key [expr {[dict get $total $key] + [dict get $figures $key]}]
+    foreach row [expand_instance $instance_name $type $children] {
+      lassign $row row_name row_type
+      set figures [dict get $module_cells $row_type]
+      dict set figures cells [expr {[dict get $figures cells] - [dict get $figures children]}]
+      append table "$name\t$row_name\t$row_type"
+      foreach key {cells area macros macro_area} {
+        append table "\t[dict get $figures $key]"
+        dict set total $key [expr {[dict get $total $key] + [dict get $figures $key]}]
+      }
+      append table "\n"
     }
-    append table "\n"
   }
   append table [format "%s\ttotal\t-\t%d\t%.3f\t%d\t%.3f\n" $name [dict get $total cells] \
     [dict get $total area] [dict get $total macros] [dict get $total macro_area]]
