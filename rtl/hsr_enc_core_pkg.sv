@@ -7,7 +7,6 @@ package hsr_enc_core_pkg;
   localparam int unsigned SAMPLE_W = CHROMA_W;
   localparam int unsigned BP_HIST = BP_OFFSET_MAX;  // src(3n - 1) .. src(3n - 9)
   localparam int unsigned SAD_W = 16;  // nine differences of up to 13 bits
-  localparam int unsigned NEED_W = 5;  // shift that admits a history entry
 
   // Source group from the lookahead, padding included.
   typedef struct packed {

@@ -29,6 +29,9 @@ module hsr_enc_ich_match
   localparam int unsigned PAIRS = ICH_ENTRIES * (ICH_ENTRIES - 1) / 2;
   localparam int unsigned DIFF_W = CHROMA_W;
   localparam int unsigned MATCH_SAD_W = DIFF_W + 2;
+  localparam int unsigned CODE_W = $clog2(DIFF_W + 2);
+  localparam int unsigned CODES = DIFF_W + 2;
+  localparam int unsigned MIN_QP_W = QP_W + 1;
   localparam int unsigned LAG_W = 3;
 
   typedef logic signed [LAG_W-1:0] lag_t;
@@ -38,16 +41,47 @@ module hsr_enc_ich_match
     return i * ICH_ENTRIES - (i * (i + 1)) / 2 + (j - i - 1);
   endfunction
 
-  // Smallest shift q at which the difference is within (1 << q) >> ICH_SHIFT.
-  function automatic logic [NEED_W-1:0] shift_need(input logic [DIFF_W-1:0] diff,
-                                                   input logic [1:0] ich_shift);
-    logic [NEED_W-1:0] ceil_log;
-    ceil_log = '0;
-    for (int b = 0; b < DIFF_W; b++) begin
-      if (diff > (DIFF_W'(1) << b)) ceil_log = NEED_W'(b + 1);
+  // Thermometer of a difference x = |a - b| against the powers of two, bit p set when x > 2^p,
+  // from w = x - 1 when a > b and w = x otherwise. Its count is the ceiling of log2(x), and one
+  // more bit for x > 0 makes the code of the difference.
+  function automatic logic [DIFF_W-1:0] above_powers(input logic [DIFF_W-1:0] w,
+                                                     input logic greater);
+    logic [DIFF_W-1:0] upper_any;  // w[DIFF_W-1:p] not zero
+    logic [DIFF_W-1:0] lower_any;  // w[p:0] not zero
+    logic [DIFF_W-1:0] above;
+    upper_any[DIFF_W-1] = w[DIFF_W-1];
+    for (int p = DIFF_W - 2; p >= 0; p--) upper_any[p] = upper_any[p+1] | w[p];
+    lower_any[0] = w[0];
+    for (int p = 1; p < DIFF_W; p++) lower_any[p] = lower_any[p-1] | w[p];
+    for (int p = 0; p < DIFF_W; p++) begin
+      logic higher;  // x >= 2^(p+1)
+      logic between;  // 2^p < x < 2^(p+1)
+      higher   = (p + 1 < DIFF_W) ? upper_any[p+1] : 1'b0;
+      between  = (p > 0) ? w[p] & lower_any[p-1] : 1'b0;
+      above[p] = greater ? upper_any[p] : higher | between;
     end
-    if (diff == '0) return '0;
-    return ceil_log + NEED_W'(ich_shift);
+    return above;
+  endfunction
+
+  function automatic logic [CODE_W-1:0] count_ones(input logic [DIFF_W:0] bits);
+    logic [CODE_W-1:0] total;
+    total = '0;
+    for (int p = 0; p <= DIFF_W; p++) total = total + CODE_W'(bits[p]);
+    return total;
+  endfunction
+
+  // Lowest QP that admits a difference code in component k: the code c > 0 needs the shift
+  // c - 1 + ICH_SHIFT, which is QP / 2 for luma and (QP + 1) / 2 for chroma, clamped at the
+  // width less one. A code past the clamp is never admitted and gets the all-ones value.
+  function automatic logic [MIN_QP_W-1:0] code_min_qp(input int unsigned code,
+                                                      input logic [1:0] ich_shift,
+                                                      input logic [3:0] bits, input int unsigned k);
+    logic [MIN_QP_W-1:0] shift;
+    if (code == 0) return '0;
+    shift = MIN_QP_W'(code - 1) + MIN_QP_W'(ich_shift);
+    if (shift > MIN_QP_W'(bits - 1'b1)) return '1;
+    if (shift == '0) return '0;
+    return (k == 0) ? {shift[MIN_QP_W-2:0], 1'b0} : {shift[MIN_QP_W-2:0], 1'b0} - 1'b1;
   endfunction
 
   // HISTORY
@@ -132,8 +166,8 @@ module hsr_enc_ich_match
   hsr_cpix_t [GROUP_PIXELS-1:0]                              match_source;
   hsr_cpix_t [ ICH_ENTRIES-1:0]                              match_entry;
   logic      [ ICH_ENTRIES-1:0]                              match_entry_valid;
-  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][NEED_W-1:0] match_need_luma;
-  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][NEED_W-1:0] match_need_chroma;
+  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][CODE_W-1:0] match_code_luma;
+  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][CODE_W-1:0] match_code_chroma;
 
   always_ff @(posedge clk) begin
     if (ich_start) begin
@@ -146,42 +180,61 @@ module hsr_enc_ich_match
   end
 
   // MATCH STAGE 1
-  // Needs of every entry, and the order of every pair of entries by (sum, index), which the
-  // threshold does not change.
-  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][NUM_COMP-1:0][DIFF_W-1:0] match_diff;
+  // Codes of the luma difference and of the larger chroma difference of every entry, and the
+  // order of every pair of entries by (sum, index), which the threshold does not change. The
+  // absolute difference is a + ~b, which is one short when a > b, so the carries go into the sum
+  // as the missing ones.
   logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad;
   logic [GROUP_PIXELS-1:0][PAIRS-1:0] match_first_le;  // entry i at least as good as entry j > i
+  logic [CODES-1:0][MIN_QP_W-1:0] match_min_qp_luma;
+  logic [CODES-1:0][MIN_QP_W-1:0] match_min_qp_chroma;
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][CODE_W-1:0] match_code_luma_next;
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][CODE_W-1:0] match_code_chroma_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hsr_cfg_t match_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign match_cfg = cfg_bank[match_parity];
 
   always_comb begin
     for (int i = 0; i < GROUP_PIXELS; i++) begin
       for (int j = 0; j < ICH_ENTRIES; j++) begin
-        logic [NUM_COMP-1:0][DIFF_W-1:0] diff;
+        logic [NUM_COMP-1:0][DIFF_W-1:0] short_diff;  // |a - b| less the carry
+        logic [NUM_COMP-1:0]             greater;
+        logic [NUM_COMP-1:0][  DIFF_W:0] above;  // nonzero in bit 0
         for (int k = 0; k < NUM_COMP; k++) begin
-          logic [SAMPLE_W-1:0] a;
-          logic [SAMPLE_W-1:0] b;
-          a = cpix_comp(match_source[i], k);
-          b = cpix_comp(match_entry[j], k);
-          diff[k] = (a > b) ? a - b : b - a;
+          logic [DIFF_W:0] sum;
+          sum = {1'b0, cpix_comp(match_source[i], k)} + {1'b0, ~cpix_comp(match_entry[j], k)};
+          greater[k] = sum[DIFF_W];
+          short_diff[k] = greater[k] ? sum[DIFF_W-1:0] : ~sum[DIFF_W-1:0];
+          above[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};
         end
-        match_diff[i][j] = diff;
-        match_sad[i][j]  = MATCH_SAD_W'(diff[0]) + MATCH_SAD_W'(diff[1]) + MATCH_SAD_W'(diff[2]);
+        match_sad[i][j] = MATCH_SAD_W'(short_diff[0]) + MATCH_SAD_W'(short_diff[1]) +
+            MATCH_SAD_W'(short_diff[2]) + MATCH_SAD_W'(greater[0]) + MATCH_SAD_W'(greater[1]) +
+            MATCH_SAD_W'(greater[2]);
+        match_code_luma_next[i][j] = count_ones(above[0]);
+        match_code_chroma_next[i][j] = count_ones(above[1] | above[2]);
       end
+    end
+  end
+
+  // The tables follow the bank and ICH_SHIFT of the match and load in every cycle.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CODES; c++) begin
+      match_min_qp_luma[c] <= code_min_qp(
+          c, match_ich_shift, comp_bits(match_cfg.depth, match_cfg.ycbcr, 0), 0
+      );
+      match_min_qp_chroma[c] <= code_min_qp(
+          c, match_ich_shift, comp_bits(match_cfg.depth, match_cfg.ycbcr, 1), 1
+      );
     end
   end
 
   always_ff @(posedge clk) begin
     if (match_age_1) begin
+      match_code_luma   <= match_code_luma_next;
+      match_code_chroma <= match_code_chroma_next;
       for (int i = 0; i < GROUP_PIXELS; i++) begin
-        for (int j = 0; j < ICH_ENTRIES; j++) begin
-          logic [NEED_W-1:0] need_1;
-          logic [NEED_W-1:0] need_2;
-          need_1 = shift_need(match_diff[i][j][1], match_ich_shift);
-          need_2 = shift_need(match_diff[i][j][2], match_ich_shift);
-          match_need_luma[i][j] <= match_entry_valid[j] ? shift_need(
-              match_diff[i][j][0], match_ich_shift
-          ) : '1;
-          match_need_chroma[i][j] <= (need_1 > need_2) ? need_1 : need_2;
-        end
         for (int a = 0; a < ICH_ENTRIES; a++) begin
           for (int b = a + 1; b < ICH_ENTRIES; b++) begin
             match_first_le[i][pair_index(a, b)] <= (match_sad[i][a] <= match_sad[i][b]);
@@ -211,19 +264,17 @@ module hsr_enc_ich_match
   assign match_ready = match_age_2 & (start_lag == lag_t'(1));
 
   // THRESHOLD IN THE DECISION CYCLE
-  // An entry qualifies when both needs are within the shifts of QP(n). The best qualifying entry
-  // is the one that no other qualifying entry precedes in the stored order.
-  logic     [SHIFT_W-1:0] decide_shift_luma;
-  logic     [SHIFT_W-1:0] decide_shift_chroma;
-  /* verilator lint_off UNUSEDSIGNAL */
-  hsr_cfg_t               match_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // An entry qualifies when QP(n) admits both of its codes. The best qualifying entry is the one
+  // that no other qualifying entry precedes in the stored order.
+  logic [CODES-1:0] decide_admit_luma;
+  logic [CODES-1:0] decide_admit_chroma;
 
-  assign match_cfg = cfg_bank[match_parity];
-  assign decide_shift_luma = qp_shift(decide_qp, comp_bits(match_cfg.depth, match_cfg.ycbcr, 0), 0);
-  assign decide_shift_chroma = qp_shift(
-      decide_qp, comp_bits(match_cfg.depth, match_cfg.ycbcr, 1), 1
-  );
+  always_comb begin
+    for (int c = 0; c < CODES; c++) begin
+      decide_admit_luma[c]   = (MIN_QP_W'(decide_qp) >= match_min_qp_luma[c]);
+      decide_admit_chroma[c] = (MIN_QP_W'(decide_qp) >= match_min_qp_chroma[c]);
+    end
+  end
 
   always_comb begin
     match_found = 1'b1;
@@ -231,8 +282,8 @@ module hsr_enc_ich_match
       logic [ICH_ENTRIES-1:0] qualify;
       logic [ICH_ENTRIES-1:0] best;
       for (int j = 0; j < ICH_ENTRIES; j++) begin
-        qualify[j] = (match_need_luma[i][j] <= NEED_W'(decide_shift_luma)) &&
-            (match_need_chroma[i][j] <= NEED_W'(decide_shift_chroma));
+        qualify[j] = match_entry_valid[j] & decide_admit_luma[match_code_luma[i][j]] &
+            decide_admit_chroma[match_code_chroma[i][j]];
       end
       for (int j = 0; j < ICH_ENTRIES; j++) begin
         best[j] = qualify[j];
