@@ -1,7 +1,9 @@
 // Assertions on the encoder core: output hold under stall, decision cadence, modes, group assembly.
 module hsr_enc_core_chk
   import hsr_pkg::*;
-(
+#(
+    parameter int unsigned ERRORS_W = 2 * NUM_COMP * GROUP_PIXELS * RES_W
+) (
     input logic                                   clk,
     input logic                                   rst_n,
     input logic                                   stall,
@@ -25,6 +27,8 @@ module hsr_enc_core_chk
     input logic                                   match_found,
     input hsr_cfg_t                               cfg_bank        [2],
     input logic                                   est_fill,
+    input logic                                   est_cost,
+    input logic       [ERRORS_W-1:0]              est_errors,
     input logic                                   est_line_first,
     input logic                                   est_parity,
     input logic       [         1:0][   QP_W-1:0] est_first_qp,
@@ -79,6 +83,10 @@ module hsr_enc_core_chk
     ));
   end
 
+  // The cost stage takes the signs from the head, which must be the group sized a cycle before.
+  a_est_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) est_cost && !stall |-> $stable(est_errors));
+
   a_group_at_line_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     asm_accept && asm_line_first |-> asm_count == '0);
@@ -109,6 +117,8 @@ bind hsr_enc_core hsr_enc_core_chk u_hsr_enc_core_chk (
     .match_found     (match_found),
     .cfg_bank        (cfg_bank),
     .est_fill        (u_decide.est_fill_1),
+    .est_cost        (u_decide.est_fill_2),
+    .est_errors      ({head.dpcm_error, head.bp_error}),
     .est_line_first  (head.line_first),
     .est_parity      (head.parity),
     .est_first_qp    (u_decide.bank_first_qp),

@@ -50,20 +50,33 @@ module hsr_enc_decide
     return length;
   endfunction
 
-  // Size of quantize(e, q) from the length of the biased magnitude, without the shift. A negative
-  // e takes the size of |v| - 1, which is (|e| - 2^(q-1)) >> q, or |e| - 1 at q = 0. The add is
-  // exact because |e| stays below 2^13, so e + half never reaches the sign bit.
-  function automatic logic [SIZE_W-1:0] estimate_size(
-      input res_t e, input logic [SHIFT_W-1:0] shift, input res_t half, input res_t trim);
-    logic sign;
+  // Size of quantize(e, q) from the length of the biased magnitude, without the shift, for each
+  // sign of e. A negative e takes the size of |v| - 1, which is (|e| - 2^(q-1)) >> q, or |e| - 1
+  // at q = 0. The add is exact because |e| stays below 2^13, so e + half never reaches the sign
+  // bit.
+  function automatic logic [SIZE_W-1:0] positive_size(
+      input res_t e, input logic [SHIFT_W-1:0] shift, input res_t half);
+    logic [SIZE_W-1:0] length;
+    length = bit_length(e + half);
+    return (length > shift) ? length - shift + 1'b1 : '0;
+  endfunction
+
+  function automatic logic [SIZE_W-1:0] negative_size(
+      input res_t e, input logic [SHIFT_W-1:0] shift, input res_t trim);
     res_t biased;
     logic [SIZE_W-1:0] length;
-    sign   = e[RES_W-1];
-    biased = (e ^ {RES_W{sign}}) + (sign ? ~trim : half) + res_t'(sign);
+    biased = ~e - trim;
     length = bit_length(biased);
-    if (sign && biased[RES_W-1]) return '0;
-    if (length > shift) return length - shift + 1'b1;
-    return sign ? SIZE_W'(1) : '0;
+    if (biased[RES_W-1]) return '0;
+    return (length > shift) ? length - shift + 1'b1 : SIZE_W'(1);
+  endfunction
+
+  function automatic res_t shift_half(input logic [SHIFT_W-1:0] shift);
+    return (shift == '0) ? '0 : res_t'(1) <<< (shift - 1'b1);
+  endfunction
+
+  function automatic res_t shift_trim(input logic [SHIFT_W-1:0] shift);
+    return (shift == '0) ? '0 : shift_half(shift) - 1'b1;
   endfunction
 
   function automatic logic [SIZE_W-1:0] max_size(input logic [SIZE_W-1:0] a,
@@ -119,27 +132,32 @@ module hsr_enc_decide
   // ESTIMATES
   // Stage 1 quantizes with the shifts of QP(n-1), stage 2 adds the costs. Both run on the head
   // between the decision of group n-1 and that of group n.
-  logic [         1:0][  RC_REGIONS-2:0]              bank_above;
-  logic [         1:0][    REGION_W-1:0]              bank_region;
-  logic [         1:0][        QP_W-1:0]              bank_first_qp;
-  logic [         1:0][    NUM_COMP-1:0][        3:0] bank_bits;
-  logic [         1:0][    NUM_COMP-1:0][SHIFT_W-1:0] bank_first_shift;
-  logic [         1:0][    NUM_COMP-1:0][SHIFT_W-1:0] decided_shift;  // QP(n-1) in each bank
-  logic [NUM_COMP-1:0][     SHIFT_W-1:0]              est_shift;
-  res_t [NUM_COMP-1:0]                                est_half;
-  res_t [NUM_COMP-1:0]                                est_trim;  // half - 1, zero at shift 0
-  logic                                               est_fill_1;
-  logic                                               est_fill_2;
-  logic                                               est_ready;
-  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][ SIZE_W-1:0] est_dpcm_size;
-  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][ SIZE_W-1:0] est_bp_size;
-  logic                                               est_ich_beats_dpcm;  // 18 <= DPCM cost
-  logic                                               est_bp_beats_ich;  // BP cost < 18
-  logic                                               est_bp_beats_dpcm;  // BP cost < DPCM cost
-  logic                                               decide_fire;
+  logic [1:0][RC_REGIONS-2:0] bank_above;
+  logic [1:0][REGION_W-1:0] bank_region;
+  logic [1:0][QP_W-1:0] bank_first_qp;
+  logic [1:0][NUM_COMP-1:0][3:0] bank_bits;
+  logic [1:0][NUM_COMP-1:0][SHIFT_W-1:0] bank_first_shift;
+  res_t [1:0][NUM_COMP-1:0] bank_first_half;
+  res_t [1:0][NUM_COMP-1:0] bank_first_trim;
+  logic [1:0][NUM_COMP-1:0][SHIFT_W-1:0] decided_shift;  // QP(n-1) in each bank
+  res_t [1:0][NUM_COMP-1:0] decided_half;
+  res_t [1:0][NUM_COMP-1:0] decided_trim;
+  logic [NUM_COMP-1:0][SHIFT_W-1:0] est_shift;
+  res_t [NUM_COMP-1:0] est_half;
+  res_t [NUM_COMP-1:0] est_trim;  // half - 1, zero at shift 0
+  logic est_fill_1;
+  logic est_fill_2;
+  logic est_ready;
+  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][1:0][SIZE_W-1:0] est_dpcm_size;  // [sign of e]
+  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][1:0][SIZE_W-1:0] est_bp_size;
+  logic est_ich_beats_dpcm;  // 18 <= DPCM cost
+  logic est_bp_beats_ich;  // BP cost < 18
+  logic est_bp_beats_dpcm;  // BP cost < DPCM cost
+  logic decide_fire;
 
   // Widths and first shifts of each bank change only with the bank, so they are registered here
-  // and the shift of QP(n-1) is registered at the decision. The estimate then starts from flops.
+  // and the shift of QP(n-1) is registered at the decision. The estimate then starts from flops,
+  // with the rounding terms of each shift decoded ahead.
   always_ff @(posedge clk) begin
     for (int b = 0; b < 2; b++) begin
       bank_above[b]    <= first_above(cfg_bank[b]);
@@ -148,6 +166,8 @@ module hsr_enc_decide
       for (int k = 0; k < NUM_COMP; k++) begin
         bank_bits[b][k]        <= comp_bits(cfg_bank[b].depth, cfg_bank[b].ycbcr, k);
         bank_first_shift[b][k] <= qp_shift(bank_first_qp[b], bank_bits[b][k], k);
+        bank_first_half[b][k]  <= shift_half(bank_first_shift[b][k]);
+        bank_first_trim[b][k]  <= shift_trim(bank_first_shift[b][k]);
       end
     end
   end
@@ -156,7 +176,11 @@ module hsr_enc_decide
     if (decide_fire) begin
       for (int b = 0; b < 2; b++) begin
         for (int k = 0; k < NUM_COMP; k++) begin
-          decided_shift[b][k] <= qp_shift(rc_decide_qp, bank_bits[b][k], k);
+          logic [SHIFT_W-1:0] shift;
+          shift = qp_shift(rc_decide_qp, bank_bits[b][k], k);
+          decided_shift[b][k] <= shift;
+          decided_half[b][k]  <= shift_half(shift);
+          decided_trim[b][k]  <= shift_trim(shift);
         end
       end
     end
@@ -164,10 +188,15 @@ module hsr_enc_decide
 
   always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
-      est_shift[k] = head.line_first ? bank_first_shift[head.parity][k] :
-          decided_shift[head.parity][k];
-      est_half[k] = (est_shift[k] == '0) ? '0 : res_t'(1) <<< (est_shift[k] - 1'b1);
-      est_trim[k] = (est_shift[k] == '0) ? '0 : est_half[k] - 1'b1;
+      if (head.line_first) begin
+        est_shift[k] = bank_first_shift[head.parity][k];
+        est_half[k]  = bank_first_half[head.parity][k];
+        est_trim[k]  = bank_first_trim[head.parity][k];
+      end else begin
+        est_shift[k] = decided_shift[head.parity][k];
+        est_half[k]  = decided_half[head.parity][k];
+        est_trim[k]  = decided_trim[head.parity][k];
+      end
     end
   end
 
@@ -192,17 +221,24 @@ module hsr_enc_decide
     if (est_fill_1) begin
       for (int k = 0; k < NUM_COMP; k++) begin
         for (int i = 0; i < GROUP_PIXELS; i++) begin
-          est_dpcm_size[k][i] <= estimate_size(
-              res_t'(head.dpcm_error[k][i]), est_shift[k], est_half[k], est_trim[k]
+          est_dpcm_size[k][i][0] <= positive_size(
+              res_t'(head.dpcm_error[k][i]), est_shift[k], est_half[k]
           );
-          est_bp_size[k][i] <= estimate_size(
-              res_t'(head.bp_error[k][i]), est_shift[k], est_half[k], est_trim[k]
+          est_dpcm_size[k][i][1] <= negative_size(
+              res_t'(head.dpcm_error[k][i]), est_shift[k], est_trim[k]
+          );
+          est_bp_size[k][i][0] <= positive_size(
+              res_t'(head.bp_error[k][i]), est_shift[k], est_half[k]
+          );
+          est_bp_size[k][i][1] <= negative_size(
+              res_t'(head.bp_error[k][i]), est_shift[k], est_trim[k]
           );
         end
       end
     end
   end
 
+  // The head stays until its decision, so its signs pick the sizes here.
   always_ff @(posedge clk) begin
     if (!stall && est_fill_2) begin
       logic [COST_W-1:0] dpcm_sum;
@@ -212,10 +248,14 @@ module hsr_enc_decide
       dpcm_sum = '0;
       bp_sum   = '0;
       for (int k = 0; k < NUM_COMP; k++) begin
-        dpcm_sum = dpcm_sum + COST_W
-            '(max_size(est_dpcm_size[k][0], max_size(est_dpcm_size[k][1], est_dpcm_size[k][2])));
-        bp_sum = bp_sum +
-            COST_W'(max_size(est_bp_size[k][0], max_size(est_bp_size[k][1], est_bp_size[k][2])));
+        logic [GROUP_PIXELS-1:0][SIZE_W-1:0] dpcm_size;
+        logic [GROUP_PIXELS-1:0][SIZE_W-1:0] bp_size;
+        for (int i = 0; i < GROUP_PIXELS; i++) begin
+          dpcm_size[i] = est_dpcm_size[k][i][head.dpcm_error[k][i][RES_W-1]];
+          bp_size[i]   = est_bp_size[k][i][head.bp_error[k][i][RES_W-1]];
+        end
+        dpcm_sum = dpcm_sum + COST_W'(max_size(dpcm_size[0], max_size(dpcm_size[1], dpcm_size[2])));
+        bp_sum = bp_sum + COST_W'(max_size(bp_size[0], max_size(bp_size[1], bp_size[2])));
       end
       dpcm_cost = COST_W'(DPCM_HEADER) + dpcm_sum + {dpcm_sum[COST_W-2:0], 1'b0};
       bp_cost   = COST_W'(BP_HEADER) + bp_sum + {bp_sum[COST_W-2:0], 1'b0};
