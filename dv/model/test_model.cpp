@@ -493,8 +493,8 @@ void test_errors() {
 // STREAM HANDLING AND FAULT REPORTS
 void test_stream_handling() {
   const hsr::Build build = hsr::kSmallBuild;
-  hsr::Config cfg = geometry(hsr::Config::defaults(8, false, 160), 264, 2, 2, 4);
-  const hsr::Frame frame = make_image(kText, 528, 4, 8, 7);
+  hsr::Config cfg = geometry(hsr::Config::defaults(8, false, 160), 360, 2, 2, 4);
+  const hsr::Frame frame = make_image(kText, 720, 4, 8, 7);
   const hsr::EncodeResult enc = hsr::encode(cfg, frame);
 
   // every traced field lies inside its chunk's budget and no two fields share a bit
@@ -553,13 +553,13 @@ void test_stream_handling() {
   record(before.status == hsr::kStatusExtraChunks && before.frames[0].complete, "chunks before the first start");
 
   // pixel beats
-  const int per_line = 528 / build.pixels_per_beat;
+  const int per_line = 720 / build.pixels_per_beat;
   std::vector<hsr::PixelBeat> pixels;
   for (int y = 0; y < 4; ++y)
     for (int b = 0; b < per_line; ++b) {
       hsr::PixelBeat beat;
       for (int i = 0; i < build.pixels_per_beat; ++i)
-        beat.pixels.push_back(frame.pix[size_t(y) * 528 + size_t(b * build.pixels_per_beat + i)]);
+        beat.pixels.push_back(frame.pix[size_t(y) * 720 + size_t(b * build.pixels_per_beat + i)]);
       beat.user = y == 0 && b == 0;
       beat.last = b == per_line - 1;
       pixels.push_back(beat);
@@ -573,10 +573,10 @@ void test_stream_handling() {
   short_line.erase(short_line.begin() + per_line + 10, short_line.begin() + 2 * per_line);
   short_line[size_t(per_line + 9)].last = true;
   const hsr::RepairedInput shortened = hsr::repair_input(build, {cfg}, short_line);
-  const uint64_t last_pixel = frame.pix[size_t(528 + 10 * build.pixels_per_beat - 1)];
+  const uint64_t last_pixel = frame.pix[size_t(720 + 10 * build.pixels_per_beat - 1)];
   record(shortened.status == hsr::kStatusShortLine && shortened.frames[0].lines == 4 &&
-             shortened.frames[0].source.pix[528 + 527] == last_pixel &&
-             shortened.frames[0].source.pix[2 * 528] == frame.pix[2 * 528],
+             shortened.frames[0].source.pix[720 + 719] == last_pixel &&
+             shortened.frames[0].source.pix[2 * 720] == frame.pix[2 * 720],
          "a short line is completed with its last pixel");
 
   std::vector<hsr::PixelBeat> long_line = pixels;
