@@ -104,8 +104,8 @@ module hsr_dec
   // FRAME ABORT
   // Raised by the chunk demux for a short frame and answered by the raster output once the
   // back half has dropped the frame.
-  logic frame_abort;
-  logic abort_done;
+  logic                   frame_abort;
+  logic                   abort_done;
 
   // CHUNK DEMULTIPLEXER
   // The stream is held off while CTRL.ENABLE is clear.
