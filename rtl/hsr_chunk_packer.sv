@@ -214,8 +214,10 @@ module hsr_chunk_packer
   assign m_axis_tvalid = !out_empty;
   assign m_axis_tdata = out_beat.data;
   assign m_axis_tkeep = out_beat.keep;
-  assign m_axis_tlast = out_beat.last;
-  assign m_axis_tuser = out_beat.user;
+  // The flags are qualified by tvalid, because the FIFO storage has no reset and they must be
+  // known from the first cycle after reset.
+  assign m_axis_tlast = m_axis_tvalid && out_beat.last;
+  assign m_axis_tuser = m_axis_tvalid && out_beat.user;
   assign out_pop = m_axis_tvalid && m_axis_tready;
 
   // FRAME END

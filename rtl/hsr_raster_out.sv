@@ -295,8 +295,10 @@ module hsr_raster_out
   // Beats that are dropped during an abort leave the FIFO without tvalid.
   assign m_axis_tvalid = !fifo_empty && !abort_drop;
   assign m_axis_tdata = fifo_head[DATA_W-1:0];
-  assign m_axis_tuser = fifo_head[DATA_W];
-  assign m_axis_tlast = fifo_head[DATA_W+1];
+  // The flags are qualified by tvalid, because the FIFO storage has no reset and they must be
+  // known from the first cycle after reset.
+  assign m_axis_tuser = m_axis_tvalid && fifo_head[DATA_W];
+  assign m_axis_tlast = m_axis_tvalid && fifo_head[DATA_W+1];
   assign beat_sent = m_axis_tvalid && m_axis_tready;
   assign fifo_pop = beat_sent || (abort_drop && !fifo_empty);
 
