@@ -1,5 +1,5 @@
 # ARGUMENTS
-set settings [dict create top "" list "" out "" sdc "" threads 1 reset rst_n]
+set settings [dict create top "" list "" out "" sdc "" threads 1 reset rst_n stages ""]
 set repeated {lib param dont_use keep path engine}
 foreach name $repeated {
   dict set settings $name {}
@@ -113,7 +113,12 @@ set_thread_count [dict get $settings threads]
 
 read_sdc [dict get $settings sdc]
 
-synthesize
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+if {[dict get $settings stages] ne ""} {
+  synthesize -stages [dict get $settings stages]
+} else {
+  synthesize
+}
 
 # NETLIST AND SUMMARY
 write_netlist $out/$top.v

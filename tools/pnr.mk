@@ -1,0 +1,139 @@
+# LAYOUT
+# One slice engine of the encoder and one of the decoder, large configuration, taken unit by unit
+# through OpenROAD-flow-scripts with laypnr as its OpenROAD. Each unit is synthesized alone, with
+# its parameters at the large defaults, and its netlist enters the flow in place of the flow's own
+# synthesis. The flow files (config.mk, constraint.sdc, report.tcl) lie in syn/pnr.
+LAYPNR_EXE ?= $(shell command -v $(LAYPNR))
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_FLOW_DIR ?= syn/pnr
+PNR_CONFIG = $(abspath $(PNR_FLOW_DIR)/config.mk)
+PNR_CORES ?= 2
+PNR_SYNTH_THREADS ?= 2
+PNR_STOP ?= finish
+PNR_ENC_UNITS ?= hsr_enc_infifo hsr_enc_core hsr_enc_ssenc hsr_enc_balance hsr_enc_muxmodel \
+  hsr_enc_ratebuf
+PNR_DEC_UNITS ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf
+PNR_UNITS ?= $(PNR_ENC_UNITS) $(PNR_DEC_UNITS)
+# Copies of a unit in one engine, for the engine totals of the summary.
+PNR_COPIES_hsr_enc_ssenc = 3
+PNR_COPIES_hsr_enc_balance = 3
+PNR_SUMMARY ?= python3 $(PNR_FLOW_DIR)/summary.py
+
+pnr_list = $(if $(filter hsr_enc_%,$(1)),rtl/hsr_enc.f,rtl/hsr_dec.f)
+pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
+
+pnr_synth_args = top $(1) list $(call pnr_list,$(1)) out $(PNR_DIR)/$(1)/synth \
+  sdc $(PNR_FLOW_DIR)/constraint.sdc threads $(PNR_SYNTH_THREADS) stages $(PNR_DIR)/$(1)/synth/stages \
+  $(foreach library,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),lib $(library)) \
+  $(foreach pattern,$(SYNTH_DONT_USE),dont_use '$(pattern)')
+
+pnr_flow = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v) \
+  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-synth pnr-summary
+.NOTPARALLEL: pnr pnr-synth
+
+pnr: $(addprefix pnr.,$(PNR_UNITS))
+	@$(MAKE) --no-print-directory pnr-summary
+
+pnr-synth: $(addprefix pnr-synth.,$(PNR_UNITS))
+
+pnr-summary:
+	@$(PNR_SUMMARY) $(foreach unit,$(PNR_UNITS),$(unit)$(if $(PNR_COPIES_$(unit)),*$(PNR_COPIES_$(unit)))=$(call pnr_reports,$(unit)))
+
+# $(1) unit
+define pnr_rules
+.PHONY: pnr.$(1) pnr-synth.$(1)
+
+pnr-synth.$(1): $(PNR_DIR)/$(1)/synth/$(1).v
+
+$(PNR_DIR)/$(1)/synth/$(1).v: $(call synth_sources,hsr_enc) $(call synth_sources,hsr_dec) \
+    $(PNR_FLOW_DIR)/constraint.sdc $(SYNTH_SCRIPT) $(SYNTH_MACRO_LIST)
+	@mkdir -p $(PNR_DIR)/$(1)/synth
+	@rm -rf $$@ $(PNR_DIR)/$(1)/synth/stages
+	@echo "layout: synthesis of $(1)"
+	@start=$$$$(date +%s); \
+	$(GATESYN) $(SYNTH_SCRIPT) $(call pnr_synth_args,$(1)) > $(PNR_DIR)/$(1)/synth/synth.log 2>&1; \
+	status=$$$$?; \
+	echo "wall_seconds $$$$(($$$$(date +%s) - start))" > $(PNR_DIR)/$(1)/synth/wall.txt; \
+	if [ $$$$status -ne 0 ] || [ ! -s $$@ ]; then \
+	  tail -20 $(PNR_DIR)/$(1)/synth/synth.log; echo "FAIL  layout synthesis $(1)"; rm -f $$@; exit 1; \
+	fi
+	@echo "layout: synthesis of $(1) done, $$$$(cat $(PNR_DIR)/$(1)/synth/wall.txt)"
+
+# The flow redoes every stage on each call, so a finished unit is left alone until its netlist
+# or the flow files change.
+$(call pnr_reports,$(1))/signoff.rpt: $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_FLOW_DIR)/config.mk $(PNR_FLOW_DIR)/constraint.sdc
+	@rm -rf $(PNR_DIR)/$(1)/results $(PNR_DIR)/$(1)/reports $(PNR_DIR)/$(1)/logs $(PNR_DIR)/$(1)/objects
+	@echo "layout: $(1) in $(PNR_DIR)/$(1)"
+	@start=$$$$(date +%s); \
+	$(call pnr_flow,$(1)) $(PNR_STOP) > $(PNR_DIR)/$(1)/flow.log 2>&1; \
+	status=$$$$?; \
+	echo "wall_seconds $$$$(($$$$(date +%s) - start))" > $(PNR_DIR)/$(1)/wall.txt; \
+	if [ $$$$status -ne 0 ] || [ ! -s $$@ ]; then \
+	  tail -30 $(PNR_DIR)/$(1)/flow.log; echo "FAIL  layout $(1)"; exit 1; \
+	fi
+	@echo "layout: $(1) done, $$$$(cat $(PNR_DIR)/$(1)/wall.txt)"
+
+pnr.$(1): $(call pnr_reports,$(1))/signoff.rpt
+endef
+
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
+
+# EQUIVALENCE
+# Each routed unit against its RTL, with the RAM macros as black boxes compared at their pins. The
+# checker refuses inputs in its working folder and paths through links, so the reference, the
+# routed netlist and the synthesis stages are copied one folder below it.
+# EQ_NETLIST=synth checks the unit's synthesis netlist instead, without waiting for the layout.
+EQ_BUDGET_SECONDS ?= 3600
+EQ_NETLIST ?= route
+eq_netlist = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_DIR)/$(1)/synth/$(1).v,$(call pnr_results,$(1))/6_final.v)
+eq_needs = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_DIR)/$(1)/synth/$(1).v,$(call pnr_reports,$(1))/signoff.rpt)
+EQ_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+.PHONY: eq
+.NOTPARALLEL: eq
+eq: $(addprefix eq.,$(PNR_UNITS))
+
+# $(1) unit
+define eq_rules
+.PHONY: eq.$(1)
+
+eq.$(1): $(call eq_needs,$(1))
+	@rm -rf $(PNR_DIR)/$(1)/eq
+	@mkdir -p $(PNR_DIR)/$(1)/eq/in
+	@cp $(call eq_netlist,$(1)) $(PNR_DIR)/$(1)/eq/in/net.v
+	@cp -r $(PNR_DIR)/$(1)/synth/stages $(PNR_DIR)/$(1)/eq/in/st
+	@$(GATESYN) ref --top $(1) --ignore-assertions $(addprefix --lib ,$(EQ_LIBS)) \
+	  -o $(PNR_DIR)/$(1)/eq/in/ref.v --findings $(PNR_DIR)/$(1)/eq/findings.txt \
+	  $(call synth_sources,$(notdir $(basename $(call pnr_list,$(1))))) \
+	  > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/eq/ref.log; echo "FAIL  eq $(1): reference"; exit 1; }
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(1)'"; \
+	  echo "verilog_design2_top: '$(1)'"; \
+	  echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach library,$(EQ_LIBS),'$(library)'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['in/st']"; \
+	  echo "budget_wall_s: $(EQ_BUDGET_SECONDS)"; \
+	  echo "threads: $(PNR_SYNTH_THREADS)"; \
+	  echo "report_json: report.json"; } > $(PNR_DIR)/$(1)/eq/job.yaml
+	@start=$$$$(date +%s); \
+	cd $(PNR_DIR)/$(1)/eq && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
+	status=$$$$?; \
+	echo "wall_seconds $$$$(($$$$(date +%s) - start))" > wall.txt; \
+	tail -5 eqcheck.log; \
+	if [ $$$$status -ne 0 ]; then echo "FAIL  eq $(1) (exit $$$$status)"; exit 1; fi; \
+	echo "PASS  eq $(1), $$$$(cat wall.txt)"
+endef
+
+comma := ,
+space := $(empty) $(empty)
+$(foreach unit,$(PNR_UNITS),$(eval $(call eq_rules,$(unit))))
