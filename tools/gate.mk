@@ -1,0 +1,54 @@
+# GATE-LEVEL SIMULATION
+# The synthesized netlists of the whole encoder and decoder, small configuration, with the ASAP7
+# cell models and the macro models. The large configuration is about a million cells a block, which
+# the simulator does not build in useful time here. Two checks:
+# - gate-reset: four-state simulation from unknown state, every control output known after reset
+# - gate-test: one top-level test of the testbench on the netlists, through SIM_VERILATE
+GATE_CONFIG ?= small
+GATE_DIR ?= $(BUILD_DIR)/gate
+GATE_TEST ?= smoke_gradient
+GATE_SEED ?= 7
+GATE_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_NETLIST_enc = $(SYNTH_DIR)/hsr_enc.$(GATE_CONFIG)/hsr_enc.v
+GATE_NETLIST_dec = $(SYNTH_DIR)/hsr_dec.$(GATE_CONFIG)/hsr_dec.v
+GATE_MACRO_MODELS = $(addprefix rtl/,$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' rtl/macro_models.f))
+GATE_BENCH = $(abspath $(GATE_DIR))/tb/simulator/$(GATE_CONFIG)/hsr_tb
+
+.PHONY: gate gate-reset gate-test gate-netlists
+
+gate: gate-reset gate-test
+
+gate-netlists: synth.hsr_enc.$(GATE_CONFIG) synth.hsr_dec.$(GATE_CONFIG)
+
+gate-reset: gate-netlists
+	@mkdir -p $(GATE_DIR)/reset
+	@start=$$(date +%s); \
+	$(POPPY) sim -nospecify --timescale 1ns/1ps --top hsr_gate_reset_tb --seed $(GATE_SEED) \
+	  rtl/hsr_pkg.sv $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $(GATE_NETLIST_enc) $(GATE_NETLIST_dec) \
+	  dv/gate/hsr_gate_reset_tb.sv > $(GATE_DIR)/reset/sim.log 2>&1; \
+	status=$$?; \
+	echo "wall_seconds $$(($$(date +%s) - start))" > $(GATE_DIR)/reset/wall.txt; \
+	tail -5 $(GATE_DIR)/reset/sim.log; \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS' $(GATE_DIR)/reset/sim.log; then \
+	  echo "FAIL  gate-reset (exit $$status), log in $(GATE_DIR)/reset/sim.log"; exit 1; fi; \
+	echo "PASS  gate-reset, $$(cat $(GATE_DIR)/reset/wall.txt)"
+
+gate-test: gate-netlists
+	@mkdir -p $(GATE_DIR)/test
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C dv build FRONTEND=simulator CONFIGS=$(GATE_CONFIG) \
+	  BUILD=$(abspath $(GATE_DIR))/tb \
+	  SOURCES_enc="$(abspath $(GATE_CELL_MODELS) $(GATE_NETLIST_enc))" \
+	  SOURCES_dec="$(abspath $(GATE_CELL_MODELS) $(GATE_NETLIST_dec))" \
+	  RTL_DEPENDS="$(abspath $(GATE_NETLIST_enc) $(GATE_NETLIST_dec))" > $(GATE_DIR)/test/build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/test/build.log; echo "FAIL  gate-test: build"; exit 1; }; \
+	echo "wall_seconds $$(($$(date +%s) - start))" > $(GATE_DIR)/test/build_wall.txt; \
+	start=$$(date +%s); \
+	$(GATE_BENCH) --suite test --test $(GATE_TEST) --workdir $(abspath $(GATE_DIR))/test/run \
+	  +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) > $(GATE_DIR)/test/run.log 2>&1; \
+	status=$$?; \
+	echo "wall_seconds $$(($$(date +%s) - start))" > $(GATE_DIR)/test/run_wall.txt; \
+	tail -5 $(GATE_DIR)/test/run.log; \
+	if [ $$status -ne 0 ]; then echo "FAIL  gate-test $(GATE_TEST) (exit $$status)"; exit 1; fi; \
+	echo "PASS  gate-test $(GATE_TEST), build $$(cat $(GATE_DIR)/test/build_wall.txt), run $$(cat $(GATE_DIR)/test/run_wall.txt)"
