@@ -22,6 +22,8 @@ SLANG_LINT := $(SLANG) -F rtl/lint/slang.f
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gate.mk
 include formal/formal.mk
 
 FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null))
