@@ -91,6 +91,24 @@ def read_drc(report_dir):
     return count
 
 
+def read_route_log(report_dir):
+    """The violation count of the router's last iteration, from the log beside the reports."""
+    parts = list(report_dir.parts)
+    if "reports" not in parts:
+        raise ReportError(f"{report_dir}: not a report folder of the flow")
+    parts[len(parts) - 1 - parts[::-1].index("reports")] = "logs"
+    path = Path(*parts) / "5_2_route.log"
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    text = path.read_text()
+    if "Complete detail routing." not in text:
+        raise ReportError(f"{path}: detailed routing did not complete")
+    counts = re.findall(r"Number of violations = (\d+)\.", text)
+    if not counts:
+        raise ReportError(f"{path}: no violation count")
+    return int(counts[-1])
+
+
 def main(arguments):
     if not arguments:
         print("usage: summary.py UNIT[*COUNT]=REPORT_DIR ...", file=sys.stderr)
@@ -107,6 +125,10 @@ def main(arguments):
             if figures["name"] != name:
                 raise ReportError(f"{folder}: report is of {figures['name']}, not {name}")
             figures["drc"] = read_drc(folder)
+            logged = read_route_log(folder)
+            if logged != figures["drc"]:
+                raise ReportError(f"{folder}: the router logged {logged} violations, its report holds "
+                                  f"{figures['drc']}")
             figures["count"] = count
             units.append(figures)
     except ReportError as error:
