@@ -6,7 +6,7 @@
 # - gate-test: one top-level test of the testbench on the netlists, through SIM_VERILATE
 GATE_CONFIG ?= small
 GATE_DIR ?= $(BUILD_DIR)/gate
-GATE_TEST ?= smoke_gradient
+GATE_TEST ?= basic_rgb8
 GATE_SEED ?= 7
 GATE_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
