@@ -1,7 +1,7 @@
 # GATE-LEVEL SIMULATION
 # The synthesized netlists of the whole encoder and decoder, small configuration, with the ASAP7
-# cell models and the macro models. The large configuration is about a million cells a block, which
-# the simulator does not build in useful time here. Two checks:
+# cell models and the macro models. The large encoder holds eight engines of about 176,000 cells
+# each, too large to simulate at gate level here. Two checks:
 # - gate-reset: four-state simulation from unknown state, every control output known after reset
 # - gate-test: one top-level test of the testbench on the netlists, through SIM_VERILATE
 GATE_CONFIG ?= small
@@ -15,7 +15,10 @@ GATE_NETLIST_dec = $(SYNTH_DIR)/hsr_dec.$(GATE_CONFIG)/hsr_dec.v
 GATE_MACRO_MODELS = $(addprefix rtl/,$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' rtl/macro_models.f))
 GATE_BENCH = $(abspath $(GATE_DIR))/tb/simulator/$(GATE_CONFIG)/hsr_tb
 
-.PHONY: gate gate-reset gate-test gate-netlists
+GATE_RTL_LIST = $(GATE_DIR)/reset-rtl/files.f
+GATE_RTL_PARAMS = '+define+HSR_GATE_PARAMS=\#(.NUM_SLICES(2),.PIXELS_PER_BEAT(2),.MAX_SLICE_WIDTH(1280))'
+
+.PHONY: gate gate-reset gate-reset-rtl gate-test gate-netlists
 
 gate: gate-reset gate-test
 
@@ -52,3 +55,18 @@ gate-test: gate-netlists
 	tail -5 $(GATE_DIR)/test/run.log; \
 	if [ $$status -ne 0 ]; then echo "FAIL  gate-test $(GATE_TEST) (exit $$status)"; exit 1; fi; \
 	echo "PASS  gate-test $(GATE_TEST), build $$(cat $(GATE_DIR)/test/build_wall.txt), run $$(cat $(GATE_DIR)/test/run_wall.txt)"
+
+# The same reset bench on the RTL of the small build, to tell an unknown output of the RTL from
+# one of the netlist.
+gate-reset-rtl:
+	@mkdir -p $(GATE_DIR)/reset-rtl
+	@cat rtl/hsr_enc.f rtl/hsr_dec.f | grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' \
+	  | awk '!seen[$$0]++' | sed 's|^|rtl/|' > $(GATE_RTL_LIST)
+	@$(POPPY) sim --timescale 1ns/1ps --top hsr_gate_reset_tb --seed $(GATE_SEED) $(GATE_RTL_PARAMS) \
+	  $(GATE_MACRO_MODELS) -f $(GATE_RTL_LIST) dv/gate/hsr_gate_reset_tb.sv \
+	  > $(GATE_DIR)/reset-rtl/sim.log 2>&1; \
+	status=$$?; \
+	tail -5 $(GATE_DIR)/reset-rtl/sim.log; \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS' $(GATE_DIR)/reset-rtl/sim.log; then \
+	  echo "FAIL  gate-reset-rtl (exit $$status), log in $(GATE_DIR)/reset-rtl/sim.log"; exit 1; fi; \
+	echo "PASS  gate-reset-rtl"
