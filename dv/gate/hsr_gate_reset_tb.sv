@@ -1,6 +1,11 @@
 // Reset from unknown state of the encoder and decoder netlists, checked at every control output.
 `timescale 1ns / 1ps
 
+// A netlist has its parameters built in; the RTL takes those of the small build from here.
+`ifndef HSR_GATE_PARAMS
+`define HSR_GATE_PARAMS
+`endif
+
 module hsr_gate_reset_tb;
   import hsr_pkg::*;
 
@@ -25,7 +30,7 @@ module hsr_gate_reset_tb;
   logic                               enc_pslverr;
   logic                               enc_irq;
 
-  hsr_enc u_enc (
+  hsr_enc `HSR_GATE_PARAMS u_enc (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tvalid(1'b0),
@@ -63,7 +68,7 @@ module hsr_gate_reset_tb;
   logic                                   dec_pslverr;
   logic                                   dec_irq;
 
-  hsr_dec u_dec (
+  hsr_dec `HSR_GATE_PARAMS u_dec (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tvalid(1'b0),
@@ -92,6 +97,11 @@ module hsr_gate_reset_tb;
 
   // CONTROL OUTPUTS
   logic [13:0] controls;
+  localparam string CONTROL_NAMES[14] = '{
+      "dec_irq", "dec_pslverr", "dec_pready", "dec_m_axis_tuser", "dec_m_axis_tlast",
+      "dec_m_axis_tvalid", "dec_s_axis_tready", "enc_irq", "enc_pslverr", "enc_pready",
+      "enc_m_axis_tuser", "enc_m_axis_tlast", "enc_m_axis_tvalid", "enc_s_axis_tready"
+  };
   assign controls = {enc_s_tready, enc_m_tvalid, enc_m_tlast, enc_m_tuser, enc_pready, enc_pslverr,
                      enc_irq, dec_s_tready, dec_m_tvalid, dec_m_tlast, dec_m_tuser, dec_pready,
                      dec_pslverr, dec_irq};
@@ -106,6 +116,11 @@ module hsr_gate_reset_tb;
     repeat (CHECK_CYCLES) begin
       @(negedge clk);
       if ($isunknown(controls)) begin
+        if (unknown_cycles == 0) begin
+          for (int bit_index = 0; bit_index < $bits(controls); bit_index++)
+            if ($isunknown(controls[bit_index]))
+              $display("unknown after reset: %s", CONTROL_NAMES[bit_index]);
+        end
         unknown_cycles++;
         $error("control outputs unknown after reset: %b", controls);
       end
