@@ -45,7 +45,8 @@ MACROS := $(wildcard $(RTL)/macro_models.f)
 TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
 # RTL_DEPENDS= keeps existing models while the RTL is being edited
 RTL_DEPENDS ?= $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/macro_models/*.sv)
-# SOURCES_enc and SOURCES_dec replace a block's file list, for a netlist with its cell models
+# SOURCES_enc and SOURCES_dec replace a block's file list and parameters, for a netlist with its
+# cell models
 SOURCES_enc ?=
 SOURCES_dec ?=
 
@@ -80,9 +81,9 @@ $(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS)
 	@test -f $(RTL)/hsr_$(2).f || { echo "rtl/hsr_$(2).f is missing"; exit 1; }
 	@mkdir -p $$(@D)
 	cd $(ROOT) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module hsr_$(2) --Mdir $$(@D) \
-	  -GNUM_SLICES=$(word 1,$(PARAMS_$(1))) -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) \
-	  -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) $(addprefix -F ,$(MACROS)) \
-	  $(or $(SOURCES_$(2)),-F $(RTL)/hsr_$(2).f)
+	  $(addprefix -F ,$(MACROS)) $(or $(SOURCES_$(2)),-GNUM_SLICES=$(word 1,$(PARAMS_$(1))) \
+	  -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
+	  -F $(RTL)/hsr_$(2).f)
 	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j 2 Vhsr_$(2)__ALL.a libverilated.a OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 endef
 
