@@ -116,13 +116,13 @@ address     register         access  reset value
 0x024       ``SLICE_ERR``    W1C     ``0x00000000``
 0x028       ``CFG_REFUSAL``  RO      ``0x00000000``
 0x040       ``FORMAT``       SH      ``0x00000030``
-0x044       ``GEOMETRY``     SH      ``0x00C00001``
+0x044       ``GEOMETRY``     SH      ``0x01200001``
 0x048       ``HEIGHT``       SH      ``0x00080008``
 0x04C       ``RATE``         SH      ``0x00000080``
 0x050       ``RC_MODEL``     SH      ``0x18002000``
-0x054       ``RC_QP``        SH      ``0x10301405``
+0x054       ``RC_QP``        SH      ``0x10101505``
 0x058       ``FLAT``         SH      ``0x00000002``
-0x05C       ``RAMP``         SH      ``0x00000010``
+0x05C       ``RAMP``         SH      ``0x00000020``
 0x060       ``START_EXTRA``  SH      ``0x00000000``
 0x080+4j    ``RC_TH[j]``     SH      j = 0..7, below
 0x0A0+4j    ``RC_OFS[j]``    SH      j = 0..3, below
@@ -133,21 +133,21 @@ Every other address in 0x000 to 0xFFC is outside the map (0x00C, 0x02C to
 0x03C, 0x064 to 0x07C and 0x0C0 upwards).
 
 The shadowed registers reset to 8-bit RGB at 8 bpp with the default tables of
-``rate_control.rst``, one slice of 192 pixels, a slice height and frame height
+``rate_control.rst``, one slice of 288 pixels, a slice height and frame height
 of 8 lines, ``BP_EN`` and ``ICH_EN`` set and ``PQ_EN`` clear. The table
 registers reset to:
 
 =====  ==============  ==============  ==============
 j      ``RC_TH[j]``    ``RC_OFS[j]``   ``PQ_THR[j]``
 =====  ==============  ==============  ==============
-0      ``0x06000200``  ``0x3D3C3A38``  ``0x00010001``
-1      ``0x0E000A00``  ``0x00003F3E``  ``0x00020002``
-2      ``0x12001000``  ``0x03020100``  ``0x00060004``
-3      ``0x14001300``  ``0x08060504``  ``0x000C0008``
-4      ``0x16001500``
-5      ``0x18001700``
-6      ``0x1A001900``
-7      ``0x00001C00``
+0      ``0x06000200``  ``0x3C3C3A38``  ``0x00010001``
+1      ``0x0E000A00``  ``0x003E3E3C``  ``0x00020002``
+2      ``0x128010C0``  ``0x03030200``  ``0x00060004``
+3      ``0x14001380``  ``0x08050503``  ``0x000C0008``
+4      ``0x16001580``
+5      ``0x180016A0``
+6      ``0x1AC01940``
+7      ``0x00001C20``
 =====  ==============  ==============  ==============
 
 Fields
@@ -183,19 +183,19 @@ register         bits       field                access  reset       meaning
 \                [4]        ``BP_EN``            SH      1           block prediction allowed
 \                [5]        ``ICH_EN``           SH      1           colour history allowed
 ``GEOMETRY``     [3:0]      ``SLICES``           SH      1           slices per line ``S``
-\                [26:16]    ``SLICE_WIDTH``      SH      192         ``W`` in pixels
+\                [26:16]    ``SLICE_WIDTH``      SH      288         ``W`` in pixels
 ``HEIGHT``       [12:0]     ``SLICE_HEIGHT``     SH      8           lines per slice row
 \                [28:16]    ``FRAME_HEIGHT``     SH      8           lines per frame ``H``
 ``RATE``         [8:0]      ``BPP_X16``          SH      128         rate in 1/16 bit per pixel
 ``RC_MODEL``     [15:0]     ``M``                SH      8192        rate model size
 \                [31:16]    ``I``                SH      6144        initial offset
 ``RC_QP``        [4:0]      ``QP_BASE``          SH      5
-\                [11:8]     ``FLAT_DELTA``       SH      4
+\                [11:8]     ``FLAT_DELTA``       SH      5
 \                [15:12]    ``ACT_DELTA``        SH      1
-\                [25:16]    ``ACT_TH``           SH      48
+\                [25:16]    ``ACT_TH``           SH      16
 \                [29:28]    ``ICH_SHIFT``        SH      1
 ``FLAT``         [11:0]     ``FLAT_TH``          SH      2
-``RAMP``         [7:0]      ``RAMP_STEP``        SH      16
+``RAMP``         [7:0]      ``RAMP_STEP``        SH      32
 ``START_EXTRA``  [15:0]     ``START_EXTRA``      SH      0           decoder start bits, stored
                                                                      and ignored by the encoder
 ``RC_TH[j]``     [15:0]     ``RC_TH[2j]``        SH      table
@@ -263,9 +263,15 @@ Interrupt
 ``irq`` is a level. It is high while any ``STATUS`` bit with its
 ``IRQ_ENABLE`` bit set is high, that is while ``IRQ_PENDING`` is not zero.
 The output is registered, so ``irq`` in one cycle is
-``|(STATUS & IRQ_ENABLE)`` of the cycle before. It rises two cycles after an
-event and falls two cycles after the access cycle of the write that clears the
-last pending bit or its enable. ``irq`` is low during reset and in the first
+``|(STATUS & IRQ_ENABLE)`` of the cycle before.
+
+The unit that sees an event registers it once before it reaches ``STATUS``.
+When the beat that causes an event moves at a rising edge (for
+``FRAME_DONE`` the frame's last beat), the bit is set at the second edge after
+it and ``irq`` rises at the third. A W1C write meets the event when its access
+cycle ends at the edge that sets the bit. ``irq`` falls at the edge after the
+one that ends the access cycle of the write that clears the last pending bit
+or its enable. ``irq`` is low during reset and in the first
 cycles after it, because ``STATUS`` and ``IRQ_ENABLE`` reset to zero.
 
 Frame start
@@ -314,7 +320,7 @@ and a write to ``STATUS`` leave it unchanged.
 bit    reason
 =====  ===================================================================
 0      ``SLICES`` is 0 or above ``NUM_SLICES``
-1      ``SLICE_WIDTH`` below ``MIN_SLICE_WIDTH`` (192) or above
+1      ``SLICE_WIDTH`` below ``MIN_SLICE_WIDTH`` (288) or above
        ``MAX_SLICE_WIDTH``
 2      ``SLICE_WIDTH`` not a multiple of ``PIXELS_PER_BEAT``
 3      ``BPP_X16`` outside 128 to 288
@@ -364,14 +370,19 @@ long line              no ``tlast`` on the line's last beat sets
                        The beats that follow are accepted and discarded up to
                        and including the next beat with ``tlast``, or up to a
                        beat with ``tuser``, which is taken as a frame start.
+                       These beats set no other bit, also when the long line
+                       was the frame's last line.
 early frame start      ``tuser`` before the frame's last line is complete sets
                        ``EARLY_SOF``. The beat is held with ``s_axis_tready``
                        low. A line in progress is completed as for a short
-                       line, without setting ``SHORT_LINE``. The frame ends
-                       after that line, its last chunk is sent and
-                       ``FRAME_DONE`` is set. The held beat then starts the
-                       new frame. The chunk stream holds only the lines coded
-                       so far, so the decoder sees a short frame.
+                       line, with copies of the last pixel sent and without
+                       setting ``SHORT_LINE``. The frame ends after that line.
+                       The held beat then starts the new frame as any frame
+                       start does, without waiting for the old frame to leave
+                       the encoder. ``FRAME_DONE`` is set for the old frame
+                       once the last chunk of its last line has been sent, as
+                       for a complete frame. The chunk stream holds only the
+                       lines coded so far, so the decoder sees a short frame.
 extra lines            beats after the frame's last line and before the next
                        frame start, and beats after reset before the first
                        frame start, are accepted and discarded and set

@@ -69,32 +69,32 @@ package hsr_regs_pkg;
     32'h0000_003F  // FORMAT
   };
 
-  // 8-bit RGB at 8 bpp, one slice of 192 pixels, eight lines
+  // 8-bit RGB at 8 bpp, one slice of 288 pixels, eight lines
   localparam logic [NUM_SHADOW-1:0][31:0] SHADOW_RESET = {
     32'h000C_0008,  // PQ_THR[3]: 12, 8
     32'h0006_0004,
     32'h0002_0002,
     32'h0001_0001,  // PQ_THR[0]: 1, 1
-    32'h0806_0504,  // RC_OFS[3]: 8, 6, 5, 4
-    32'h0302_0100,
-    32'h0000_3F3E,
-    32'h3D3C_3A38,  // RC_OFS[0]: -3, -4, -6, -8
-    32'h0000_1C00,  // RC_TH[7]: 7168
-    32'h1A00_1900,
-    32'h1800_1700,
-    32'h1600_1500,
-    32'h1400_1300,
-    32'h1200_1000,
+    32'h0805_0503,  // RC_OFS[3]: 8, 5, 5, 3
+    32'h0303_0200,
+    32'h003E_3E3C,
+    32'h3C3C_3A38,  // RC_OFS[0]: -4, -4, -6, -8
+    32'h0000_1C20,  // RC_TH[7]: 7200
+    32'h1AC0_1940,
+    32'h1800_16A0,
+    32'h1600_1580,
+    32'h1400_1380,
+    32'h1280_10C0,
     32'h0E00_0A00,
     32'h0600_0200,  // RC_TH[0]: 1536, 512
     32'h0000_0000,  // START_EXTRA
-    32'h0000_0010,  // RAMP_STEP 16
+    32'h0000_0020,  // RAMP_STEP 32
     32'h0000_0002,  // FLAT_TH 2
-    32'h1030_1405,  // ICH_SHIFT 1, ACT_TH 48, ACT_DELTA 1, FLAT_DELTA 4, QP_BASE 5
+    32'h1010_1505,  // ICH_SHIFT 1, ACT_TH 16, ACT_DELTA 1, FLAT_DELTA 5, QP_BASE 5
     32'h1800_2000,  // I 6144, M 8192
     32'h0000_0080,  // BPP_X16 128
     32'h0008_0008,  // FRAME_HEIGHT 8, SLICE_HEIGHT 8
-    32'h00C0_0001,  // SLICE_WIDTH 192, SLICES 1
+    32'h0120_0001,  // SLICE_WIDTH 288, SLICES 1
     32'h0000_0030  // ICH_EN, BP_EN
   };
 
@@ -170,9 +170,9 @@ package hsr_regs_pkg;
   function automatic hsr_cfg_t cfg_reset_value();
     hsr_cfg_t cfg;
     cfg = shadow_to_cfg(SHADOW_RESET);
-    cfg.groups = GROUP_IDX_W'(64);
+    cfg.groups = GROUP_IDX_W'(96);
     cfg.last_group_pixels = 2'd3;
-    cfg.width_bpp = (WIDTH_W + BPP_W)'(192 * 128);
+    cfg.width_bpp = (WIDTH_W + BPP_W)'(288 * 128);
     for (int k = 0; k < NUM_COMP; k++) begin
       cfg.comp_bits[k] = comp_bits(DEPTH_8, 1'b0, k);
     end
