@@ -23,8 +23,8 @@ pnr_list = $(if $(filter hsr_enc_%,$(1)),rtl/hsr_enc.f,rtl/hsr_dec.f)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 
-pnr_synth_args = top $(1) list $(call pnr_list,$(1)) out $(PNR_DIR)/$(1)/synth \
-  sdc $(PNR_FLOW_DIR)/constraint.sdc threads $(PNR_SYNTH_THREADS) stages $(PNR_DIR)/$(1)/synth/stages \
+pnr_synth_args = top $(1) list $(call pnr_list,$(1)) out $(PNR_DIR)/$(1)/synth/run \
+  sdc $(PNR_FLOW_DIR)/constraint.sdc threads $(PNR_SYNTH_THREADS) stages $(PNR_DIR)/$(1)/synth/run/stages \
   $(foreach library,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),lib $(library)) \
   $(foreach pattern,$(SYNTH_DONT_USE),dont_use '$(pattern)')
 
@@ -50,19 +50,30 @@ define pnr_rules
 
 pnr-synth.$(1): $(PNR_DIR)/$(1)/synth/$(1).v
 
-$(PNR_DIR)/$(1)/synth/$(1).v: $(call synth_sources,hsr_enc) $(call synth_sources,hsr_dec) \
+# Synthesis runs in synth/run and its netlist replaces synth/UNIT.v only when it differs, so that a
+# change of the RTL that leaves a unit as it was does not lay the unit out again.
+$(PNR_DIR)/$(1)/synth/$(1).stamp: $(call synth_sources,hsr_enc) $(call synth_sources,hsr_dec) \
     $(PNR_FLOW_DIR)/constraint.sdc $(SYNTH_SCRIPT) $(SYNTH_MACRO_LIST)
-	@mkdir -p $(PNR_DIR)/$(1)/synth
-	@rm -rf $$@ $(PNR_DIR)/$(1)/synth/stages
+	@rm -rf $(PNR_DIR)/$(1)/synth/run
+	@mkdir -p $(PNR_DIR)/$(1)/synth/run
 	@echo "layout: synthesis of $(1)"
 	@start=$$$$(date +%s); \
-	$(GATESYN) $(SYNTH_SCRIPT) $(call pnr_synth_args,$(1)) > $(PNR_DIR)/$(1)/synth/synth.log 2>&1; \
+	$(GATESYN) $(SYNTH_SCRIPT) $(call pnr_synth_args,$(1)) > $(PNR_DIR)/$(1)/synth/run/synth.log 2>&1; \
 	status=$$$$?; \
-	echo "wall_seconds $$$$(($$$$(date +%s) - start))" > $(PNR_DIR)/$(1)/synth/wall.txt; \
-	if [ $$$$status -ne 0 ] || [ ! -s $$@ ]; then \
-	  tail -20 $(PNR_DIR)/$(1)/synth/synth.log; echo "FAIL  layout synthesis $(1)"; rm -f $$@; exit 1; \
+	echo "wall_seconds $$$$(($$$$(date +%s) - start))" > $(PNR_DIR)/$(1)/synth/run/wall.txt; \
+	if [ $$$$status -ne 0 ] || [ ! -s $(PNR_DIR)/$(1)/synth/run/$(1).v ]; then \
+	  tail -20 $(PNR_DIR)/$(1)/synth/run/synth.log; echo "FAIL  layout synthesis $(1)"; exit 1; \
 	fi
-	@echo "layout: synthesis of $(1) done, $$$$(cat $(PNR_DIR)/$(1)/synth/wall.txt)"
+	@if cmp -s $(PNR_DIR)/$(1)/synth/run/$(1).v $(PNR_DIR)/$(1)/synth/$(1).v; then \
+	  echo "layout: synthesis of $(1) done, netlist unchanged, $$$$(cat $(PNR_DIR)/$(1)/synth/run/wall.txt)"; \
+	else \
+	  cp $(PNR_DIR)/$(1)/synth/run/$(1).v $(PNR_DIR)/$(1)/synth/$(1).v; \
+	  echo "layout: synthesis of $(1) done, new netlist, $$$$(cat $(PNR_DIR)/$(1)/synth/run/wall.txt)"; \
+	fi
+	@touch $$@
+
+$(PNR_DIR)/$(1)/synth/$(1).v: $(PNR_DIR)/$(1)/synth/$(1).stamp
+	@test -s $$@
 
 # The flow redoes every stage on each call, so a finished unit is left alone until its netlist
 # or the flow files change.
@@ -106,7 +117,7 @@ eq.$(1): $(call eq_needs,$(1))
 	@rm -rf $(PNR_DIR)/$(1)/eq
 	@mkdir -p $(PNR_DIR)/$(1)/eq/in
 	@cp $(call eq_netlist,$(1)) $(PNR_DIR)/$(1)/eq/in/net.v
-	@cp -r $(PNR_DIR)/$(1)/synth/stages $(PNR_DIR)/$(1)/eq/in/st
+	@cp -r $(PNR_DIR)/$(1)/synth/run/stages $(PNR_DIR)/$(1)/eq/in/st
 	@$(GATESYN) ref --top $(1) --ignore-assertions $(addprefix --lib ,$(EQ_LIBS)) \
 	  -o $(PNR_DIR)/$(1)/eq/in/ref.v --findings $(PNR_DIR)/$(1)/eq/findings.txt \
 	  $(call synth_sources,$(notdir $(basename $(call pnr_list,$(1))))) \
