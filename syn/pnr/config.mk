@@ -25,17 +25,13 @@ export ADDITIONAL_LIBS     = $(MACRO_LIBS)
 # tallest macro.
 UTILIZATION_hsr_dec_rxbuf  = 20
 UTILIZATION_hsr_enc_ratebuf = 20
-UTILIZATION_hsr_enc_infifo  = 20
-UTILIZATION_hsr_dec_outbuf  = 20
+UTILIZATION_hsr_enc_infifo  = 30
+UTILIZATION_hsr_dec_outbuf  = 30
 UTILIZATION_hsr_enc_balance = 35
 export CORE_UTILIZATION   ?= $(or $(UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO   = 1
 export PLACE_DENSITY      ?= 0.60
-# The five register files of the input FIFO and the output buffer sit side by side, and at a halo
-# of 2 um the router left spacing faults on M4 between their pins.
-HALO_hsr_enc_infifo        = 5 5
-HALO_hsr_dec_outbuf        = 5 5
-export MACRO_PLACE_HALO    = $(or $(HALO_$(DESIGN_NAME)),2 2)
+export MACRO_PLACE_HALO    = 2 2
 export TNS_END_PERCENT     = 100
 
 # HOLD
