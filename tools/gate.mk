@@ -20,7 +20,9 @@ GATE_RTL_PARAMS = '+define+HSR_GATE_PARAMS=\#(.NUM_SLICES(2),.PIXELS_PER_BEAT(2)
 
 .PHONY: gate gate-reset gate-reset-rtl gate-test gate-netlists
 
-gate: gate-reset gate-test
+# Both checks run even when the first fails, and the target fails if either does.
+gate:
+	@$(MAKE) --no-print-directory -k gate-reset gate-test
 
 gate-netlists: synth.hsr_enc.$(GATE_CONFIG) synth.hsr_dec.$(GATE_CONFIG)
 
