@@ -50,7 +50,7 @@ RTL_DEPENDS ?= $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/macro_models/*.sv)
 SOURCES_enc ?=
 SOURCES_dec ?=
 
-.PHONY: all build test test-long quality coverage selftest run-suite clean
+.PHONY: all build test test-long quality coverage selftest run-suite reset-seeds clean
 .DELETE_ON_ERROR:
 
 all: build
@@ -71,19 +71,20 @@ $(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
 	$(CXX) $(CXXFLAGS) -I$(MODEL) -c -o $@ $<
 
 COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/hsr_model_errors.o $(BUILD)/common/images.o \
-                  $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o
+                  $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o $(BUILD)/common/rate_cases.o
 
 # VERILATED TOPS
-# $(1) config, $(2) block (enc or dec)
+# $(1) config, $(2) block (enc or dec). WRAP_<block> names a wrapper with the block's ports
+# and TOP_<block> its module, for a unit bench that stands in for part of the block.
 define verilate_block
-$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS)
+$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS) $(WRAP_$(2))
 	@test -n "$(VERILATE)" || { echo "no front end command for FRONTEND=$(FRONTEND) (tools/tools.mk defines SIM_VERILATE)"; exit 1; }
 	@test -f $(RTL)/hsr_$(2).f || { echo "rtl/hsr_$(2).f is missing"; exit 1; }
 	@mkdir -p $$(@D)
-	cd $(ROOT) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module hsr_$(2) --Mdir $$(@D) \
+	cd $(ROOT) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module $(or $(TOP_$(2)),hsr_$(2)) --Mdir $$(@D) \
 	  $(addprefix -F ,$(MACROS)) $(or $(SOURCES_$(2)),-GNUM_SLICES=$(word 1,$(PARAMS_$(1))) \
 	  -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
-	  -F $(RTL)/hsr_$(2).f)
+	  -F $(RTL)/hsr_$(2).f) $(WRAP_$(2))
 	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j 2 Vhsr_$(2)__ALL.a libverilated.a OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 endef
 
@@ -156,6 +157,21 @@ run-suite:
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
+# RESET WITH MANY START STATES
+# Each random-reset seed gives the flops that reset does not reach other start
+# values, so the short tests below run once per seed and config.
+RESET_SEEDS ?= $(shell seq 1 16)
+RESET_TESTS ?= basic_rgb8 reset_first_cycle
+reset-seeds: build
+	@rm -rf $(OUT)/results/reset-seeds
+	@pass=0; fail=0; for c in $(CONFIGS); do for t in $(RESET_TESTS); do for s in $(RESET_SEEDS); do \
+	  dir=$(OUT)/results/reset-seeds/$$c/$$t/$$s; mkdir -p $$dir; \
+	  timeout $(TEST_TIMEOUT) $(OUT)/$$c/hsr_tb --suite test --test $$t --workdir $$dir \
+	    +verilator+rand+reset+2 +verilator+seed+$$s > $$dir/log 2>&1; \
+	  if grep -q "^RESULT PASS" $$dir/log; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); echo "FAIL  $$c/$$t seed $$s: $$(grep -m1 '%Error\|^RESULT' $$dir/log | cut -c1-220)"; fi; \
+	done; done; done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
 # SELF-CHECK OF THE BENCH
 # The bench runs against behavioural stand-ins built on the model, first clean
 # and then with a planted fault that each check must catch.
@@ -168,8 +184,12 @@ $(SELF)/%/hsr_tb: $(TB)/main.cpp $(TB_HEADERS) $(COMMON_OBJECTS)
 	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp -lpthread
 
 SELF_CLEAN := basic_rgb8 first_line_group backpressure mid_frame_write three_frames upper_bits testsrc2_8b
+# test:option:value, and optionally :pattern that one of the ERROR lines must match
 SELF_FAULTS := basic_rgb8:--inject-chunk:3 backpressure:--inject-chunk:0 basic_rgb8:--inject-pixel:5 \
-               mid_frame_write:--inject-pixel:40
+               mid_frame_write:--inject-pixel:40 \
+               throughput_128_text_product:--inject-input-stall:100:input.ready.low \
+               throughput_128_text_product:--inject-pixel-gap:5:output.gap \
+               rate_129_narrow:--inject-chunk-short:3:kept.bytes
 
 selftest: $(foreach c,$(CONFIGS),$(SELF)/$(c)/hsr_tb)
 	@pass=0; fail=0; for c in $(CONFIGS); do \
@@ -178,10 +198,13 @@ selftest: $(foreach c,$(CONFIGS),$(SELF)/$(c)/hsr_tb)
 	    then pass=$$((pass+1)); echo "PASS  $$c/$$t"; else fail=$$((fail+1)); echo "FAIL  $$c/$$t: $$(grep RESULT $(SELF)/$$c/$$t.log)"; fi; \
 	  done; \
 	  for f in $(SELF_FAULTS); do \
-	    t=$${f%%:*}; rest=$${f#*:}; option=$${rest%%:*}; beat=$${rest#*:}; \
-	    if $(SELF)/$$c/hsr_tb --test $$t $$option $$beat --workdir $(SELF)/$$c/$$t > $(SELF)/$$c/$$t.fault.log 2>&1; \
+	    set -- $$(echo $$f | tr ':' ' '); t=$$1; option=$$2; beat=$$3; pattern=$${4:-.}; \
+	    log=$(SELF)/$$c/$$t$$option.log; \
+	    if $(SELF)/$$c/hsr_tb --test $$t $$option $$beat --workdir $(SELF)/$$c/$$t > $$log 2>&1; \
 	    then fail=$$((fail+1)); echo "FAIL  $$c/$$t $$option $$beat: the planted fault went unnoticed"; \
-	    else pass=$$((pass+1)); echo "PASS  $$c/$$t $$option $$beat caught: $$(grep -m1 '^ERROR' $(SELF)/$$c/$$t.fault.log | cut -c1-150)"; fi; \
+	    elif ! grep '^ERROR' $$log | grep -q "$$pattern"; \
+	    then fail=$$((fail+1)); echo "FAIL  $$c/$$t $$option $$beat: only other checks fired: $$(grep -m1 '^ERROR' $$log | cut -c1-150)"; \
+	    else pass=$$((pass+1)); echo "PASS  $$c/$$t $$option $$beat caught: $$(grep '^ERROR' $$log | grep -m1 "$$pattern" | cut -c1-150)"; fi; \
 	  done; \
 	done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 

@@ -101,6 +101,12 @@ module hsr_dec
       .slice_err_set(slice_err_set)
   );
 
+  // FRAME ABORT
+  // Raised by the chunk demux for a short frame and answered by the raster output once the
+  // back half has dropped the frame.
+  logic frame_abort;
+  logic abort_done;
+
   // CHUNK DEMULTIPLEXER
   // The stream is held off while CTRL.ENABLE is clear.
   logic                   stream_open;
@@ -144,6 +150,8 @@ module hsr_dec
       .rx_row_first  (rx_row_first),
       .rx_frame_first(rx_frame_first),
       .rx_parity     (rx_parity),
+      .frame_abort   (frame_abort),
+      .abort_done    (abort_done),
       .slice_err     (demux_slice_err),
       .sof_early     (sof_early),
       .stray_beat    (stray_beat)
@@ -167,9 +175,13 @@ module hsr_dec
     logic                           chunk_row_first;
     logic                           chunk_frame_first;
     logic                           chunk_parity;
+    logic                           chunk_parity_q;
     logic         [LINE_BITS_W-1:0] chunk_bits_arrived;
+    logic                           chunk_pad_any;
+    logic         [LINE_BITS_W-1:0] chunk_pad_last;
     logic                           chunk_done;
     logic                           beat_avail;
+    logic                           next_beat_avail;
     logic                           beat_req;
     logic                           beat_valid;
     logic         [CHUNK_BUS_W-1:0] beat_data;
@@ -185,6 +197,7 @@ module hsr_dec
     hsr_dec_rxbuf u_rxbuf (
         .clk               (clk),
         .rst_n             (rst_sync_n),
+        .flush             (frame_abort),
         .wr_valid          (rx_valid[s]),
         .wr_ready          (rx_ready[s]),
         .wr_data           (rx_data),
@@ -198,9 +211,13 @@ module hsr_dec
         .chunk_row_first   (chunk_row_first),
         .chunk_frame_first (chunk_frame_first),
         .chunk_parity      (chunk_parity),
+        .chunk_parity_q    (chunk_parity_q),
         .chunk_bits_arrived(chunk_bits_arrived),
+        .chunk_pad_any     (chunk_pad_any),
+        .chunk_pad_last    (chunk_pad_last),
         .chunk_done        (chunk_done),
         .beat_avail        (beat_avail),
+        .next_beat_avail   (next_beat_avail),
         .beat_req          (beat_req),
         .beat_valid        (beat_valid),
         .beat_data         (beat_data)
@@ -210,14 +227,19 @@ module hsr_dec
         .clk               (clk),
         .rst_n             (rst_sync_n),
         .cfg_bank          (cfg_bank),
+        .flush             (frame_abort),
         .chunk_valid       (chunk_valid),
         .chunk_line_bits   (chunk_line_bits),
         .chunk_row_first   (chunk_row_first),
         .chunk_frame_first (chunk_frame_first),
         .chunk_parity      (chunk_parity),
+        .chunk_parity_q    (chunk_parity_q),
         .chunk_bits_arrived(chunk_bits_arrived),
+        .chunk_pad_any     (chunk_pad_any),
+        .chunk_pad_last    (chunk_pad_last),
         .chunk_done        (chunk_done),
         .beat_avail        (beat_avail),
+        .next_beat_avail   (next_beat_avail),
         .beat_req          (beat_req),
         .beat_valid        (beat_valid),
         .beat_data         (beat_data),
@@ -235,6 +257,7 @@ module hsr_dec
         .clk            (clk),
         .rst_n          (rst_sync_n),
         .cfg_bank       (cfg_bank),
+        .frame_abort    (frame_abort),
         .grp_valid      (grp_valid),
         .grp            (grp),
         .grp_ready      (grp_ready),
@@ -254,6 +277,7 @@ module hsr_dec
     ) u_outbuf (
         .clk             (clk),
         .rst_n           (rst_sync_n),
+        .frame_abort     (frame_abort),
         .wr_en           (out_valid),
         .wr_pix          (out_pix),
         .wr_line_first   (out_line_first),
@@ -272,6 +296,11 @@ module hsr_dec
 
   // RASTER OUTPUT
   logic raster_tvalid;
+  logic [1:0] bank_take;
+
+  assign bank_take = {
+    sof_ack && !sof_refused && sof_parity, sof_ack && !sof_refused && !sof_parity
+  };
 
   hsr_raster_out #(
       .NUM_SLICES     (NUM_SLICES),
@@ -282,6 +311,9 @@ module hsr_dec
       .clk                 (clk),
       .rst_n               (rst_sync_n),
       .cfg_bank            (cfg_bank),
+      .frame_abort         (frame_abort),
+      .bank_take           (bank_take),
+      .abort_done          (abort_done),
       .buf_rd_en           (buf_rd_en),
       .buf_rd_data         (buf_rd_data),
       .buf_rd_avail        (buf_rd_avail),

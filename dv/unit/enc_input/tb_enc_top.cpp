@@ -25,11 +25,9 @@ struct ChunkBeat {
 class TopBench {
  public:
   explicit TopBench(uint32_t seed) : random_(seed) {
-    // Flops start at one so that the synchronized reset sees a falling edge at once. With
-    // random values it may start low, and the RAM wrappers' checkers, which have no reset
-    // disable, then sample unreset pointers at the first clock edge.
     context_ = std::make_unique<VerilatedContext>();
-    context_->randReset(1);
+    context_->randReset(2);
+    context_->randSeed(int(seed));
     top_ = std::make_unique<Vhsr_enc>(context_.get());
     top_->clk = 0;
     top_->rst_n = 1;
