@@ -38,7 +38,7 @@ TB := $(ROOT)/dv/tb
 VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 
 VFLAGS := --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-          --build-jobs 2 -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line)
+          --build-jobs 2 -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line --coverage-user)
 PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 MACROS := $(wildcard $(RTL)/macro_models.f)
 
@@ -78,7 +78,8 @@ $(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS)
 	@mkdir -p $$(@D)
 	cd $(ROOT) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module hsr_$(2) --Mdir $$(@D) \
 	  -GNUM_SLICES=$(word 1,$(PARAMS_$(1))) -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) \
-	  -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) $(addprefix -F ,$(MACROS)) -F $(RTL)/hsr_$(2).f
+	  -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) $(addprefix -F ,$(MACROS)) -F $(RTL)/hsr_$(2).f \
+	  $(if $(filter coverage,$(VARIANT)),$(RTL)/hsr_$(2)_cov.sv)
 	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j 2 Vhsr_$(2)__ALL.a libverilated.a OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 endef
 
@@ -117,12 +118,16 @@ quality: build
 coverage:
 	@$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build
 	-@$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage
-	@files=$$(ls $(BUILD)/coverage/results/test/*/*/coverage.dat 2>/dev/null); \
-	  test -n "$$files" || { echo "coverage: no coverage data was written"; exit 1; }; \
-	  verilator_coverage --write $(BUILD)/coverage/merged.dat $$files && \
-	  verilator_coverage --write-info $(BUILD)/coverage/merged.info $(BUILD)/coverage/merged.dat && \
-	  verilator_coverage --annotate $(BUILD)/coverage/annotated --annotate-min 1 $(BUILD)/coverage/merged.dat \
-	    | tee $(BUILD)/coverage/summary.txt | sed 's/^/[coverage] /'
+	@status=0; for c in $(CONFIGS); do \
+	  files=$$(ls $(BUILD)/coverage/results/test/$$c/*/coverage.dat 2>/dev/null); \
+	  if [ -z "$$files" ]; then echo "FAIL  coverage $$c: no coverage data was written"; status=1; continue; fi; \
+	  verilator_coverage --write $(BUILD)/coverage/$$c.dat $$files && \
+	  verilator_coverage --annotate $(BUILD)/coverage/annotated/$$c --annotate-min 1 $(BUILD)/coverage/$$c.dat \
+	    > $(BUILD)/coverage/$$c.annotate.txt || { echo "FAIL  coverage $$c: merge failed"; status=1; continue; }; \
+	  python3 $(ROOT)/dv/coverage_report.py $(BUILD)/coverage/$$c.dat --exclusions $(ROOT)/dv/coverage_exclusions.tsv \
+	    > $(BUILD)/coverage/$$c.report.txt; rc=$$?; sed "s/^/[coverage] $$c /" $(BUILD)/coverage/$$c.report.txt; \
+	  [ $$rc -eq 0 ] || status=1; \
+	done; exit $$status
 
 # Runs every test of SUITE on every config, JOBS at a time, then prints the
 # measurements and the closing count. Known failures are listed, not counted.

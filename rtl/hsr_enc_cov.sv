@@ -1,0 +1,213 @@
+// Cover points of the test plan on the encoder, bound into the coverage build only.
+module hsr_enc_cov
+  import hsr_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_axis_tvalid,
+    input logic       s_axis_tready,
+    input logic       s_axis_tuser,
+    input logic       m_axis_tvalid,
+    input logic       m_axis_tready,
+    input logic       m_axis_tlast,
+    input logic       psel,
+    input logic       penable,
+    input logic       pwrite,
+    input logic       pready,
+    input logic       sof_refused,
+    input logic       frame_done,
+    input logic [5:2] status_set
+);
+
+  // FRAME AND CHUNK STATE
+  logic in_frame;
+  logic in_chunk;
+  logic traffic_seen = 1'b0;  // no reset, to see a reset that comes after traffic
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame <= 1'b0;
+      in_chunk <= 1'b0;
+    end else begin
+      if (s_axis_tvalid && s_axis_tready && s_axis_tuser) in_frame <= 1'b1;
+      else if (frame_done) in_frame <= 1'b0;
+      if (m_axis_tvalid && m_axis_tready) in_chunk <= !m_axis_tlast;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready) traffic_seen <= 1'b1;
+  end
+
+  // COVER POINTS
+  c_enc_backpressure_mid_chunk :
+  cover property (@(posedge clk) disable iff (!rst_n) in_chunk && m_axis_tvalid && !m_axis_tready);
+
+  c_enc_register_write_mid_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) in_frame && psel && penable && pwrite && pready);
+
+  c_enc_config_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) sof_refused);
+
+  c_enc_error_short_line :
+  cover property (@(posedge clk) disable iff (!rst_n) status_set[2]);
+
+  c_enc_error_long_line :
+  cover property (@(posedge clk) disable iff (!rst_n) status_set[3]);
+
+  c_enc_error_early_sof :
+  cover property (@(posedge clk) disable iff (!rst_n) status_set[4]);
+
+  c_enc_error_extra_lines :
+  cover property (@(posedge clk) disable iff (!rst_n) status_set[5]);
+
+  c_enc_reset_after_traffic :
+  cover property (@(posedge clk) traffic_seen && !rst_n);
+
+endmodule
+
+bind hsr_enc hsr_enc_cov u_hsr_enc_cov (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tuser (s_axis_tuser),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .pready       (pready),
+    .sof_refused  (sof_refused),
+    .frame_done   (frame_done),
+    .status_set   (status_set)
+);
+
+module hsr_enc_core_cov
+  import hsr_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       grp_valid,
+    input logic       stall,
+    input hsr_group_t grp,
+    input hsr_cfg_t   cfg_bank [2]
+);
+
+  logic     taken;
+  hsr_cfg_t cfg;
+
+  assign taken = grp_valid && !stall;
+  assign cfg   = cfg_bank[grp.parity];
+
+  // MODES AND QP
+  c_mode_dpcm :
+  cover property (@(posedge clk) disable iff (!rst_n) taken && grp.mode == MODE_DPCM);
+
+  c_mode_bp :
+  cover property (@(posedge clk) disable iff (!rst_n) taken && grp.mode == MODE_BP);
+
+  c_mode_ich :
+  cover property (@(posedge clk) disable iff (!rst_n) taken && grp.mode == MODE_ICH);
+
+  c_mode_coarse :
+  cover property (@(posedge clk) disable iff (!rst_n) taken && grp.mode == MODE_COARSE);
+
+  c_qp_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) taken && grp.mode != MODE_COARSE && grp.qp == '0);
+
+  c_qp_top :
+  cover property (@(posedge clk) disable iff (!rst_n) taken && grp.qp == cfg.qp_max);
+
+  c_stuffing :
+  cover property (@(posedge clk) disable iff (!rst_n) taken && (|grp.stuff));
+
+  // BIT DEPTHS AND FORMATS
+  for (genvar depth = 0; depth < 3; depth++) begin : g_depth
+    c_depth_rgb :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      taken && grp.frame_first && cfg.depth == hsr_depth_e'(depth) && !cfg.ycbcr);
+
+    c_depth_ycbcr :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      taken && grp.frame_first && cfg.depth == hsr_depth_e'(depth) && cfg.ycbcr);
+  end
+
+  // COLOUR HISTORY HITS
+  for (genvar index = 0; index < ICH_ENTRIES; index++) begin : g_ich_index
+    c_ich_hit :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      taken && grp.mode == MODE_ICH && (grp.ich_index[0] == ICH_INDEX_W'(index) ||
+      grp.ich_index[1] == ICH_INDEX_W'(index) || grp.ich_index[2] == ICH_INDEX_W'(index)));
+  end
+
+  // BP AT THE SLICE'S LEFT EDGE
+  for (genvar offset = 1; offset <= 9; offset++) begin : g_bp_left
+    c_bp_offset_left :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      taken && grp.line_first && grp.mode == MODE_BP && grp.bp_offset == BP_OFFSET_W'(offset));
+  end
+
+endmodule
+
+bind hsr_enc_core hsr_enc_core_cov u_hsr_enc_core_cov (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .grp_valid(grp_valid),
+    .stall    (stall),
+    .grp      (grp),
+    .cfg_bank (cfg_bank)
+);
+
+module hsr_rate_ctrl_cov
+  import hsr_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          region_go,
+    input logic                          region_free,
+    input logic [$clog2(RC_REGIONS)-1:0] region_index
+);
+
+  for (genvar region = 0; region < RC_REGIONS; region++) begin : g_region
+    c_fullness_region :
+    cover property (@(posedge clk) disable iff (!rst_n) region_go && region_index == ($clog2(
+        RC_REGIONS
+    ))'(region));
+  end
+
+  c_forced_coarse :
+  cover property (@(posedge clk) disable iff (!rst_n) region_go && !region_free);
+
+endmodule
+
+bind hsr_rate_ctrl hsr_rate_ctrl_cov u_hsr_rate_ctrl_cov (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .region_go   (region_go),
+    .region_free (region_free),
+    .region_index(region_index)
+);
+
+module hsr_ich_cov
+  import hsr_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   push_en,
+    input logic [ICH_ENTRIES-1:0] entry_valid
+);
+
+  // A push into a full history evicts its oldest entry.
+  c_ich_thrash :
+  cover property (@(posedge clk) disable iff (!rst_n) push_en && (&entry_valid));
+
+endmodule
+
+bind hsr_ich hsr_ich_cov u_hsr_ich_cov (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push_en    (push_en),
+    .entry_valid(entry_valid)
+);
