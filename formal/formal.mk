@@ -5,7 +5,7 @@ SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 420
 
-FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance ich.history ich.order fifo
+FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance ich.history ich.order fifo enc_ratebuf.bmc dec_rxbuf.bmc
 
 formal_sby = formal/hsr_$(firstword $(subst ., ,$(1))).sby
 formal_task = $(word 2,$(subst ., ,$(1)))

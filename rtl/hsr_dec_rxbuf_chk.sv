@@ -18,7 +18,8 @@ module hsr_dec_rxbuf_chk
     input logic                          wfifo_push,
     input logic                          wfifo_full,
     input logic                          desc_push,
-    input logic                          desc_full
+    input logic                          desc_full,
+    input logic signed [            9:0] read_lag
 );
 
   // The reset is asynchronous in the design and only disables the properties here.
@@ -56,6 +57,10 @@ module hsr_dec_rxbuf_chk
   occupancy_a :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= 10'sd256);
 
+  // A read finds its beat written and not yet overwritten.
+  read_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_req |-> read_lag > 0 && read_lag <= 10'sd256);
+
 endmodule
 
 bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
@@ -75,5 +80,6 @@ bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
     .wfifo_push    (wfifo_push),
     .wfifo_full    (wfifo_full),
     .desc_push     (desc_push),
-    .desc_full     (desc_full)
+    .desc_full     (desc_full),
+    .read_lag      (signed'(write_ptr - desc_head.base - PTR_W'(read_offset)))
 );

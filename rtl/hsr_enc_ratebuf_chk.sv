@@ -21,7 +21,9 @@ module hsr_enc_ratebuf_chk
     input logic [            1:0] desc_count,
     input logic                   chunk_valid,
     input logic                   beat_req,
-    input logic                   beat_gnt
+    input logic                   beat_gnt,
+    input logic                   ram_read,
+    input logic [            1:0] queue_count
 );
 
   logic [31:0] words_at_end;
@@ -54,6 +56,10 @@ module hsr_enc_ratebuf_chk
   ram_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(lines_used) <= LINES);
 
+  // A line is read only after it has left the write queue for the RAM.
+  read_written_line :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> 32'(lines_used) > 32'(queue_count));
+
   at_most_two_chunks :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(desc_count) <= DESC_DEPTH);
 
@@ -83,5 +89,7 @@ bind hsr_enc_ratebuf hsr_enc_ratebuf_chk #(
     .desc_count   (2'(desc_count)),
     .chunk_valid  (chunk_valid),
     .beat_req     (beat_req),
-    .beat_gnt     (beat_gnt)
+    .beat_gnt     (beat_gnt),
+    .ram_read     (ram_read),
+    .queue_count  (queue_count)
 );

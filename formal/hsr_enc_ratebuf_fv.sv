@@ -1,0 +1,109 @@
+// Proof harness of the encoder rate buffer: lines within the RAM and no read of a line not yet written.
+module hsr_enc_ratebuf_fv
+  import hsr_pkg::*;
+#(
+    parameter int unsigned LINES = 256
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [WIDTH_W+BPP_W-1:0] width_bpp_0,
+    input logic [WIDTH_W+BPP_W-1:0] width_bpp_1,
+    input logic [              1:0] word_count,
+    input logic                     chunk_start,
+    input logic                     chunk_row_first,
+    input logic                     chunk_frame_first,
+    input logic                     chunk_parity,
+    input logic                     chunk_end,
+    input logic                     beat_req
+);
+
+  // RESET
+  logic fv_first = 1'b1;
+
+  always_ff @(posedge clk) fv_first <= 1'b0;
+
+  always_comb begin
+    if (fv_first) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // UNIT
+  // Only the line budget is read from the banks, and it may take any value in any cycle.
+  hsr_cfg_t                   cfg_bank          [2];
+  logic                       word_ready;
+  logic                       chunk_valid;
+  logic     [LINE_BITS_W-1:0] chunk_bits;
+  logic                       chunk_first;
+  logic                       chunk_bank;
+  logic                       beat_gnt;
+  logic                       beat_valid;
+  logic     [CHUNK_BUS_W-1:0] beat_data;
+
+  always_comb begin
+    cfg_bank[0] = '0;
+    cfg_bank[1] = '0;
+    cfg_bank[0].width_bpp = width_bpp_0;
+    cfg_bank[1].width_bpp = width_bpp_1;
+  end
+
+  // The stored data plays no part in the properties, so words carry zero.
+  hsr_enc_ratebuf #(
+      .LINES(LINES)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_bank         (cfg_bank),
+      .word_count       (word_count),
+      .word_data        ('0),
+      .chunk_start      (chunk_start),
+      .chunk_row_first  (chunk_row_first),
+      .chunk_frame_first(chunk_frame_first),
+      .chunk_parity     (chunk_parity),
+      .chunk_end        (chunk_end),
+      .word_ready       (word_ready),
+      .chunk_valid      (chunk_valid),
+      .chunk_bits       (chunk_bits),
+      .chunk_first      (chunk_first),
+      .chunk_bank       (chunk_bank),
+      .beat_req         (beat_req),
+      .beat_gnt         (beat_gnt),
+      .beat_valid       (beat_valid),
+      .beat_data        (beat_data)
+  );
+
+  // MUX MODEL
+  // Words, chunk starts and chunk ends are registered from a step that word_ready allowed, so
+  // each comes only in the cycle after word_ready. This is the assumption that ties the buffer to
+  // the rate model: with it the buffer stalls the model instead of overflowing, and the rate
+  // model's bound on the fullness is what keeps that stall from ever happening in a frame.
+  logic ready_q;
+  logic chunk_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q    <= 1'b0;
+      chunk_open <= 1'b0;
+    end else begin
+      ready_q <= word_ready;
+      if (chunk_end) chunk_open <= 1'b0;
+      else if (chunk_start) chunk_open <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (word_count <= 2'd2);
+      if (word_count != '0 || chunk_start || chunk_end) assume (ready_q);
+      if (chunk_start) assume (!chunk_open);
+      if (word_count != '0 || chunk_end) assume (chunk_open || chunk_start);
+    end
+  end
+
+  // PROPERTIES
+  lines_bound_a :
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.lines_used) <= LINES);
+
+  read_written_a :
+  assert property (@(posedge clk) !rst_n || !u_dut.ram_read || 32'(u_dut.lines_used) > 32'(u_dut.queue_count));
+
+endmodule
