@@ -28,13 +28,16 @@ FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/n
 
 RUNS := $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(top).$(build)))
 
-.PHONY: help lint lint-verilator lint-slang lint-format elab test test-unit
+.PHONY: help lint lint-verilator lint-slang lint-format elab test test-unit coverage mutants
 
 help:
 	@echo "Targets:"
 	@echo "  lint   Verilator -Wall and slang on every top and build, then the Verible format check"
 	@echo "  elab   elaboration check of synthesis on every top and build (latches, loops, drivers)"
 	@echo "  test   the testbench suite in dv/"
+	@echo "  coverage  line, branch and cover-point coverage of the test suite, both builds"
+	@echo "  formal    the proofs in formal/"
+	@echo "  mutants   every row of dv/mutants/mutants.tsv against its test"
 	@echo "  help   this text"
 	@echo "Variables:"
 	@echo "  TOPS=\"$(TOPS)\"   BUILDS=\"$(BUILDS)\"   LIST_<top>=<file list>   BUILD_DIR=$(BUILD_DIR)"
@@ -90,6 +93,18 @@ UNIT_BENCHES := enc_core:run enc_mux:run dec_front:test
 
 test: test-unit
 	$(MAKE) -C dv test
+
+# COVERAGE AND MUTANTS
+coverage:
+	$(MAKE) -C dv coverage
+
+# Rows proved equivalent are proved again by their miters; the others must be killed by their test.
+mutants:
+	@status=0; \
+	python3 dv/mutants/run.py --jobs 2 --build $(abspath $(BUILD_DIR))/mutants || status=1; \
+	python3 dv/mutants/equiv.py $$(awk -F'\t' '$$9 ~ /^equivalent/ {print $$1}' dv/mutants/mutants.tsv) \
+	  --build $(abspath $(BUILD_DIR))/mutants/equiv || status=1; \
+	exit $$status
 
 test-unit:
 	$(MAKE) -C dv/model test BUILD=$(abspath $(BUILD_DIR))/model
