@@ -70,14 +70,6 @@ def load_exclusions(path):
     return rows
 
 
-def cover_name(point):
-    """Label of the cover property with the generate indices of its instance path."""
-    hier = point.get("h", "")
-    indices = re.findall(r"(g_\w+)\[(\d+)\]", hier)
-    suffix = "".join(f"[{index}]" for _, index in indices)
-    return point.get("o", "?") + suffix
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
@@ -130,7 +122,8 @@ def main():
     covers = defaultdict(int)
     for point in points:
         if kind_of(point) == "cover":
-            name = (block_of(point) or "?") + " " + cover_name(point)
+            # Instances of one property are merged in the data, so the label names the point.
+            name = (block_of(point) or "?") + " " + point.get("o", "?")
             covers[name] = max(covers[name], point["count"])
     if not covers:
         failures.append("no cover points in the data")

@@ -124,30 +124,72 @@ module hsr_enc_core_cov
   cover property (@(posedge clk) disable iff (!rst_n) taken && (|grp.stuff));
 
   // BIT DEPTHS AND FORMATS
-  for (genvar depth = 0; depth < 3; depth++) begin : g_depth
-    c_depth_rgb :
-    cover property (@(posedge clk) disable iff (!rst_n)
-      taken && grp.frame_first && cfg.depth == hsr_depth_e'(depth) && !cfg.ycbcr);
+  // Coverage data merges the instances of a generate loop into one point, so each point that
+  // must be reported alone has a label of its own.
+  `define HSR_COVER_FORMAT(name, depth_value, ycbcr_value) \
+  name : cover property (@(posedge clk) disable iff (!rst_n) \
+    taken && grp.frame_first && cfg.depth == depth_value && cfg.ycbcr == ycbcr_value);
 
-    c_depth_ycbcr :
-    cover property (@(posedge clk) disable iff (!rst_n)
-      taken && grp.frame_first && cfg.depth == hsr_depth_e'(depth) && cfg.ycbcr);
-  end
+  `HSR_COVER_FORMAT(c_rgb_8, DEPTH_8, 1'b0)
+  `HSR_COVER_FORMAT(c_rgb_10, DEPTH_10, 1'b0)
+  `HSR_COVER_FORMAT(c_rgb_12, DEPTH_12, 1'b0)
+  `HSR_COVER_FORMAT(c_ycbcr_8, DEPTH_8, 1'b1)
+  `HSR_COVER_FORMAT(c_ycbcr_10, DEPTH_10, 1'b1)
+  `HSR_COVER_FORMAT(c_ycbcr_12, DEPTH_12, 1'b1)
 
   // COLOUR HISTORY HITS
-  for (genvar index = 0; index < ICH_ENTRIES; index++) begin : g_ich_index
-    c_ich_hit :
-    cover property (@(posedge clk) disable iff (!rst_n)
-      taken && grp.mode == MODE_ICH && (grp.ich_index[0] == ICH_INDEX_W'(index) ||
-      grp.ich_index[1] == ICH_INDEX_W'(index) || grp.ich_index[2] == ICH_INDEX_W'(index)));
-  end
+  `define HSR_COVER_ICH(index) \
+  c_ich_hit_``index : cover property (@(posedge clk) disable iff (!rst_n) \
+    taken && grp.mode == MODE_ICH && (grp.ich_index[0] == ICH_INDEX_W'(index) || \
+    grp.ich_index[1] == ICH_INDEX_W'(index) || grp.ich_index[2] == ICH_INDEX_W'(index)));
+
+  `HSR_COVER_ICH(0)
+  `HSR_COVER_ICH(1)
+  `HSR_COVER_ICH(2)
+  `HSR_COVER_ICH(3)
+  `HSR_COVER_ICH(4)
+  `HSR_COVER_ICH(5)
+  `HSR_COVER_ICH(6)
+  `HSR_COVER_ICH(7)
+  `HSR_COVER_ICH(8)
+  `HSR_COVER_ICH(9)
+  `HSR_COVER_ICH(10)
+  `HSR_COVER_ICH(11)
+  `HSR_COVER_ICH(12)
+  `HSR_COVER_ICH(13)
+  `HSR_COVER_ICH(14)
+  `HSR_COVER_ICH(15)
+  `HSR_COVER_ICH(16)
+  `HSR_COVER_ICH(17)
+  `HSR_COVER_ICH(18)
+  `HSR_COVER_ICH(19)
+  `HSR_COVER_ICH(20)
+  `HSR_COVER_ICH(21)
+  `HSR_COVER_ICH(22)
+  `HSR_COVER_ICH(23)
+  `HSR_COVER_ICH(24)
+  `HSR_COVER_ICH(25)
+  `HSR_COVER_ICH(26)
+  `HSR_COVER_ICH(27)
+  `HSR_COVER_ICH(28)
+  `HSR_COVER_ICH(29)
+  `HSR_COVER_ICH(30)
+  `HSR_COVER_ICH(31)
 
   // BP AT THE SLICE'S LEFT EDGE
-  for (genvar offset = 1; offset <= 9; offset++) begin : g_bp_left
-    c_bp_offset_left :
-    cover property (@(posedge clk) disable iff (!rst_n)
-      taken && grp.line_first && grp.mode == MODE_BP && grp.bp_offset == BP_OFFSET_W'(offset));
-  end
+  `define HSR_COVER_BP_LEFT(offset) \
+  c_bp_left_offset_``offset : cover property (@(posedge clk) disable iff (!rst_n) \
+    taken && grp.line_first && grp.mode == MODE_BP && grp.bp_offset == BP_OFFSET_W'(offset));
+
+  `HSR_COVER_BP_LEFT(1)
+  `HSR_COVER_BP_LEFT(2)
+  `HSR_COVER_BP_LEFT(3)
+  `HSR_COVER_BP_LEFT(4)
+  `HSR_COVER_BP_LEFT(5)
+  `HSR_COVER_BP_LEFT(6)
+  `HSR_COVER_BP_LEFT(7)
+  `HSR_COVER_BP_LEFT(8)
+  `HSR_COVER_BP_LEFT(9)
 
 endmodule
 
@@ -170,12 +212,26 @@ module hsr_rate_ctrl_cov
     input logic [$clog2(RC_REGIONS)-1:0] region_index
 );
 
-  for (genvar region = 0; region < RC_REGIONS; region++) begin : g_region
-    c_fullness_region :
-    cover property (@(posedge clk) disable iff (!rst_n) region_go && region_index == ($clog2(
-        RC_REGIONS
-    ))'(region));
-  end
+  `define HSR_COVER_REGION(region) \
+  c_fullness_region_``region : cover property (@(posedge clk) disable iff (!rst_n) \
+    region_go && region_index == ($clog2(RC_REGIONS))'(region));
+
+  `HSR_COVER_REGION(0)
+  `HSR_COVER_REGION(1)
+  `HSR_COVER_REGION(2)
+  `HSR_COVER_REGION(3)
+  `HSR_COVER_REGION(4)
+  `HSR_COVER_REGION(5)
+  `HSR_COVER_REGION(6)
+  `HSR_COVER_REGION(7)
+  `HSR_COVER_REGION(8)
+  `HSR_COVER_REGION(9)
+  `HSR_COVER_REGION(10)
+  `HSR_COVER_REGION(11)
+  `HSR_COVER_REGION(12)
+  `HSR_COVER_REGION(13)
+  `HSR_COVER_REGION(14)
+  `HSR_COVER_REGION(15)
 
   c_forced_coarse :
   cover property (@(posedge clk) disable iff (!rst_n) region_go && !region_free);
@@ -204,6 +260,11 @@ module hsr_ich_cov
   cover property (@(posedge clk) disable iff (!rst_n) push_en && (&entry_valid));
 
 endmodule
+
+`undef HSR_COVER_FORMAT
+`undef HSR_COVER_ICH
+`undef HSR_COVER_BP_LEFT
+`undef HSR_COVER_REGION
 
 bind hsr_ich hsr_ich_cov u_hsr_ich_cov (
     .clk        (clk),
