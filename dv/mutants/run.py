@@ -85,7 +85,8 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
 
     chosen = [r for r in rows if (not args.units or r["unit"] in args.units)
-              and (not args.ids or r["id"] in args.ids) and not r["result"].startswith("waived")]
+              and (not args.ids or r["id"] in args.ids)
+              and not r["result"].startswith(("waived", "equivalent"))]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, r, build, args.timeout, Path(args.base)): r for r in chosen}
         for future in as_completed(futures):
