@@ -263,9 +263,15 @@ Interrupt
 ``irq`` is a level. It is high while any ``STATUS`` bit with its
 ``IRQ_ENABLE`` bit set is high, that is while ``IRQ_PENDING`` is not zero.
 The output is registered, so ``irq`` in one cycle is
-``|(STATUS & IRQ_ENABLE)`` of the cycle before. It rises two cycles after an
-event and falls two cycles after the access cycle of the write that clears the
-last pending bit or its enable. ``irq`` is low during reset and in the first
+``|(STATUS & IRQ_ENABLE)`` of the cycle before.
+
+The unit that sees an event registers it once before it reaches ``STATUS``.
+When the beat that causes an event moves at a rising edge (for
+``FRAME_DONE`` the frame's last beat), the bit is set at the second edge after
+it and ``irq`` rises at the third. A W1C write meets the event when its access
+cycle ends at the edge that sets the bit. ``irq`` falls at the edge after the
+one that ends the access cycle of the write that clears the last pending bit
+or its enable. ``irq`` is low during reset and in the first
 cycles after it, because ``STATUS`` and ``IRQ_ENABLE`` reset to zero.
 
 Frame start
@@ -364,14 +370,19 @@ long line              no ``tlast`` on the line's last beat sets
                        The beats that follow are accepted and discarded up to
                        and including the next beat with ``tlast``, or up to a
                        beat with ``tuser``, which is taken as a frame start.
+                       These beats set no other bit, also when the long line
+                       was the frame's last line.
 early frame start      ``tuser`` before the frame's last line is complete sets
                        ``EARLY_SOF``. The beat is held with ``s_axis_tready``
                        low. A line in progress is completed as for a short
-                       line, without setting ``SHORT_LINE``. The frame ends
-                       after that line, its last chunk is sent and
-                       ``FRAME_DONE`` is set. The held beat then starts the
-                       new frame. The chunk stream holds only the lines coded
-                       so far, so the decoder sees a short frame.
+                       line, with copies of the last pixel sent and without
+                       setting ``SHORT_LINE``. The frame ends after that line.
+                       The held beat then starts the new frame as any frame
+                       start does, without waiting for the old frame to leave
+                       the encoder. ``FRAME_DONE`` is set for the old frame
+                       once the last chunk of its last line has been sent, as
+                       for a complete frame. The chunk stream holds only the
+                       lines coded so far, so the decoder sees a short frame.
 extra lines            beats after the frame's last line and before the next
                        frame start, and beats after reset before the first
                        frame start, are accepted and discarded and set
