@@ -5,7 +5,7 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 24
 
 [engines]
 prove: abc pdr
