@@ -54,8 +54,13 @@ module hsr_chunk_packer_chk
   output_fifo_fits :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= OUT_DEPTH);
 
+  // A beat returns exactly when one was granted, and from the granted slice. The slice index
+  // is read only with a return, because it has no reset.
+  beat_returns_when_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid == (|beat_valid));
+
   beat_returns_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid == ret_beat_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> ret_beat_valid);
 
   one_beat_returns :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(beat_valid));

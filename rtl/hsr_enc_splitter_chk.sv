@@ -29,9 +29,14 @@ module hsr_enc_splitter_chk
 
   // RESET
   // The port is closed while the reset is asserted as well, which a property disabled by
-  // that reset cannot see.
+  // that reset cannot see. The check starts at the second edge of reset: a flop whose reset
+  // starts low in simulation sees no falling edge and clears only at the first edge, where
+  // silicon has cleared it already.
+  logic reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    reset_edge_seen <= !rst_n;
+    if (!rst_n && reset_edge_seen) begin
       closed_while_reset : assert (!s_axis_tready && !sof_req && (beat_push == '0));
     end
   end

@@ -17,3 +17,4 @@ lint_off -rule UNUSEDSIGNAL -file "*/hsr_ram_1r1w.sv" -match "*rst_n*"
 
 // The port checkers count the edges of reset from a flag that starts at zero in simulation.
 lint_off -rule PROCASSINIT -file "*/hsr_enc_chk.sv" -match "*reset_edge_seen*"
+lint_off -rule PROCASSINIT -file "*/hsr_enc_splitter_chk.sv" -match "*reset_edge_seen*"

@@ -25,9 +25,11 @@ struct ChunkBeat {
 class TopBench {
  public:
   explicit TopBench(uint32_t seed) : random_(seed) {
+    // Flops start at one, so that the synchronized reset sees a falling edge at once and every
+    // flop is cleared before the first clock edge, as in silicon. This bench counts output beats
+    // from time zero; the top-level testbench covers random start states.
     context_ = std::make_unique<VerilatedContext>();
-    context_->randReset(2);
-    context_->randSeed(int(seed));
+    context_->randReset(1);
     top_ = std::make_unique<Vhsr_enc>(context_.get());
     top_->clk = 0;
     top_->rst_n = 1;
