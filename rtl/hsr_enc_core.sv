@@ -146,7 +146,8 @@ module hsr_enc_core
   hsr_cpix_t                               lb_wr_pix;
   logic                                    loop_valid;
   logic       [PIXEL_CNT_W-1:0]            loop_slot;
-  logic       [   NUM_COMP-1:0][RES_W-1:0] loop_residual;
+  logic       [   NUM_COMP-1:0][RES_W-1:0] loop_error;
+  logic       [   NUM_COMP-1:0][RES_W-2:0] loop_lead;
   enc_group_t                              loop_group;
 
   hsr_enc_loop u_loop (
@@ -164,7 +165,8 @@ module hsr_enc_core
       .ich_push_last   (ich_push_last),
       .out_valid       (loop_valid),
       .out_slot        (loop_slot),
-      .out_residual    (loop_residual),
+      .out_error       (loop_error),
+      .out_lead        (loop_lead),
       .out_group       (loop_group)
   );
 
@@ -190,7 +192,8 @@ module hsr_enc_core
       .stall       (stall),
       .in_valid    (loop_valid),
       .in_slot     (loop_slot),
-      .in_residual (loop_residual),
+      .in_error    (loop_error),
+      .in_lead     (loop_lead),
       .in_group    (loop_group),
       .report_en   (rc_report_en),
       .report_con  (rc_report_con),

@@ -49,4 +49,27 @@ package hsr_enc_core_pkg;
     endcase
   endfunction
 
+  // Parallel-prefix adder in plain gates, for sums that synthesis would otherwise ripple or share.
+  localparam int unsigned FAST_W = 16;
+
+  function automatic logic [FAST_W-1:0] fast_add(input logic [FAST_W-1:0] a,
+                                                 input logic [FAST_W-1:0] b, input logic carry_in);
+    logic [FAST_W-1:0] generate_bits;
+    logic [FAST_W-1:0] propagate_bits;
+    logic [FAST_W-1:0] group_generate;
+    logic [FAST_W-1:0] group_propagate;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    group_generate = generate_bits;
+    group_propagate = propagate_bits;
+    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    for (int span = 1; span < FAST_W; span = span * 2) begin
+      for (int i = FAST_W - 1; i >= span; i--) begin
+        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
+        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
+      end
+    end
+    return propagate_bits ^ {group_generate[FAST_W-2:0], carry_in};
+  endfunction
+
 endpackage

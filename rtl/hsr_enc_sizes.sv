@@ -9,7 +9,8 @@ module hsr_enc_sizes
     // loop output
     input  logic                                     in_valid,
     input  logic       [ PIXEL_CNT_W-1:0]            in_slot,
-    input  logic       [    NUM_COMP-1:0][RES_W-1:0] in_residual,
+    input  logic       [    NUM_COMP-1:0][RES_W-1:0] in_error,      // residual before the shift
+    input  logic       [    NUM_COMP-1:0][RES_W-2:0] in_lead,       // leading one of its magnitude
     /* verilator lint_off UNUSEDSIGNAL */
     input  enc_group_t                               in_group,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,7 +31,8 @@ module hsr_enc_sizes
   localparam int unsigned COARSE_SIZE = 2;
   localparam int unsigned THIRD_MUL = 43;  // floor(u / 3) = (u x 43) >> 7 for u < 128
   localparam int unsigned THIRD_SHIFT = 7;
-  localparam int unsigned SIZE_VALUES = 1 << SIZE_W;
+  localparam int unsigned MAG_W = RES_W - 1;
+  localparam int unsigned MAX_SIZE = 14;
 
   typedef logic signed [RES_W-1:0] res_t;
 
@@ -61,13 +63,26 @@ module hsr_enc_sizes
   assign slot_last   = ~stall & in_valid & (in_slot == PIXEL_CNT_W'(2));
 
   // RUNNING SIZE
+  res_t [NUM_COMP-1:0]             in_residual;
   logic [NUM_COMP-1:0][SIZE_W-1:0] size_run;
   logic [NUM_COMP-1:0][SIZE_W-1:0] size_pix;
   res_t [NUM_COMP-1:0][       1:0] residual_held;
 
+  // The size is taken from the leading one of the error's magnitude less the shift, which
+  // spares the size the shifter of the residual.
   always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
-      size_pix[k] = residual_size(in_residual[k]);
+      logic [SIZE_W-1:0] lead;
+      in_residual[k] = res_t'(in_error[k]) >>> in_group.shift[k];
+      lead = '0;
+      for (int j = 0; j < RES_W - 1; j++) begin
+        if (in_lead[k][j]) lead = lead | SIZE_W'(j);
+      end
+      if (in_lead[k] != '0 && lead >= in_group.shift[k]) begin
+        size_pix[k] = lead - in_group.shift[k] + SIZE_W'(2);
+      end else begin
+        size_pix[k] = in_error[k][RES_W-1] ? SIZE_W'(1) : '0;
+      end
     end
   end
 
@@ -93,19 +108,24 @@ module hsr_enc_sizes
 
   assign mode_residual = (in_group.mode == MODE_DPCM) | (in_group.mode == MODE_BP);
 
-  always_ff @(posedge clk) begin
-    if (slot_middle) begin
-      for (int k = 0; k < NUM_COMP; k++) begin
-        logic signed [6:0] pred;
-        logic [SIZE_W-1:0] limit;
-        pred = in_group.src.line_first ? '0 :
-            7'(last_size[k]) + 7'(last_shift[k]) - 7'(in_group.shift[k]);
-        limit = size_max(in_group.bits[k], in_group.shift[k]);
-        if (pred < 0) pred_size[k] <= '0;
-        else if (pred > 7'(limit)) pred_size[k] <= limit;
-        else pred_size[k] <= SIZE_W'(pred);
-      end
+  // The predicted size depends on the last group alone, so it is registered with pixel 0.
+  logic [NUM_COMP-1:0][SIZE_W-1:0] pred_size_next;
+
+  always_comb begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      logic signed [6:0] pred;
+      logic [SIZE_W-1:0] limit;
+      pred = in_group.src.line_first ? '0 :
+          7'(last_size[k]) + 7'(last_shift[k]) - 7'(in_group.shift[k]);
+      limit = size_max(in_group.bits[k], in_group.shift[k]);
+      if (pred < 0) pred_size_next[k] = '0;
+      else if (pred > 7'(limit)) pred_size_next[k] = limit;
+      else pred_size_next[k] = SIZE_W'(pred);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_first) pred_size <= pred_size_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,33 +142,88 @@ module hsr_enc_sizes
   end
 
   // CONTENT
-  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] content_len;
+  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0]                 content_len;
 
-  // The length of every possible size is formed from the predicted size, which is known a cycle
-  // ahead, so the size of the last pixel only selects.
-  logic [NUM_COMP-1:0][SIZE_VALUES-1:0][ELEM_LEN_W-1:0] content_by_size;
+  // The report must not wait for the shift of the last pixel. Its size is j - shift + 2 for a
+  // leading one of the magnitude at bit j >= shift, else 1 below zero and 0 at or above. The
+  // lengths of every size and of each j are registered with pixel 1, so the error before the
+  // shift only selects.
+  logic [      NUM_COMP-1:0][ELEM_LEN_W-1:0]                 header;
+  logic [      NUM_COMP-1:0][    MAX_SIZE:0][ELEM_LEN_W-1:0] content_size;  // by size
+  logic [      NUM_COMP-1:0][    MAX_SIZE:0][ELEM_LEN_W-1:0] content_size_q;
+  logic [      NUM_COMP-1:0][ELEM_LEN_W-1:0]                 content_run;
+  logic [      NUM_COMP-1:0][     MAG_W-1:0][ELEM_LEN_W-1:0] content_lead;
+  logic [      NUM_COMP-1:0][ELEM_LEN_W-1:0]                 content_low;  // size 1
+  logic [      NUM_COMP-1:0][     MAG_W-1:0]                 lead_beats_run;
+  logic [      NUM_COMP-1:0]                                 run_zero;
+
+  function automatic logic [ELEM_LEN_W-1:0] content_of(input logic [SIZE_W-1:0] size,
+                                                       input logic [SIZE_W-1:0] pred,
+                                                       input logic [ELEM_LEN_W-1:0] head_len);
+    return prefix_len(size, pred) + ELEM_LEN_W'(3 * size) + head_len;
+  endfunction
 
   always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
-      for (int v = 0; v < SIZE_VALUES; v++) begin
-        content_by_size[k][v] = prefix_len(SIZE_W'(v), pred_size[k]) + ELEM_LEN_W'(3 * v);
-        if (k == 0) begin
-          content_by_size[k][v] = content_by_size[k][v] +
-              ELEM_LEN_W'((in_group.mode == MODE_BP) ? BP_HEADER : DPCM_HEADER);
+      header[k] = '0;
+      if (k == 0) header[k] = ELEM_LEN_W'((in_group.mode == MODE_BP) ? BP_HEADER : DPCM_HEADER);
+      for (int v = 0; v <= MAX_SIZE; v++) begin
+        content_size[k][v] = content_of(SIZE_W'(v), pred_size[k], header[k]);
+      end
+    end
+  end
+
+  // Leading ones that beat each running size: j >= shift at size 0, else j >= size + shift - 1.
+  logic [NUM_COMP-1:0][MAX_SIZE:0][MAG_W-1:0] beats_by_run;
+
+  always_comb begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      for (int v = 0; v <= MAX_SIZE; v++) begin
+        for (int j = 0; j < MAG_W; j++) begin
+          beats_by_run[k][v][j] = (v == 0) ? (j >= 32'(in_group.shift[k])) :
+              (j + 1 >= v + 32'(in_group.shift[k]));
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_COMP; k++) begin
+      if (slot_middle) begin
+        content_size_q[k] <= content_size[k];
+        content_low[k] <= content_size[k][1];
+        for (int j = 0; j < MAG_W; j++) begin
+          content_lead[k][j] <= (j >= 32'(in_group.shift[k])) ?
+              content_size[k][j-32'(in_group.shift[k])+2] : content_size[k][1];
+        end
+        lead_beats_run[k] <= beats_by_run[k][max_size(size_run[k], size_pix[k])];
+        run_zero[k] <= (max_size(size_run[k], size_pix[k]) == '0);
       end
     end
   end
 
   always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
-      size_final[k] = max_size(size_run[k], size_pix[k]);
+      content_run[k] = content_size_q[k][size_run[k]];
     end
+  end
+
+  always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
+      logic negative;
+      logic beats_run;
+      logic [ELEM_LEN_W-1:0] content_pix;
+      negative = in_error[k][RES_W-1];
+      beats_run = (|(in_lead[k] & lead_beats_run[k])) | (run_zero[k] & negative);
+      content_pix = (in_lead[k] == '0) ? content_low[k] : '0;
+      for (int j = 0; j < MAG_W; j++) begin
+        content_pix = content_pix | (in_lead[k][j] ? content_lead[k][j] : '0);
+      end
+      size_final[k] = max_size(size_run[k], size_pix[k]);
       case (in_group.mode)
         MODE_COARSE: content_len[k] = ELEM_LEN_W'(COARSE_ELEM);
         MODE_ICH: content_len[k] = ELEM_LEN_W'((k == 0) ? ICH_ELEM_0 : ICH_ELEM);
-        default: content_len[k] = content_by_size[k][size_final[k]];
+        default: content_len[k] = beats_run ? content_pix : content_run[k];
       endcase
     end
     report_con = GROUP_BITS_W'(content_len[0]) + GROUP_BITS_W'(content_len[1]) +
