@@ -37,6 +37,16 @@ module hsr_enc_lookahead
     return left + above - above_left;
   endfunction
 
+  // Both differences are formed at once by prefix adders and the sign of one picks.
+  function automatic logic [SAMPLE_W-1:0] abs_diff(input logic [SAMPLE_W-1:0] a,
+                                                   input logic [SAMPLE_W-1:0] b);
+    logic [FAST_W-1:0] a_less_b;
+    logic [FAST_W-1:0] b_less_a;
+    a_less_b = fast_add(FAST_W'(a), ~FAST_W'(b), 1'b1);
+    b_less_a = fast_add(FAST_W'(b), ~FAST_W'(a), 1'b1);
+    return SAMPLE_W'(a_less_b[FAST_W-1] ? b_less_a : a_less_b);
+  endfunction
+
   // bpsrc_o(x) for x > 0: a pixel of the group itself or of the history.
   function automatic hsr_cpix_t bp_source(input hsr_cpix_t [GROUP_PIXELS-1:0] pix,
                                           input hsr_cpix_t [BP_HIST-1:0] hist,
@@ -238,40 +248,48 @@ module hsr_enc_lookahead
 
   // FLATNESS THRESHOLD
   // The level of the PQ table is the top three bits of the largest luma sample, which is the
-  // largest of the samples' own top bits, so it is formed here from the group as it completes.
-  localparam int unsigned LEVEL_W = LUMA_W - 5;  // luma >> (8 - 3) at most
+  // largest of the samples' own top bits. Each pixel's top bits are formed as it arrives and
+  // held with it, so the group only takes their maximum. Every group but a line's first lies in
+  // one frame with the pixel before it, so the arriving pixel's bank gives its shift.
+  localparam int unsigned LEVEL_W = 3;
 
-  logic [THR_W-1:0] assembly_threshold;
+  logic [  THR_W-1:0]              assembly_threshold;
+  logic [LEVEL_W-1:0]              in_top;  // of cpix_s2
+  logic [        1:0][LEVEL_W-1:0] assembly_top;  // of assembly_pix
+  logic [LEVEL_W-1:0]              assembly_prev_top;  // of assembly_prev_last
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ LUMA_W-1:0]              in_top_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_top_wide = cpix_s2.c0 >> bank_level_shift[marks_s2.parity];
+  assign in_top = in_top_wide[LEVEL_W-1:0];
 
   always_comb begin
-    logic [GROUP_PIXELS:0][LUMA_W-1:0] luma;
     logic [GROUP_PIXELS:0][LEVEL_W-1:0] top;
     logic [LEVEL_W-1:0] top_max_a;
     logic [LEVEL_W-1:0] top_max_b;
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [LEVEL_W-1:0] top_max;
-    /* verilator lint_on UNUSEDSIGNAL */
-    for (int i = 0; i < GROUP_PIXELS; i++) begin
-      luma[i] = assembly_group.pix[i].c0;
-    end
-    luma[GROUP_PIXELS] = assembly_prev_last.c0;
-    for (int i = 0; i <= GROUP_PIXELS; i++) begin
-      top[i] = LEVEL_W'(luma[i] >> bank_level_shift[assembly_group.parity]);
-    end
+    top[0] = (assembly_count == '0) ? in_top : assembly_top[0];
+    top[1] = (assembly_count == PIXEL_CNT_W'(2)) ? assembly_top[1] : in_top;
+    top[2] = in_top;
+    top[GROUP_PIXELS] = assembly_prev_top;
     top_max_a = (top[1] > top[0]) ? top[1] : top[0];
     top_max_b = (top[3] > top[2]) ? top[3] : top[2];
     top_max = (top_max_b > top_max_a) ? top_max_b : top_max_a;
-    assembly_threshold = bank_threshold[assembly_group.parity][top_max[2:0]];
+    assembly_threshold = bank_threshold[assembly_group.parity][top_max];
   end
 
   always_ff @(posedge clk) begin
     if (assembly_take) begin
       if (assembly_complete) begin
         assembly_prev_last  <= cpix_s2;
+        assembly_prev_top   <= in_top;
         assembly_above_last <= lb_rd_pix;
         assembly_hist       <= assembly_hist_next;
       end else begin
         assembly_pix[assembly_count[0]]   <= cpix_s2;
+        assembly_top[assembly_count[0]]   <= in_top;
         assembly_above[assembly_count[0]] <= lb_rd_pix;
       end
       if (assembly_count == '0) begin
@@ -285,19 +303,21 @@ module hsr_enc_lookahead
   end
 
   // FLATNESS AND SOURCE PREDICTIONS
-  logic                                                            flat_valid;
-  enc_src_group_t                                                  flat_group;
-  hsr_cpix_t                                                       flat_prev;
-  hsr_cpix_t      [      BP_HIST-1:0]                              flat_hist;
-  logic           [        THR_W-1:0]                              flat_threshold;
-  logic                                                            flat_move;
-  logic                                                            flat_result;
-  logic           [     NUM_COMP-1:0][GROUP_PIXELS-1:0][RES_W-1:0] flat_dpcm_error;
-  logic           [BP_OFFSET_MAX-1:0][       SAD_W-1:0]            flat_sad;  // offset o at o - 1
-  logic                                                            offset_free;
+  logic flat_valid;
+  enc_src_group_t flat_group;
+  hsr_cpix_t flat_prev;
+  hsr_cpix_t [BP_HIST-1:0] flat_hist;
+  logic [THR_W-1:0] flat_threshold;
+  logic [NUM_COMP-1:0][SAMPLE_W-1:0] flat_edge;  // prediction of x = 0
+  logic flat_move;
+  logic flat_result;
+  logic [NUM_COMP-1:0][GROUP_PIXELS-1:0][RES_W-1:0] flat_dpcm_error;
+  // carry-save sum of each pixel's three differences, offset o at o - 1
+  logic [BP_OFFSET_MAX-1:0][GROUP_PIXELS-1:0][1:0][SAD_W-1:0] flat_part;
+  logic sum_free;
 
   assign flat_free = ~flat_valid | flat_move;
-  assign flat_move = flat_valid & offset_free;
+  assign flat_move = flat_valid & sum_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,9 +331,12 @@ module hsr_enc_lookahead
   // Group 0 of a line takes src(0) for the whole history.
   always_ff @(posedge clk) begin
     if (assembly_take && assembly_complete) begin
-      flat_group     <= assembly_group;
-      flat_prev      <= assembly_prev_last;
+      flat_group <= assembly_group;
+      flat_prev <= assembly_prev_last;
       flat_threshold <= assembly_threshold;
+      flat_edge <= edge_prediction(
+          bank_mid, assembly_group.parity, assembly_group.row_first, assembly_group.above[0]
+      );
       for (int j = 0; j < BP_HIST; j++) begin
         flat_hist[j] <= assembly_group.line_first ? assembly_group.pix[0] : assembly_hist[j];
       end
@@ -342,13 +365,13 @@ module hsr_enc_lookahead
     end
   end
 
-  // DPCM with source pixels on the left, and the sums of absolute differences of every offset
+  // DPCM with source pixels on the left, and the absolute differences of every offset summed by
+  // pixel
   always_comb begin
     hsr_cpix_t [BP_HIST-1:0] hist;
     logic [NUM_COMP-1:0][SAMPLE_W-1:0] edge_pred;
 
-    edge_pred =
-        edge_prediction(bank_mid, flat_group.parity, flat_group.row_first, flat_group.above[0]);
+    edge_pred = flat_edge;
     hist = flat_hist;
 
     for (int i = 0; i < GROUP_PIXELS; i++) begin
@@ -371,34 +394,84 @@ module hsr_enc_lookahead
     end
 
     for (int o = 1; o <= BP_OFFSET_MAX; o++) begin
-      logic [SAD_W-1:0] sum;
-      sum = '0;
       for (int i = 0; i < GROUP_PIXELS; i++) begin
+        logic [NUM_COMP-1:0][FAST_W-1:0] diff;
+        logic [FAST_W-1:0] sum_bits;
+        logic [FAST_W-1:0] carry_bits;
         for (int k = 0; k < NUM_COMP; k++) begin
           logic [SAMPLE_W-1:0] src;
           logic [SAMPLE_W-1:0] pred;
-          logic [SAMPLE_W-1:0] diff;
           src = cpix_comp(flat_group.pix[i], k);
           if (flat_group.line_first && i == 0) pred = edge_pred[k];
           else pred = cpix_comp(bp_source(flat_group.pix, hist, o, i), k);
-          diff = (src > pred) ? src - pred : pred - src;
-          sum  = sum + SAD_W'(diff);
+          diff[k] = FAST_W'(abs_diff(src, pred));
         end
+        // carry-save, added up in the next stage
+        sum_bits = diff[0] ^ diff[1] ^ diff[2];
+        carry_bits = ((diff[0] & diff[1]) | (diff[0] & diff[2]) | (diff[1] & diff[2])) << 1;
+        flat_part[o-1][i][0] = SAD_W'(sum_bits);
+        flat_part[o-1][i][1] = SAD_W'(carry_bits);
       end
-      flat_sad[o-1] = sum;
+    end
+  end
+
+  // SAD SUMS
+  // The sums of each offset are added and ranked here, a stage apart from the differences.
+  logic                                                                 sum_valid;
+  enc_src_group_t                                                       sum_group;
+  hsr_cpix_t      [      BP_HIST-1:0]                                   sum_hist;
+  logic           [BP_OFFSET_MAX-1:0][GROUP_PIXELS-1:0][1:0][SAD_W-1:0] sum_part;
+  logic           [BP_OFFSET_MAX-1:0][       SAD_W-1:0]                 sum_sad;
+  logic           [BP_OFFSET_MAX-1:0]                                   sum_best;  // one-hot
+  logic                                                                 sum_move;
+  logic                                                                 offset_free;
+
+  assign sum_free = ~sum_valid | sum_move;
+  assign sum_move = sum_valid & offset_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+    end else if (!stall) begin
+      if (flat_move) sum_valid <= 1'b1;
+      else if (sum_move) sum_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!stall && flat_move) begin
+      sum_group            <= flat_group;
+      sum_group.flat       <= flat_result;
+      sum_group.dpcm_error <= flat_dpcm_error;
+      sum_hist             <= flat_hist;
+      sum_part             <= flat_part;
+    end
+  end
+
+  // Least sum first, the smallest offset on a tie.
+  always_comb begin
+    for (int o = 0; o < BP_OFFSET_MAX; o++) begin
+      sum_sad[o] = sum_part[o][0][0] + sum_part[o][0][1] + sum_part[o][1][0] + sum_part[o][1][1] +
+          sum_part[o][2][0] + sum_part[o][2][1];
+    end
+    for (int o = 0; o < BP_OFFSET_MAX; o++) begin
+      sum_best[o] = 1'b1;
+      for (int other = 0; other < BP_OFFSET_MAX; other++) begin
+        if (other < o && sum_sad[other] <= sum_sad[o]) sum_best[o] = 1'b0;
+        if (other > o && sum_sad[other] < sum_sad[o]) sum_best[o] = 1'b0;
+      end
     end
   end
 
   // BP OFFSET
-  // Least sum first, the smallest offset on a tie. The residuals of the chosen offset follow.
-  logic                                          offset_valid;
-  enc_src_group_t                                offset_group;
-  hsr_cpix_t      [      BP_HIST-1:0]            offset_hist;
-  logic           [BP_OFFSET_MAX-1:0][SAD_W-1:0] offset_sad;
-  logic           [BP_OFFSET_MAX-1:0]            offset_best;  // one-hot
-  logic                                          offset_move;
-  logic                                          queue_room;
-  enc_src_group_t                                offset_out;
+  // The residuals of the chosen offset follow.
+  logic                               offset_valid;
+  enc_src_group_t                     offset_group;
+  hsr_cpix_t      [      BP_HIST-1:0] offset_hist;
+  logic           [BP_OFFSET_MAX-1:0] offset_best;  // one-hot
+  logic                               offset_move;
+  logic                               queue_room;
+  enc_src_group_t                     offset_out;
 
   assign offset_free = ~offset_valid | offset_move;
   assign offset_move = offset_valid & queue_room;
@@ -407,32 +480,22 @@ module hsr_enc_lookahead
     if (!rst_n) begin
       offset_valid <= 1'b0;
     end else if (!stall) begin
-      if (flat_move) offset_valid <= 1'b1;
+      if (sum_move) offset_valid <= 1'b1;
       else if (offset_move) offset_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!stall && flat_move) begin
-      offset_group            <= flat_group;
-      offset_group.flat       <= flat_result;
-      offset_group.dpcm_error <= flat_dpcm_error;
-      offset_hist             <= flat_hist;
-      offset_sad              <= flat_sad;
+    if (!stall && sum_move) begin
+      offset_group <= sum_group;
+      offset_hist  <= sum_hist;
+      offset_best  <= sum_best;
     end
   end
 
   always_comb begin
     hsr_cpix_t [BP_HIST-1:0] hist;
     logic [NUM_COMP-1:0][SAMPLE_W-1:0] edge_pred;
-
-    for (int o = 0; o < BP_OFFSET_MAX; o++) begin
-      offset_best[o] = 1'b1;
-      for (int other = 0; other < BP_OFFSET_MAX; other++) begin
-        if (other < o && offset_sad[other] <= offset_sad[o]) offset_best[o] = 1'b0;
-        if (other > o && offset_sad[other] < offset_sad[o]) offset_best[o] = 1'b0;
-      end
-    end
 
     edge_pred = edge_prediction(bank_mid, offset_group.parity, offset_group.row_first,
                                 offset_group.above[0]);
