@@ -112,25 +112,62 @@ module hsr_enc_muxmodel
   end
 
   // REQUESTS OF THE CURRENT GROUP
-  logic [NUM_SUBSTREAMS-1:0][    FILL_W-1:0] fill;
-  logic [NUM_SUBSTREAMS-1:0][           1:0] requests;
-  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] lmax;
-  logic [        ITEM_W-1:0]                 item_total;
-  logic [        ITEM_W-1:0]                 first_item_1;
-  logic [        ITEM_W-1:0]                 first_item_2;
+  // The requests and their places in the list are registered with the group, so the emission
+  // starts from flops. They are formed from the head of the FIFO with both fills that can
+  // follow. A pop with a valid group is its step, so cur_valid selects.
+  typedef struct packed {
+    logic [NUM_SUBSTREAMS-1:0][1:0] requests;
+    logic [ITEM_W-1:0]              first_item_1;
+    logic [ITEM_W-1:0]              first_item_2;
+    logic [ITEM_W-1:0]              item_total;
+  } plan_t;
 
-  assign lmax = cfg_bank[cur.parity].lmax;
+  logic  [NUM_SUBSTREAMS-1:0][    FILL_W-1:0] fill;
+  logic  [NUM_SUBSTREAMS-1:0][    FILL_W-1:0] fill_stepped;
+  logic  [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] lmax;
+  logic  [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] head_lmax;
+  plan_t                                      plan;
+  plan_t                                      plan_if_hold;
+  plan_t                                      plan_if_step;
+  logic  [NUM_SUBSTREAMS-1:0][           1:0] requests;
+  logic  [        ITEM_W-1:0]                 item_total;
+  logic  [        ITEM_W-1:0]                 first_item_1;
+  logic  [        ITEM_W-1:0]                 first_item_2;
+
+  function automatic plan_t plan_of(input logic [NUM_SUBSTREAMS-1:0][FILL_W-1:0] fill_now,
+                                    input logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] limit);
+    plan_t result;
+    for (int s = 0; s < NUM_SUBSTREAMS; s++) begin
+      result.requests[s] = 2'(fill_now[s] < FILL_W'(limit[s]))
+                         + 2'((fill_now[s] + FILL_W'(MUX_WORD_W)) < FILL_W'(limit[s]));
+    end
+    result.first_item_1 = ITEM_W'(result.requests[0]);
+    result.first_item_2 = result.first_item_1 + ITEM_W'(result.requests[1]);
+    result.item_total   = result.first_item_2 + ITEM_W'(result.requests[2]);
+    return result;
+  endfunction
+
+  assign lmax      = cfg_bank[cur.parity].lmax;
+  assign head_lmax = cfg_bank[head_entry.parity].lmax;
 
   always_comb begin
     for (int s = 0; s < NUM_SUBSTREAMS; s++) begin
-      requests[s] = 2'(fill[s] < FILL_W'(lmax[s]))
-                  + 2'((fill[s] + FILL_W'(MUX_WORD_W)) < FILL_W'(lmax[s]));
+      fill_stepped[s] = cur.line_last ? '0
+                      : fill[s] + FILL_W'(requests[s]) * FILL_W'(MUX_WORD_W) - FILL_W'(cur.len[s]);
     end
   end
 
-  assign first_item_1 = ITEM_W'(requests[0]);
-  assign first_item_2 = first_item_1 + ITEM_W'(requests[1]);
-  assign item_total   = first_item_2 + ITEM_W'(requests[2]);
+  assign plan_if_hold = plan_of(fill, head_lmax);
+  assign plan_if_step = plan_of(fill_stepped, head_lmax);
+
+  always_ff @(posedge clk) begin
+    if (fifo_pop) plan <= cur_valid ? plan_if_step : plan_if_hold;
+  end
+
+  assign requests     = plan.requests;
+  assign first_item_1 = plan.first_item_1;
+  assign first_item_2 = plan.first_item_2;
+  assign item_total   = plan.item_total;
 
   // EMISSION
   // A phase emits items 2p and 2p+1 of the request list. The second of two
@@ -177,12 +214,7 @@ module hsr_enc_muxmodel
       fill  <= '0;
     end else begin
       if (advance) phase <= last_phase ? 2'd0 : phase + 1'b1;
-      if (step_done) begin
-        for (int s = 0; s < NUM_SUBSTREAMS; s++) begin
-          fill[s] <= cur.line_last ? '0
-                   : fill[s] + FILL_W'(requests[s]) * FILL_W'(MUX_WORD_W) - FILL_W'(cur.len[s]);
-        end
-      end
+      if (step_done) fill <= fill_stepped;
     end
   end
 
