@@ -43,8 +43,12 @@ SYNTH_PATHS_hsr_enc ?= \
   enc_rate_ctrl:g_slice[*].u_core.u_rate_ctrl.*:* \
   enc_rc_fullness:g_slice[*].u_core.u_rate_ctrl.reported_entry*:* \
   enc_rc_qp:g_slice[*].u_core.u_rate_ctrl.result_*:* \
+  enc_rc_bound:g_slice[*].u_core.u_rate_ctrl.bound_*:* \
+  enc_rc_limit:g_slice[*].u_core.u_rate_ctrl.limit_*:* \
   enc_decide:g_slice[*].u_core.u_decide.*:* \
   enc_lookahead:g_slice[*].u_core.u_lookahead.*:* \
+  enc_muxmodel:g_slice[*].u_muxmodel.*:* \
+  enc_mux_pop:g_slice[*].g_sub[*].u_balance.*:g_slice[*].u_muxmodel.* \
   balance_macro_in:g_slice[*].g_sub[*].u_balance.*u_macro*:* \
   balance_macro_out:*:g_slice[*].g_sub[*].u_balance.*u_macro* \
   ratebuf_macro_in:g_slice[*].u_ratebuf.*u_macro*:* \
@@ -56,6 +60,8 @@ SYNTH_PATHS_hsr_dec ?= \
   dec_rate_ctrl:g_engine[*].u_front.u_rate_ctrl.*:* \
   dec_rc_fullness:g_engine[*].u_front.u_rate_ctrl.reported_entry*:* \
   dec_rc_qp:g_engine[*].u_front.u_rate_ctrl.result_*:* \
+  dec_rc_bound:g_engine[*].u_front.u_rate_ctrl.bound_*:* \
+  dec_rc_limit:g_engine[*].u_front.u_rate_ctrl.limit_*:* \
   dec_ssdec:g_engine[*].u_front.*:g_engine[*].u_front.g_funnel[*].u_funnel.head* \
   dec_stuff:g_engine[*].u_front.stuff_s2*:* \
   dec_funnel:g_engine[*].u_front.g_funnel[*].u_funnel.*:* \
