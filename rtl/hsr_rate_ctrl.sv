@@ -60,13 +60,9 @@ module hsr_rate_ctrl
   // CONFIGURATION CONSTANTS
   // Registered every cycle. The first use is one cycle after line_start.
   sum_t                                                  cfg_mx_q;  // M - X
-  sum_t                                                  cfg_mxx_q;  // M - 2 X
-  sum_t                                                  cfg_mxc_q;  // M - X - c
-  sum_t                                                  cfg_worst_q;  // X
-  sum_t                                                  cfg_init_q;  // I
-  logic [   ACT_TH_W-1:0]                                cfg_act_q;
+  sum_t                                                  cfg_ixm_q;  // I + X - M
   sum_t                                                  cfg_xgf_q;  // X + c (G - 1) + f
-  sum_t                                                  cfg_if_q;  // I - f
+  sum_t                                                  cfg_ifx_q;  // I - f - X
   logic [            1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_q;  // [act][flat][region]
   logic [GROUP_IDX_W+4:0]                                cfg_cg_full;
   logic [     NUM_TH-1:0]                                cfg_init_above_q;  // I >= RC_TH[k]
@@ -77,14 +73,10 @@ module hsr_rate_ctrl
 
   always_ff @(posedge clk) begin
     cfg_mx_q <= sum_t'(cfg.model_size) - sum_t'(cfg.worst_group);
-    cfg_mxx_q <= sum_t'(cfg.model_size) - sum_t'({cfg.worst_group, 1'b0});
-    cfg_mxc_q <= sum_t'(cfg.model_size) - sum_t'(cfg.worst_group) - sum_t'(COARSE_COST);
-    cfg_worst_q <= sum_t'(cfg.worst_group);
-    cfg_init_q <= sum_t'(cfg.init_offset);
-    cfg_act_q <= cfg.act_th;
+    cfg_ixm_q <= sum_t'(cfg.init_offset) + sum_t'(cfg.worst_group) - sum_t'(cfg.model_size);
     cfg_xgf_q <= sum_t'(cfg.worst_group) + sum_t'(cfg_cg_full) - sum_t'(COARSE_COST) +
         sum_t'(cfg.flush_bound);
-    cfg_if_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound);
+    cfg_ifx_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.worst_group);
     for (int k = 0; k < NUM_TH; k++) begin
       cfg_init_above_q[k] <= (cfg.init_offset >= cfg.rc_th[k]);
     end
@@ -148,7 +140,7 @@ module hsr_rate_ctrl
       line_budget <= LINE_BITS_W'(line_total >> FRAC_W);
       line_d0     <= DRAIN_W'(line_t0 >> FRAC_W);
     end
-    line_k2 <= sum_t'(line_budget) + cfg_if_q - cfg_worst_q;
+    line_k2 <= sum_t'(line_budget) + cfg_ifx_q;
   end
 
   // DRAIN STAGE
@@ -163,19 +155,13 @@ module hsr_rate_ctrl
   full_t                   drain_ramp;
   logic  [      BPP_W+1:0] drain_total;
   logic  [    DRAIN_W-1:0] drain_group_bits;
-  logic  [    DRAIN_W-1:0] drain_whole;  // whole bits of p_n x bpp_x16
-  logic                    drain_carry;  // of the fraction
   logic                    drain_move;
 
   logic  [      BPP_W+1:0] drain_pixel_bits;  // p_n x bpp_x16
-  logic  [       FRAC_W:0] drain_low;
 
   assign drain_pixel_bits = drain_last ? cfg_last_bits_q : cfg_group_bits_q;
   assign drain_total = drain_pixel_bits + (BPP_W + 2)'(drain_fraction);
   assign drain_group_bits = DRAIN_W'(drain_total >> FRAC_W);
-  assign drain_whole = DRAIN_W'(drain_pixel_bits >> FRAC_W);
-  assign drain_low = (FRAC_W + 1)'(drain_pixel_bits[FRAC_W-1:0]) + (FRAC_W + 1)'(drain_fraction);
-  assign drain_carry = drain_low[FRAC_W];
 
   // THRESHOLD STAGE INPUT
   logic                    bound_valid;
@@ -210,8 +196,7 @@ module hsr_rate_ctrl
   // T2 = B + I - f - X - c (G-1-n) - D(n-1), so both bounds fold into one limit on F(n-2).
   // All terms but line_k2 are summed in the drain stage, so the threshold stage holds one add
   // and one compare against line_k2 ahead of the select. Neither bound can overflow SUM_W, so
-  // their order is the sign of an exact difference. The sums take d(n) as the whole bits of
-  // p_n x bpp_x16 and the carry of the fraction, which enters as a carry in.
+  // their order is the sign of an exact difference.
   assign drain_rest = drain_coarse_rest + drain_sum;
 
   always_comb begin
@@ -281,12 +266,13 @@ module hsr_rate_ctrl
       bound_drain <= drain_group_bits;
       bound_drain_prev <= drain_prev;
       bound_rest <= drain_rest;
-      bound_t1_neg <= (cfg_mx_q + sum_t'(drain_whole) + sum_t'(drain_carry)) < 0;
-      bound_t1_part <= wide_t'(cfg_mx_q) + wide_t'(drain_whole) + wide_t'(drain_coarse_rest) +
-          wide_t'(drain_sum) + wide_t'(drain_carry);
-      bound_by_t1[0] <= cfg_mxx_q + sum_t'(drain_whole) + sum_t'(drain_prev) + sum_t'(drain_carry);
-      bound_by_t1[1] <= cfg_mxc_q + sum_t'(drain_whole) + sum_t'(drain_prev) + sum_t'(drain_carry);
-      bound_t2_part[0] <= sum_t'(drain_prev) - sum_t'(drain_rest) - cfg_worst_q;
+      bound_t1_neg <= (cfg_mx_q + sum_t'(drain_group_bits)) < 0;
+      bound_t1_part <= wide_t'(drain_group_bits) + wide_t'(drain_rest) + wide_t'(cfg_mx_q);
+      bound_by_t1[0]   <= cfg_mx_q + sum_t'(drain_group_bits) + sum_t'(drain_prev) -
+          sum_t'(cfg.worst_group);
+      bound_by_t1[1]   <= cfg_mx_q + sum_t'(drain_group_bits) + sum_t'(drain_prev) -
+          sum_t'(COARSE_COST);
+      bound_t2_part[0] <= sum_t'(drain_prev) - sum_t'(drain_rest) - sum_t'(cfg.worst_group);
       bound_t2_part[1] <= sum_t'(drain_prev) - sum_t'(drain_rest) - sum_t'(COARSE_COST);
       bound_ramp <= drain_ramp;
     end
@@ -429,7 +415,7 @@ module hsr_rate_ctrl
     end
     region_index = REGION_W'(count_ones(region_above));
     if (region_first) begin
-      region_free = (sum_t'(line_d0) + cfg_mx_q >= cfg_init_q) & (cfg_xgf_q <= sum_t'(line_budget));
+      region_free = (sum_t'(line_d0) >= cfg_ixm_q) & (cfg_xgf_q <= sum_t'(line_budget));
     end else begin
       region_free = (sum_t'(region_source.full) <= limit_full[dec_prev_coarse]);
     end
@@ -550,37 +536,29 @@ module hsr_rate_ctrl
   // follows it. The start is never negative and the drain is below 128, so a negative result
   // shows in a narrow sum and the wide sum is needed only for the fullness.
   localparam int unsigned NARROW_W = GROUP_BITS_W + 2;
-  localparam int unsigned LOW_W = GROUP_BITS_W + 1;
 
-  full_t                    rep_full;  // F(m - 1)
-  sum_t                     rep_base;  // F(m - 1) - d(m)
-  sum_t                     rep_pre;
-  logic  [    NARROW_W-1:0] rep_narrow;
-  logic                     rep_negative;
-  full_t                    rep_full_next;
-  logic  [         LOW_W:0] rep_low;  // low bits with their carry
-  logic  [FULL_W-LOW_W-1:0] rep_high;
-  logic  [FULL_W-LOW_W-1:0] rep_high_inc;
+  full_t                rep_full;  // F(m - 1)
+  sum_t                 rep_base;  // F(m - 1) - d(m)
+  sum_t                 rep_pre;
+  logic  [NARROW_W-1:0] rep_narrow;
+  logic                 rep_negative;
+  full_t                rep_full_next;
 
   always_comb begin
-    rep_base = (meta_head.first ? cfg_init_q : sum_t'(rep_full)) - sum_t'(meta_head.drain);
+    rep_base = (meta_head.first ? sum_t'(cfg.init_offset) : sum_t'(rep_full)) -
+        sum_t'(meta_head.drain);
     rep_pre = rep_base + sum_t'(report_con);
     rep_narrow = NARROW_W'(rep_base) + NARROW_W'(report_con);
     rep_negative = rep_base[SUM_W-1] & rep_narrow[NARROW_W-1];
     report_stuff = rep_negative ? STUFF_W'(-rep_narrow) : '0;
-    // The high bits are formed with and without the carry of the low ones, which picks.
-    rep_low = (LOW_W + 1)'(rep_base[LOW_W-1:0]) + (LOW_W + 1)'(report_con);
-    rep_high = rep_base[FULL_W-1:LOW_W];
-    rep_high_inc = rep_high + 1'b1;
-    rep_full_next = rep_negative ? '0 :
-        {rep_low[LOW_W] ? rep_high_inc : rep_high, rep_low[LOW_W-1:0]};
+    rep_full_next = rep_negative ? '0 : full_t'(rep_pre);
   end
 
   // A line given up before its end leaves no fullness behind for the next line.
   assign reported_push = report_en & meta_head.feeds & (meta_head.line_tag == dec_line_tag);
   assign reported_push_entry = '{
           full: rep_full_next,
-          act: (SUM_W'(report_con) >= SUM_W'(cfg_act_q))
+          act: (SUM_W'(report_con) >= SUM_W'(cfg.act_th))
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
