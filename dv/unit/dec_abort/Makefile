@@ -14,7 +14,7 @@ test: raster traffic
 
 # RASTER BENCH
 # Two output buffers and the raster output, with frame aborts at random times.
-RASTER_SOURCES := $(RTL)/hsr_pkg.sv $(RTL)/hsr_fifo.sv $(RTL)/hsr_fifo_chk.sv $(RTL)/hsr_ram_1r1w.sv \
+RASTER_SOURCES := $(RTL)/hsr_pkg.sv $(RTL)/hsr_fifo.sv $(RTL)/hsr_fifo_chk.sv $(RTL)/hsr_ram_pkg.sv $(RTL)/hsr_ram_1r1w.sv \
   $(RTL)/hsr_ram_1r1w_chk.sv $(addprefix $(RTL)/,$(shell cat $(RTL)/macro_models.f)) \
   $(RTL)/hsr_dec_outbuf.sv $(RTL)/hsr_dec_outbuf_chk.sv $(RTL)/hsr_raster_out.sv \
   $(RTL)/hsr_raster_out_chk.sv tb_raster_abort.sv
