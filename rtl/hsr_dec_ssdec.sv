@@ -27,7 +27,8 @@ module hsr_dec_ssdec
   localparam int unsigned COARSE_LEN = 6;
 
   typedef logic [PREFIX_WIN:0][ELEM_LEN_W-1:0] len_table_t;
-  typedef logic [PREFIX_WIN:0][5:0] delta_table_t;
+  // The delta table covers every value of the 5-bit count, so its read stays inside it.
+  typedef logic [31:0][5:0] delta_table_t;
 
   // z + 3 delta(z) by prefix count, so that the element length is one add after the count
   function automatic len_table_t prefix_len_table();
@@ -42,6 +43,7 @@ module hsr_dec_ssdec
 
   // An odd count is a negative difference.
   function automatic delta_table_t prefix_delta_table();
+    prefix_delta_table = '0;
     for (int z = 0; z <= PREFIX_WIN; z++) begin
       prefix_delta_table[z] = z[0] ? 6'(-((z + 1) >> 1)) : 6'(z >> 1);
     end
