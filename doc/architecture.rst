@@ -192,8 +192,11 @@ the sequence:
   decoders read.
 
 The line boundary takes no cycle of its own. The commit of a line's last group
-releases its chunk in the receive buffer and asks for the first beat of the
-next chunk in the same cycle. That commit waits until the whole chunk has
+releases its chunk in the receive buffer and takes the first beat of the
+next chunk in the same cycle. The receive buffer reads that beat ahead into a
+register in a cycle where its bank is idle, so no RAM enable waits on the
+commit. It also decides the start rule and the complete flag of its head chunk
+a cycle ahead, in flops. That commit waits until the whole chunk has
 arrived, because the padding check reads the position of the chunk's last one
 bit, which the receive buffer records as the beats are accepted. The bits
 behind the last element in each funnel are checked in the report of the last
@@ -308,6 +311,8 @@ Flow control
   The receive buffer keeps even and odd beats in two single-port banks. A read
   of the front takes its bank first, and queued beats are written to the free
   bank, two in a cycle without a read, so a read never holds off the input.
+  The read-ahead of the next chunk's first beat takes only a bank that has
+  neither a read nor a write in that cycle.
   The front stalls when its next word has not arrived. The back stalls when
   the output buffer is full, so output backpressure reaches the input.
 

@@ -104,8 +104,8 @@ module hsr_dec
   // FRAME ABORT
   // Raised by the chunk demux for a short frame and answered by the raster output once the
   // back half has dropped the frame.
-  logic frame_abort;
-  logic abort_done;
+  logic                   frame_abort;
+  logic                   abort_done;
 
   // CHUNK DEMULTIPLEXER
   // The stream is held off while CTRL.ENABLE is clear.
@@ -176,13 +176,15 @@ module hsr_dec
     logic                           chunk_frame_first;
     logic                           chunk_parity;
     logic                           chunk_parity_q;
-    logic         [LINE_BITS_W-1:0] chunk_bits_arrived;
+    logic                           chunk_start_ok;
+    logic                           chunk_complete;
     logic                           chunk_pad_any;
     logic         [LINE_BITS_W-1:0] chunk_pad_last;
     logic                           chunk_done;
     logic                           beat_avail;
     logic                           next_beat_avail;
     logic                           beat_req;
+    logic                           beat_fetch;
     logic                           beat_valid;
     logic         [CHUNK_BUS_W-1:0] beat_data;
     logic                           grp_valid;
@@ -195,58 +197,63 @@ module hsr_dec
     logic                           out_parity;
 
     hsr_dec_rxbuf u_rxbuf (
-        .clk               (clk),
-        .rst_n             (rst_sync_n),
-        .flush             (frame_abort),
-        .wr_valid          (rx_valid[s]),
-        .wr_ready          (rx_ready[s]),
-        .wr_data           (rx_data),
-        .wr_chunk_first    (rx_chunk_first),
-        .wr_line_bits      (rx_line_bits),
-        .wr_row_first      (rx_row_first),
-        .wr_frame_first    (rx_frame_first),
-        .wr_parity         (rx_parity),
-        .chunk_valid       (chunk_valid),
-        .chunk_line_bits   (chunk_line_bits),
-        .chunk_row_first   (chunk_row_first),
-        .chunk_frame_first (chunk_frame_first),
-        .chunk_parity      (chunk_parity),
-        .chunk_parity_q    (chunk_parity_q),
-        .chunk_bits_arrived(chunk_bits_arrived),
-        .chunk_pad_any     (chunk_pad_any),
-        .chunk_pad_last    (chunk_pad_last),
-        .chunk_done        (chunk_done),
-        .beat_avail        (beat_avail),
-        .next_beat_avail   (next_beat_avail),
-        .beat_req          (beat_req),
-        .beat_valid        (beat_valid),
-        .beat_data         (beat_data)
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .cfg_bank         (cfg_bank),
+        .flush            (frame_abort),
+        .wr_valid         (rx_valid[s]),
+        .wr_ready         (rx_ready[s]),
+        .wr_data          (rx_data),
+        .wr_chunk_first   (rx_chunk_first),
+        .wr_line_bits     (rx_line_bits),
+        .wr_row_first     (rx_row_first),
+        .wr_frame_first   (rx_frame_first),
+        .wr_parity        (rx_parity),
+        .chunk_valid      (chunk_valid),
+        .chunk_line_bits  (chunk_line_bits),
+        .chunk_row_first  (chunk_row_first),
+        .chunk_frame_first(chunk_frame_first),
+        .chunk_parity     (chunk_parity),
+        .chunk_parity_q   (chunk_parity_q),
+        .chunk_start_ok   (chunk_start_ok),
+        .chunk_complete   (chunk_complete),
+        .chunk_pad_any    (chunk_pad_any),
+        .chunk_pad_last   (chunk_pad_last),
+        .chunk_done       (chunk_done),
+        .beat_avail       (beat_avail),
+        .next_beat_avail  (next_beat_avail),
+        .beat_req         (beat_req),
+        .beat_fetch       (beat_fetch),
+        .beat_valid       (beat_valid),
+        .beat_data        (beat_data)
     );
 
     hsr_dec_front u_front (
-        .clk               (clk),
-        .rst_n             (rst_sync_n),
-        .cfg_bank          (cfg_bank),
-        .flush             (frame_abort),
-        .chunk_valid       (chunk_valid),
-        .chunk_line_bits   (chunk_line_bits),
-        .chunk_row_first   (chunk_row_first),
-        .chunk_frame_first (chunk_frame_first),
-        .chunk_parity      (chunk_parity),
-        .chunk_parity_q    (chunk_parity_q),
-        .chunk_bits_arrived(chunk_bits_arrived),
-        .chunk_pad_any     (chunk_pad_any),
-        .chunk_pad_last    (chunk_pad_last),
-        .chunk_done        (chunk_done),
-        .beat_avail        (beat_avail),
-        .next_beat_avail   (next_beat_avail),
-        .beat_req          (beat_req),
-        .beat_valid        (beat_valid),
-        .beat_data         (beat_data),
-        .grp_valid         (grp_valid),
-        .grp               (grp),
-        .grp_ready         (grp_ready),
-        .slice_err         (front_slice_err[s])
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .cfg_bank         (cfg_bank),
+        .flush            (frame_abort),
+        .chunk_valid      (chunk_valid),
+        .chunk_line_bits  (chunk_line_bits),
+        .chunk_row_first  (chunk_row_first),
+        .chunk_frame_first(chunk_frame_first),
+        .chunk_parity     (chunk_parity),
+        .chunk_parity_q   (chunk_parity_q),
+        .chunk_start_ok   (chunk_start_ok),
+        .chunk_complete   (chunk_complete),
+        .chunk_pad_any    (chunk_pad_any),
+        .chunk_pad_last   (chunk_pad_last),
+        .chunk_done       (chunk_done),
+        .beat_avail       (beat_avail),
+        .next_beat_avail  (next_beat_avail),
+        .beat_req         (beat_req),
+        .beat_fetch       (beat_fetch),
+        .beat_valid       (beat_valid),
+        .beat_data        (beat_data),
+        .grp_valid        (grp_valid),
+        .grp              (grp),
+        .grp_ready        (grp_ready),
+        .slice_err        (front_slice_err[s])
     );
 
     hsr_dec_back #(

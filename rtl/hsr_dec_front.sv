@@ -4,8 +4,8 @@ module hsr_dec_front
 (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  hsr_cfg_t                     cfg_bank          [2],
-    input  logic                         flush,                  // frame abort, drop the frame
+    input  hsr_cfg_t                     cfg_bank         [2],
+    input  logic                         flush,                 // frame abort, drop the frame
     // head chunk of the receive buffer
     input  logic                         chunk_valid,
     input  logic       [LINE_BITS_W-1:0] chunk_line_bits,
@@ -13,7 +13,8 @@ module hsr_dec_front
     input  logic                         chunk_frame_first,
     input  logic                         chunk_parity,
     input  logic                         chunk_parity_q,
-    input  logic       [LINE_BITS_W-1:0] chunk_bits_arrived,
+    input  logic                         chunk_start_ok,
+    input  logic                         chunk_complete,
     input  logic                         chunk_pad_any,
     input  logic       [LINE_BITS_W-1:0] chunk_pad_last,
     output logic                         chunk_done,
@@ -21,6 +22,7 @@ module hsr_dec_front
     input  logic                         beat_avail,
     input  logic                         next_beat_avail,
     output logic                         beat_req,
+    output logic                         beat_fetch,
     input  logic                         beat_valid,
     input  logic       [CHUNK_BUS_W-1:0] beat_data,
     // parsed groups
@@ -37,7 +39,6 @@ module hsr_dec_front
   localparam int unsigned SUFFIX_W = 3 * 14;  // three residuals of the largest size
   localparam int unsigned WORDS_OUT = 6;
   localparam int unsigned GROUP_FIFO_DEPTH = 4;
-  localparam int unsigned START_W = FULL_W + 3;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -66,7 +67,6 @@ module hsr_dec_front
   logic line_first_commit;
   logic [LINE_BITS_W-1:0] word_bits;  // bits of the words taken
   logic line_open;  // head chunk of the receive buffer is the line's own
-  logic [1:0][START_W-1:0] start_need;  // start rule of each bank, before the budget bound
   logic start_ok;
   logic start_idle;
   logic start_overlap;  // next line starts while the last group of this one is parsed
@@ -86,7 +86,6 @@ module hsr_dec_front
   group_ctx_t group_ctx;
 
   // PADDING
-  logic chunk_complete;
   logic [LINE_BITS_W-1:0] word_bits_next;
   logic pad_tail;  // a one bit between the last word taken and B(L)
   logic [NUM_SUBSTREAMS-1:0] residue_any_s1;
@@ -194,24 +193,9 @@ module hsr_dec_front
   assign cfg = cfg_bank[line_parity];
 
   // LINE START
-  // The start rule of each bank is registered. A bank is loaded several cycles before the
-  // first beat of its frame can count as arrived, so the registered value is always current.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_need <= '0;
-    end else begin
-      for (int bank = 0; bank < 2; bank++) begin
-        start_need[bank] <= START_W'(cfg_bank[bank].model_size) -
-            START_W'(cfg_bank[bank].init_offset) + START_W'(cfg_bank[bank].flush_bound) +
-            START_W'(cfg_bank[bank].start_extra);
-      end
-    end
-  end
-
-  // A line starts once min(need, B(L)) bits of its chunk have arrived. The arrived count never
-  // exceeds B(L), so reaching B(L) is the whole chunk.
-  assign start_ok = chunk_valid && ((START_W'(chunk_bits_arrived) >= start_need[chunk_parity]) ||
-                                    (chunk_bits_arrived == chunk_line_bits));
+  // A line starts once min(need, B(L)) bits of its chunk have arrived. The receive buffer
+  // decides the rule a cycle ahead, for the chunk that is its head in this cycle.
+  assign start_ok = chunk_start_ok;
 
   // The chunk after the one just released can start in the parse cycle of the last group, two
   // cycles before its first commit, which is the rate model's decision latency. A row in error
@@ -264,8 +248,6 @@ module hsr_dec_front
   // The bits behind the last word taken are checked through the receive buffer's last one bit,
   // and the bits behind the last element in each funnel in its report. A nonzero padding makes
   // the line's last group a slice error, and the rest of the slice row follows it.
-  assign chunk_complete = (chunk_bits_arrived == chunk_line_bits);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pad_tail <= 1'b0;
@@ -480,6 +462,7 @@ module hsr_dec_front
       .beat_avail     (beat_avail),
       .next_beat_avail(next_beat_avail),
       .beat_req       (beat_req),
+      .beat_fetch     (beat_fetch),
       .beat_valid     (beat_valid),
       .beat_data      (beat_data),
       .words          (words),

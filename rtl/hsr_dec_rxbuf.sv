@@ -2,35 +2,38 @@
 module hsr_dec_rxbuf
   import hsr_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   flush,               // frame abort, drop every chunk
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  hsr_cfg_t                   cfg_bank         [2],
+    input  logic                       flush,                 // frame abort, drop every chunk
     // from the chunk demultiplexer
-    input  logic                   wr_valid,
-    output logic                   wr_ready,
-    input  logic [CHUNK_BUS_W-1:0] wr_data,
-    input  logic                   wr_chunk_first,
-    input  logic [LINE_BITS_W-1:0] wr_line_bits,
-    input  logic                   wr_row_first,
-    input  logic                   wr_frame_first,
-    input  logic                   wr_parity,
+    input  logic                       wr_valid,
+    output logic                       wr_ready,
+    input  logic     [CHUNK_BUS_W-1:0] wr_data,
+    input  logic                       wr_chunk_first,
+    input  logic     [LINE_BITS_W-1:0] wr_line_bits,
+    input  logic                       wr_row_first,
+    input  logic                       wr_frame_first,
+    input  logic                       wr_parity,
     // head chunk, to the front
-    output logic                   chunk_valid,
-    output logic [LINE_BITS_W-1:0] chunk_line_bits,
-    output logic                   chunk_row_first,
-    output logic                   chunk_frame_first,
-    output logic                   chunk_parity,
-    output logic                   chunk_parity_q,      // chunk_parity a cycle later
-    output logic [LINE_BITS_W-1:0] chunk_bits_arrived,  // bits of the head chunk held, up to B(L)
-    output logic                   chunk_pad_any,       // a one bit below B(L) in the head chunk
-    output logic [LINE_BITS_W-1:0] chunk_pad_last,      // last such bit, valid once all arrived
-    input  logic                   chunk_done,          // front has finished the head chunk
+    output logic                       chunk_valid,
+    output logic     [LINE_BITS_W-1:0] chunk_line_bits,
+    output logic                       chunk_row_first,
+    output logic                       chunk_frame_first,
+    output logic                       chunk_parity,
+    output logic                       chunk_parity_q,        // chunk_parity a cycle later
+    output logic                       chunk_start_ok,        // head chunk meets its start rule
+    output logic                       chunk_complete,        // every bit of the chunk arrived
+    output logic                       chunk_pad_any,         // a one bit below B(L) in the chunk
+    output logic     [LINE_BITS_W-1:0] chunk_pad_last,        // last such bit, once all arrived
+    input  logic                       chunk_done,            // front has finished the chunk
     // beats of the head chunk, in order
-    output logic                   beat_avail,
-    output logic                   next_beat_avail,     // first beat of the chunk after the head
-    input  logic                   beat_req,            // with chunk_done: first beat of the next
-    output logic                   beat_valid,          // one cycle after beat_req
-    output logic [CHUNK_BUS_W-1:0] beat_data
+    output logic                       beat_avail,
+    output logic                       next_beat_avail,       // first beat of the next chunk
+    input  logic                       beat_req,              // with chunk_done: next chunk
+    input  logic                       beat_fetch,            // RAM read of a beat of the head
+    output logic                       beat_valid,            // one cycle after beat_req
+    output logic     [CHUNK_BUS_W-1:0] beat_data
 );
 
   localparam int unsigned DEPTH_BEATS = 256;
@@ -42,6 +45,7 @@ module hsr_dec_rxbuf
   localparam int unsigned DESC_DEPTH = 4;
   localparam int unsigned DESC_IDX_W = $clog2(DESC_DEPTH);
   localparam int unsigned BEAT_CNT_W = 8;
+  localparam int unsigned START_W = FULL_W + 3;
 
   typedef struct packed {
     logic [PTR_W-1:0]       base;
@@ -54,44 +58,58 @@ module hsr_dec_rxbuf
   } chunk_desc_t;
 
   // WRITE QUEUE AND DESCRIPTORS
-  logic        [CHUNK_BUS_W-1:0] wq_data                                            [  WQ_DEPTH];
-  logic        [ DESC_IDX_W-1:0] desc_wr_index;
-  logic        [ DESC_IDX_W-1:0] desc_rd_index;
-  logic        [   DESC_IDX_W:0] desc_count;
-  chunk_desc_t                   desc_entry                                         [DESC_DEPTH];
-  chunk_desc_t                   desc_head;
-  logic        [      PTR_W-1:0] next_base;
-  logic        [LINE_BITS_W-1:0] next_line_bits;
-  logic                          desc_full;
-  logic                          next_valid;
-  logic                          accept;
-  logic                          wq_full;
-  logic                          desc_push;
+  logic [CHUNK_BUS_W-1:0] wq_data[WQ_DEPTH];
+  logic [DESC_IDX_W-1:0] desc_wr_index;
+  logic [DESC_IDX_W-1:0] desc_rd_index;
+  logic [DESC_IDX_W:0] desc_count;
+  chunk_desc_t desc_entry[DESC_DEPTH];
+  chunk_desc_t desc_head;
+  logic [PTR_W-1:0] next_base;
+  logic [LINE_BITS_W-1:0] next_line_bits;
+  logic desc_full;
+  logic next_valid;
+  logic accept;
+  logic wq_full;
+  logic desc_push;
 
   // POINTERS
-  logic        [      PTR_W-1:0] alloc_ptr;  // beats accepted
-  logic        [      PTR_W-1:0] write_ptr;  // beats written to the RAM
-  logic        [      PTR_W-1:0] release_ptr;  // beats read or skipped by the front
-  logic        [ BEAT_CNT_W-1:0] read_offset;  // beats of the head chunk read
-  logic signed [      PTR_W-1:0] held;  // beats accepted and not released
-  logic        [      PTR_W-1:0] wq_count;
-  logic signed [      PTR_W-1:0] arrived;
-  logic signed [      PTR_W-1:0] next_arrived;
-  logic        [ BEAT_CNT_W-1:0] head_beats;
-  logic        [ BEAT_CNT_W-1:0] next_beats;
-  logic                          buffer_full;
+  logic [PTR_W-1:0] alloc_ptr;  // beats accepted
+  logic [PTR_W-1:0] write_ptr;  // beats written to the RAM
+  logic [PTR_W-1:0] release_ptr;  // beats read or skipped by the front
+  logic [PTR_W-1:0] read_ptr;  // next beat of the head chunk to read
+  logic [PTR_W-1:0] head_end;  // first beat behind the head chunk
+  logic head_load;  // a chunk enters an empty buffer
+  logic [BEAT_CNT_W-1:0] wr_beats;
+  logic signed [PTR_W-1:0] held;  // beats accepted and not released
+  logic [PTR_W-1:0] wq_count;
+  logic signed [PTR_W-1:0] arrived;
+  logic signed [PTR_W-1:0] next_arrived;
+  logic [BEAT_CNT_W-1:0] head_beats;
+  logic [BEAT_CNT_W-1:0] next_beats;
+  logic buffer_full;
 
   // RAM PORTS
-  logic        [     ADDR_W-1:0] read_addr;
-  logic                          write_first;
-  logic                          write_second;
-  logic        [            1:0] bank_read;
-  logic        [            1:0] bank_write;
-  logic        [            1:0] bank_en;
-  logic        [     ADDR_W-2:0] bank_addr                                          [         2];
-  logic        [CHUNK_BUS_W-1:0] bank_wdata                                         [         2];
-  logic        [CHUNK_BUS_W-1:0] bank_rdata                                         [         2];
-  logic                          read_bank_q;
+  logic [ADDR_W-1:0] read_addr;
+  logic write_first;
+  logic write_second;
+  logic [1:0] bank_read;
+  logic [1:0] bank_prefetch;
+  logic [1:0] bank_write;
+  logic [1:0] bank_en;
+  logic [ADDR_W-2:0] bank_addr[2];
+  logic [CHUNK_BUS_W-1:0] bank_wdata[2];
+  logic [CHUNK_BUS_W-1:0] bank_rdata[2];
+  logic read_bank_q;
+
+  // PREFETCH
+  logic prefetch_want;  // next chunk's first beat written, a cycle ago
+  logic prefetch_bank;
+  logic [ADDR_W-2:0] prefetch_addr;
+  logic prefetch_issue;
+  logic prefetch_pending;  // read issued in the last cycle
+  logic prefetch_valid;
+  logic [CHUNK_BUS_W-1:0] prefetch_data;
+  logic beat_from_prefetch;
 
   // INPUT
   // The write queue drains two beats in a cycle without a read and one beside a read, so it
@@ -216,33 +234,48 @@ module hsr_dec_rxbuf
   // The front may finish a chunk before its padding beats arrive, so
   // release_ptr can run ahead of write_ptr. Those beats are still written, into
   // slots that are already free, and the distances are kept signed.
-  assign arrived      = signed'(write_ptr - desc_head.base);
+  assign arrived = signed'(write_ptr - desc_head.base);
   assign next_arrived = signed'(write_ptr - next_base);
-  assign head_beats   = BEAT_CNT_W'((desc_head.line_bits + LINE_BITS_W'(255)) >> 8);
-  assign next_beats   = BEAT_CNT_W'((next_line_bits + LINE_BITS_W'(255)) >> 8);
+  assign head_beats = BEAT_CNT_W'((desc_head.line_bits + LINE_BITS_W'(255)) >> 8);
+  assign next_beats = BEAT_CNT_W'((next_line_bits + LINE_BITS_W'(255)) >> 8);
+  assign wr_beats = BEAT_CNT_W'((wr_line_bits + LINE_BITS_W'(255)) >> 8);
+  assign head_load    = desc_push && ((desc_count == '0) ||
+                                      ((desc_count == (DESC_IDX_W + 1)'(1)) && chunk_done));
+
+  // The read pointer and the end of the head chunk are kept as flops, so the RAM read of
+  // the front starts at flops rather than at the descriptor read and its adders.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_ptr   <= '0;
       write_ptr   <= '0;
       release_ptr <= '0;
-      read_offset <= '0;
+      read_ptr    <= '0;
+      head_end    <= '0;
     end else if (flush) begin
       alloc_ptr   <= '0;
       write_ptr   <= '0;
       release_ptr <= '0;
-      read_offset <= '0;
+      read_ptr    <= '0;
+      head_end    <= '0;
     end else begin
       if (accept) begin
         alloc_ptr <= alloc_ptr + 1'b1;
       end
       write_ptr <= write_ptr + PTR_W'(write_first) + PTR_W'(write_second);
       if (chunk_done) begin
-        release_ptr <= desc_head.base + PTR_W'(head_beats) + PTR_W'(beat_req);
-        read_offset <= BEAT_CNT_W'(beat_req);
+        release_ptr <= head_end + PTR_W'(beat_req);
       end else if (beat_req) begin
         release_ptr <= release_ptr + 1'b1;
-        read_offset <= read_offset + 1'b1;
+      end
+      if (head_load) begin
+        read_ptr <= alloc_ptr;
+        head_end <= alloc_ptr + PTR_W'(wr_beats);
+      end else if (chunk_done) begin
+        read_ptr <= next_base + PTR_W'(beat_req);
+        head_end <= next_base + PTR_W'(next_beats);
+      end else if (beat_req) begin
+        read_ptr <= read_ptr + 1'b1;
       end
     end
   end
@@ -256,9 +289,8 @@ module hsr_dec_rxbuf
   assign chunk_pad_any = desc_head.pad_any;
   assign chunk_pad_last = desc_head.pad_last;
 
-  assign beat_avail = chunk_valid && (read_offset < head_beats) &&
-      (signed'(PTR_W'(read_offset)) < arrived);
-  assign next_beat_avail = next_valid && (next_arrived > 0);
+  assign beat_avail = chunk_valid && (read_ptr != head_end) && (signed'(write_ptr - read_ptr) > 0);
+  assign next_beat_avail = prefetch_valid || prefetch_pending;
 
   // The arrived bits are registered for the chunk that is the head after this cycle, so a
   // chunk released by the front shows its successor's bits in the next cycle.
@@ -274,11 +306,38 @@ module hsr_dec_rxbuf
     end
   endfunction
 
+  // START RULE
+  // The start rule of each bank is registered. A bank is loaded several cycles before the
+  // first beat of its frame can count as arrived, so the registered value is always current.
+  logic [1:0][START_W-1:0] start_need;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_need <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        start_need[bank] <= START_W'(cfg_bank[bank].model_size) -
+            START_W'(cfg_bank[bank].init_offset) + START_W'(cfg_bank[bank].flush_bound) +
+            START_W'(cfg_bank[bank].start_extra);
+      end
+    end
+  end
+
+  // A line starts once min(need, B(L)) bits of its chunk have arrived. The arrived count never
+  // exceeds B(L), so reaching B(L) is the whole chunk.
+  function automatic logic start_rule(input logic valid, input logic [LINE_BITS_W-1:0] bits,
+                                      input logic [LINE_BITS_W-1:0] line_bits,
+                                      input logic [START_W-1:0] need);
+    return valid && ((START_W'(bits) >= need) || (bits == line_bits));
+  endfunction
+
   logic [LINE_BITS_W-1:0] head_bits_arrived;
   logic [LINE_BITS_W-1:0] next_bits_arrived;
+  logic                   next_parity;
 
   assign head_bits_arrived = arrived_bits(chunk_valid, arrived, head_beats, desc_head.line_bits);
   assign next_bits_arrived = arrived_bits(next_valid, next_arrived, next_beats, next_line_bits);
+  assign next_parity = desc_entry[desc_rd_index+1'b1].parity;
 
   // The parity is registered in the same way for the rate model's bank select, which must not
   // wait on the descriptor read. It is a cycle late only after a chunk enters an empty buffer,
@@ -287,17 +346,30 @@ module hsr_dec_rxbuf
     if (!rst_n) begin
       chunk_parity_q <= 1'b0;
     end else begin
-      chunk_parity_q <= chunk_done ? desc_entry[desc_rd_index+1'b1].parity : desc_head.parity;
+      chunk_parity_q <= chunk_done ? next_parity : desc_head.parity;
     end
   end
 
+  // The start rule and the complete flag are decided here on the same registered view, so the
+  // front's line start and last commit never wait on the descriptor read. The start rule uses
+  // the bank's need of the previous cycle, which has long settled by a chunk's first beat.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chunk_bits_arrived <= '0;
+      chunk_start_ok <= 1'b0;
+      chunk_complete <= 1'b0;
     end else if (flush) begin
-      chunk_bits_arrived <= '0;
+      chunk_start_ok <= 1'b0;
+      chunk_complete <= 1'b0;
+    end else if (chunk_done) begin
+      chunk_start_ok <= start_rule(
+          next_valid, next_bits_arrived, next_line_bits, start_need[next_parity]
+      );
+      chunk_complete <= next_valid && (next_bits_arrived == next_line_bits);
     end else begin
-      chunk_bits_arrived <= chunk_done ? next_bits_arrived : head_bits_arrived;
+      chunk_start_ok <= start_rule(
+          chunk_valid, head_bits_arrived, desc_head.line_bits, start_need[desc_head.parity]
+      );
+      chunk_complete <= chunk_valid && (head_bits_arrived == desc_head.line_bits);
     end
   end
 
@@ -305,11 +377,52 @@ module hsr_dec_rxbuf
   // Even beats sit in bank 0 and odd beats in bank 1. A read of the front takes its bank
   // first, because the front must never wait once a line has started. The oldest queued beat
   // is written when its bank is free, and the one behind it as well in a cycle without a read.
-  assign read_addr = chunk_done ? next_base[ADDR_W-1:0] :
-      ADDR_W'(desc_head.base + PTR_W'(read_offset));
-  assign bank_read = beat_req ? {read_addr[0], !read_addr[0]} : 2'b00;
+  // The RAM only reads beats of the head chunk, so no bank enable waits on the release.
+  assign read_addr = read_ptr[ADDR_W-1:0];
+  assign bank_read = beat_fetch ? {read_addr[0], !read_addr[0]} : 2'b00;
   assign write_first = (wq_count != '0) && !bank_read[write_ptr[0]] && !flush;
-  assign write_second = write_first && (wq_count >= PTR_W'(2)) && !beat_req;
+  assign write_second = write_first && (wq_count >= PTR_W'(2)) && !beat_fetch;
+
+  // NEXT CHUNK PREFETCH
+  // The first beat of the chunk behind the head is read ahead into a register, in a cycle
+  // where its bank has neither a read nor a write. The front takes it in the release cycle. The
+  // request is registered and skips the cycle after a release, so it starts at flops only.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_want <= 1'b0;
+      prefetch_bank <= 1'b0;
+      prefetch_addr <= '0;
+    end else begin
+      prefetch_want <= next_valid && (next_arrived > 0) && !chunk_done && !flush;
+      prefetch_bank <= next_base[0];
+      prefetch_addr <= next_base[ADDR_W-1:1];
+    end
+  end
+
+  assign prefetch_issue = prefetch_want && !prefetch_valid && !prefetch_pending &&
+      !bank_read[prefetch_bank] && !bank_write[prefetch_bank];
+  assign bank_prefetch = prefetch_issue ? {prefetch_bank, !prefetch_bank} : 2'b00;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_pending <= 1'b0;
+      prefetch_valid   <= 1'b0;
+    end else if (flush || chunk_done) begin
+      prefetch_pending <= 1'b0;
+      prefetch_valid   <= 1'b0;
+    end else begin
+      prefetch_pending <= prefetch_issue;
+      if (prefetch_pending) begin
+        prefetch_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (prefetch_pending) begin
+      prefetch_data <= bank_rdata[prefetch_bank];
+    end
+  end
 
   always_comb begin
     bank_write = '0;
@@ -327,8 +440,9 @@ module hsr_dec_rxbuf
     // The beat for this bank is the oldest queued one or the one behind it.
     assign bank_write_addr = (write_ptr[0] == 1'(bank)) ? write_ptr[ADDR_W-1:0] :
         write_ptr[ADDR_W-1:0] + 1'b1;
-    assign bank_en[bank] = bank_read[bank] || bank_write[bank];
-    assign bank_addr[bank] = bank_read[bank] ? read_addr[ADDR_W-1:1] : bank_write_addr[ADDR_W-1:1];
+    assign bank_en[bank] = bank_read[bank] || bank_write[bank] || bank_prefetch[bank];
+    assign bank_addr[bank] = bank_read[bank] ? read_addr[ADDR_W-1:1] :
+        bank_prefetch[bank] ? prefetch_addr : bank_write_addr[ADDR_W-1:1];
     assign bank_wdata[bank] = wq_data[bank_write_addr[WQ_IDX_W-1:0]];
 
     hsr_ram_sp #(
@@ -347,16 +461,18 @@ module hsr_dec_rxbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid  <= 1'b0;
-      read_bank_q <= 1'b0;
+      beat_valid         <= 1'b0;
+      beat_from_prefetch <= 1'b0;
+      read_bank_q        <= 1'b0;
     end else begin
-      beat_valid <= beat_req;
-      if (beat_req) begin
+      beat_valid         <= beat_req;
+      beat_from_prefetch <= chunk_done;
+      if (beat_fetch) begin
         read_bank_q <= read_addr[0];
       end
     end
   end
 
-  assign beat_data = bank_rdata[read_bank_q];
+  assign beat_data = beat_from_prefetch ? prefetch_data : bank_rdata[read_bank_q];
 
 endmodule

@@ -9,6 +9,7 @@ module hsr_dec_rxbuf_chk
     input logic        [CHUNK_BUS_W-1:0] wr_data,
     input logic                          wr_chunk_first,
     input logic                          beat_req,
+    input logic                          beat_fetch,
     input logic                          beat_avail,
     input logic                          next_beat_avail,
     input logic                          chunk_done,
@@ -20,7 +21,11 @@ module hsr_dec_rxbuf_chk
     input logic        [            2:0] desc_count,
     input logic                          wq_full,
     input logic        [            1:0] bank_read,
-    input logic        [            1:0] bank_write
+    input logic        [            1:0] bank_write,
+    input logic        [            1:0] bank_prefetch,
+    input logic        [            9:0] head_end,
+    input logic        [            9:0] head_base,
+    input logic        [            7:0] head_beats
 );
 
   // The reset is asynchronous in the design and only disables the properties here.
@@ -66,7 +71,21 @@ module hsr_dec_rxbuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) (bank_read & bank_write) == 2'b00);
 
   bank_read_a :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_req |-> $onehot(bank_read));
+  assert property (@(posedge clk) disable iff (!rst_n) beat_fetch |-> $onehot(bank_read));
+
+  // Outside a release the front's beat is the RAM read.
+  beat_fetch_a :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_req && !chunk_done |-> beat_fetch);
+
+  // The prefetch of the next chunk's first beat takes only a bank that is idle.
+  bank_prefetch_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (bank_prefetch & (bank_read | bank_write)) == 2'b00 && bank_prefetch != 2'b11);
+
+  // The registered end of the head chunk matches its descriptor.
+  head_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_valid |-> head_end == head_base + 10'(head_beats));
 
   // The RAM never holds more beats than it has slots.
   held_a :
@@ -82,6 +101,7 @@ bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
     .wr_data        (wr_data),
     .wr_chunk_first (wr_chunk_first),
     .beat_req       (beat_req),
+    .beat_fetch     (beat_fetch),
     .beat_avail     (beat_avail),
     .next_beat_avail(next_beat_avail),
     .chunk_done     (chunk_done),
@@ -93,5 +113,9 @@ bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
     .desc_count     (desc_count),
     .wq_full        (wq_full),
     .bank_read      (bank_read),
-    .bank_write     (bank_write)
+    .bank_write     (bank_write),
+    .bank_prefetch  (bank_prefetch),
+    .head_end       (head_end),
+    .head_base      (desc_head.base),
+    .head_beats     (head_beats)
 );

@@ -12,6 +12,7 @@ module hsr_dec_wordq
     input  logic                                   beat_avail,
     input  logic                                   next_beat_avail,
     output logic                                   beat_req,         // with restart: next chunk
+    output logic                                   beat_fetch,       // RAM read of the head chunk
     input  logic                                   beat_valid,
     input  logic [CHUNK_BUS_W-1:0]                 beat_data,
     // words, next one in words[0]
@@ -52,8 +53,10 @@ module hsr_dec_wordq
   // FETCH
   // A restart drops the words of the released chunk and asks for the first beat of the next
   // one in the same cycle. The beat that arrives in that cycle belongs to the released chunk.
-  assign beat_req = !flush && (restart ? next_beat_avail :
-      (beat_avail && (occupancy <= 6'(RING_HALVES - BEAT_HALVES))));
+  // The RAM read is asked for without the restart, because the next chunk's first beat comes
+  // from the receive buffer's prefetch register, and a read of the released chunk is dropped.
+  assign beat_fetch = !flush && beat_avail && (occupancy <= 6'(RING_HALVES - BEAT_HALVES));
+  assign beat_req   = restart ? (!flush && next_beat_avail) : beat_fetch;
 
   assign beat_words = (write_slot == 2'd2) ? 3'd6 : 3'd5;
   assign pop_halves = pop ? 6'(pop_count) * 6'(WORD_HALVES) : '0;

@@ -56,7 +56,7 @@ module tb_dec_front
 );
 
   hsr_cfg_t                                      cfg;
-  hsr_cfg_t                                      cfg_bank           [2];
+  hsr_cfg_t                                      cfg_bank          [2];
   logic                                          sof_req;
   logic                                          sof_ack;
   logic                                          sof_parity;
@@ -77,13 +77,15 @@ module tb_dec_front
   logic       [NUM_ENGINES-1:0]                  chunk_frame_first;
   logic       [NUM_ENGINES-1:0]                  chunk_parity;
   logic       [NUM_ENGINES-1:0]                  chunk_parity_q;
-  logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_bits_arrived;
+  logic       [NUM_ENGINES-1:0]                  chunk_start_ok;
+  logic       [NUM_ENGINES-1:0]                  chunk_complete;
   logic       [NUM_ENGINES-1:0]                  chunk_pad_any;
   logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_pad_last;
   logic       [NUM_ENGINES-1:0]                  chunk_done;
   logic       [NUM_ENGINES-1:0]                  beat_avail;
   logic       [NUM_ENGINES-1:0]                  next_beat_avail;
   logic       [NUM_ENGINES-1:0]                  beat_req;
+  logic       [NUM_ENGINES-1:0]                  beat_fetch;
   logic       [NUM_ENGINES-1:0]                  beat_valid;
   logic       [NUM_ENGINES-1:0][CHUNK_BUS_W-1:0] beat_data;
   hsr_group_t [NUM_ENGINES-1:0]                  grp;
@@ -190,58 +192,63 @@ module tb_dec_front
   // ENGINES
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     hsr_dec_rxbuf u_rxbuf (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .flush             (frame_abort),
-        .wr_valid          (rx_valid[engine]),
-        .wr_ready          (rx_ready[engine]),
-        .wr_data           (rx_data),
-        .wr_chunk_first    (rx_chunk_first),
-        .wr_line_bits      (rx_line_bits),
-        .wr_row_first      (rx_row_first),
-        .wr_frame_first    (rx_frame_first),
-        .wr_parity         (rx_parity),
-        .chunk_valid       (chunk_valid[engine]),
-        .chunk_line_bits   (chunk_line_bits[engine]),
-        .chunk_row_first   (chunk_row_first[engine]),
-        .chunk_frame_first (chunk_frame_first[engine]),
-        .chunk_parity      (chunk_parity[engine]),
-        .chunk_parity_q    (chunk_parity_q[engine]),
-        .chunk_bits_arrived(chunk_bits_arrived[engine]),
-        .chunk_pad_any     (chunk_pad_any[engine]),
-        .chunk_pad_last    (chunk_pad_last[engine]),
-        .chunk_done        (chunk_done[engine]),
-        .beat_avail        (beat_avail[engine]),
-        .next_beat_avail   (next_beat_avail[engine]),
-        .beat_req          (beat_req[engine]),
-        .beat_valid        (beat_valid[engine]),
-        .beat_data         (beat_data[engine])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg_bank         (cfg_bank),
+        .flush            (frame_abort),
+        .wr_valid         (rx_valid[engine]),
+        .wr_ready         (rx_ready[engine]),
+        .wr_data          (rx_data),
+        .wr_chunk_first   (rx_chunk_first),
+        .wr_line_bits     (rx_line_bits),
+        .wr_row_first     (rx_row_first),
+        .wr_frame_first   (rx_frame_first),
+        .wr_parity        (rx_parity),
+        .chunk_valid      (chunk_valid[engine]),
+        .chunk_line_bits  (chunk_line_bits[engine]),
+        .chunk_row_first  (chunk_row_first[engine]),
+        .chunk_frame_first(chunk_frame_first[engine]),
+        .chunk_parity     (chunk_parity[engine]),
+        .chunk_parity_q   (chunk_parity_q[engine]),
+        .chunk_start_ok   (chunk_start_ok[engine]),
+        .chunk_complete   (chunk_complete[engine]),
+        .chunk_pad_any    (chunk_pad_any[engine]),
+        .chunk_pad_last   (chunk_pad_last[engine]),
+        .chunk_done       (chunk_done[engine]),
+        .beat_avail       (beat_avail[engine]),
+        .next_beat_avail  (next_beat_avail[engine]),
+        .beat_req         (beat_req[engine]),
+        .beat_fetch       (beat_fetch[engine]),
+        .beat_valid       (beat_valid[engine]),
+        .beat_data        (beat_data[engine])
     );
 
     hsr_dec_front u_front (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .cfg_bank          (cfg_bank),
-        .flush             (frame_abort),
-        .chunk_valid       (chunk_valid[engine]),
-        .chunk_line_bits   (chunk_line_bits[engine]),
-        .chunk_row_first   (chunk_row_first[engine]),
-        .chunk_frame_first (chunk_frame_first[engine]),
-        .chunk_parity      (chunk_parity[engine]),
-        .chunk_parity_q    (chunk_parity_q[engine]),
-        .chunk_bits_arrived(chunk_bits_arrived[engine]),
-        .chunk_pad_any     (chunk_pad_any[engine]),
-        .chunk_pad_last    (chunk_pad_last[engine]),
-        .chunk_done        (chunk_done[engine]),
-        .beat_avail        (beat_avail[engine]),
-        .next_beat_avail   (next_beat_avail[engine]),
-        .beat_req          (beat_req[engine]),
-        .beat_valid        (beat_valid[engine]),
-        .beat_data         (beat_data[engine]),
-        .grp_valid         (grp_valid[engine]),
-        .grp               (grp[engine]),
-        .grp_ready         (grp_ready[engine]),
-        .slice_err         (front_slice_err[engine])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg_bank         (cfg_bank),
+        .flush            (frame_abort),
+        .chunk_valid      (chunk_valid[engine]),
+        .chunk_line_bits  (chunk_line_bits[engine]),
+        .chunk_row_first  (chunk_row_first[engine]),
+        .chunk_frame_first(chunk_frame_first[engine]),
+        .chunk_parity     (chunk_parity[engine]),
+        .chunk_parity_q   (chunk_parity_q[engine]),
+        .chunk_start_ok   (chunk_start_ok[engine]),
+        .chunk_complete   (chunk_complete[engine]),
+        .chunk_pad_any    (chunk_pad_any[engine]),
+        .chunk_pad_last   (chunk_pad_last[engine]),
+        .chunk_done       (chunk_done[engine]),
+        .beat_avail       (beat_avail[engine]),
+        .next_beat_avail  (next_beat_avail[engine]),
+        .beat_req         (beat_req[engine]),
+        .beat_fetch       (beat_fetch[engine]),
+        .beat_valid       (beat_valid[engine]),
+        .beat_data        (beat_data[engine]),
+        .grp_valid        (grp_valid[engine]),
+        .grp              (grp[engine]),
+        .grp_ready        (grp_ready[engine]),
+        .slice_err        (front_slice_err[engine])
     );
 
     assign grp_bits[engine]  = grp[engine];
