@@ -280,7 +280,10 @@ output buffer      dec     128 x 288 (8 pixels a word)         ``hsr_ram_1r1w``
 
 The wrappers choose the macro shape that needs the fewest bits, counting
 8,192 bits of overhead for each macro, so a few large macros win over many
-small ones of the same capacity. The small build's FIFOs and buffers hold
+small ones of the same capacity. The receive buffer sets its shape itself:
+each bank is four 128x64 macros side by side, which take 1,376 µm² in the
+macros' Liberty files against 3,035 µm² for the two 64x256 macros that the
+bit count would choose. The small build's FIFOs and buffers hold
 1280 pixels in 2-pixel words.
 
 The line buffer needs a read and a write every cycle. It is built on a

@@ -445,9 +445,12 @@ module hsr_dec_rxbuf
         bank_prefetch[bank] ? prefetch_addr : bank_write_addr[ADDR_W-1:1];
     assign bank_wdata[bank] = wq_data[bank_write_addr[WQ_IDX_W-1:0]];
 
+    // Four 128x64 macros side by side take less than half the area of the two 64x256 macros
+    // that the wrapper's bit count would choose.
     hsr_ram_sp #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(CHUNK_BUS_W)
+        .DEPTH      (BANK_DEPTH),
+        .WIDTH      (CHUNK_BUS_W),
+        .MACRO_SHAPE(hsr_ram_pkg::SP_128X64)
     ) u_ram (
         .clk  (clk),
         .rst_n(rst_n),

@@ -2,8 +2,9 @@
 module hsr_ram_sp
   import hsr_ram_pkg::*;
 #(
-    parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 256
+    parameter int unsigned DEPTH       = 256,
+    parameter int unsigned WIDTH       = 256,
+    parameter int unsigned MACRO_SHAPE = SP_SHAPES  // SP_SHAPES picks the fewest macro bits
 ) (
     input  logic                     clk,
     input  logic                     rst_n,  // for the bound checker only
@@ -52,7 +53,8 @@ module hsr_ram_sp
 
   end else begin : g_macros
 
-    localparam int unsigned SHAPE = best_shape(0, DEPTH, WIDTH);
+    localparam int unsigned BEST_SHAPE = best_shape(0, DEPTH, WIDTH);
+    localparam int unsigned SHAPE = (MACRO_SHAPE < SP_SHAPES) ? MACRO_SHAPE : BEST_SHAPE;
     localparam int unsigned MACRO_DEPTH = shape_depth(0, SHAPE);
     localparam int unsigned MACRO_WIDTH = shape_width(0, SHAPE);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);

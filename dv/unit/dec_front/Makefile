@@ -27,7 +27,7 @@ USED_SOURCES := \
 	$(RTL)/hsr_ram_sp.sv \
 	$(RTL)/hsr_ram_sp_chk.sv \
 	$(RTL)/macro_models/hsr_sim_ram_sp.sv \
-	$(RTL)/macro_models/fakeram7_64x256.sv \
+	$(RTL)/macro_models/fakeram7_128x64.sv \
 	$(RTL)/hsr_rate_ctrl.sv \
 	$(RTL)/hsr_rate_ctrl_chk.sv
 
