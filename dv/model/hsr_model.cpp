@@ -740,6 +740,11 @@ class Funnel {
     return value;
   }
 
+  bool any_one() const { return std::find(bits_.begin() + long(head_), bits_.end(), 1) != bits_.end(); }
+
+  // chunk positions of the bits not read
+  std::vector<uint32_t> rest() const { return std::vector<uint32_t>(positions_.begin() + long(head_), positions_.end()); }
+
   void skip(int count) {
     if (count > fill()) throw SliceError{"funnel underflow"};
     if (tracing_)
@@ -923,6 +928,7 @@ class SliceDecoder {
   const Chunk* chunk_ = nullptr;
   uint32_t chunk_limit_ = 0, chunk_position_ = 0;
   int group_ = 0, line_in_row_ = 0, line_ = 0;
+  bool damaged_before_ = false;  // the slice's previous chunk had a wrong tlast or tkeep
   int size_last_[3] = {0, 0, 0}, shift_last_[3] = {0, 0, 0};
   bool trace_ = false;
 
@@ -991,7 +997,11 @@ class SliceDecoder {
     group_ = 0;
     const auto found = chunks_.find({line, slice_});
     chunk_ = found == chunks_.end() ? nullptr : found->second;
-    if (chunk_ && chunk_->damaged) throw SliceError{"tlast or tkeep against B(L)", true};
+
+    // A wrong tlast or tkeep is seen with the chunk's last beat, after its line was decoded
+    // from the beats as they came, so the next line of the slice fails at its first group.
+    if (damaged_before_) throw SliceError{"tlast or tkeep against B(L)"};
+    damaged_before_ = chunk_ && chunk_->damaged;
     rate_.start_line(l);
     chunk_limit_ = chunk_ ? std::min(chunk_->bits, uint32_t(rate_.budget())) : 0;
     chunk_position_ = 0;
@@ -1084,12 +1094,20 @@ class SliceDecoder {
       history_.add(pixels);
       flat = flat_next;
     }
-    std::copy(current_.begin(), current_.begin() + derived_.width, above_.begin());
     if (trace_) {
       FieldBits padding{line, slice_, groups - 1, kFieldPadding, {}};
       for (uint32_t i = chunk_position_; i < chunk_limit_; ++i) padding.bits.push_back(i);
       result_.fields.push_back(std::move(padding));
+      for (int s = 0; s < 3; ++s)
+        result_.fields.push_back({line, slice_, groups - 1, kFieldSubstreamPadding, funnel_[s].rest()});
     }
+
+    // padding check, failing at the line's last group
+    for (const Funnel& funnel : funnel_)
+      if (funnel.any_one()) throw SliceError{"one bit in a substream's padding"};
+    for (uint32_t i = chunk_position_; i < chunk_limit_; ++i)
+      if (chunk_bit(*chunk_, i)) throw SliceError{"one bit between the last word and B(L)"};
+    std::copy(current_.begin(), current_.begin() + derived_.width, above_.begin());
   }
 };
 

@@ -83,7 +83,8 @@ enum FieldKind {
   kFieldSuffix,
   kFieldCoarse,
   kFieldStuffing,
-  kFieldPadding,  // chunk bits after the last requested word
+  kFieldPadding,           // chunk bits after the last requested word
+  kFieldSubstreamPadding,  // bits of a substream's words behind its last element
 };
 
 struct FieldBits {
@@ -91,8 +92,9 @@ struct FieldBits {
   std::vector<uint32_t> bits;  // chunk bit positions in reading order
 };
 
-// First slice error of a slice row. A damaged chunk gives no failing group, so its fill may
-// start at any group of its line; the model fills the whole line.
+// First slice error of a slice row. A chunk whose tlast or tkeep was wrong fails at the first
+// group of the slice's next line. lenient marks a fault whose fill may start at any group of
+// its line.
 struct SliceFault {
   int line, slice, group;
   bool lenient;

@@ -493,8 +493,8 @@ void test_errors() {
 // STREAM HANDLING AND FAULT REPORTS
 void test_stream_handling() {
   const hsr::Build build = hsr::kSmallBuild;
-  hsr::Config cfg = geometry(hsr::Config::defaults(8, false, 160), 264, 2, 2, 4);
-  const hsr::Frame frame = make_image(kText, 528, 4, 8, 7);
+  hsr::Config cfg = geometry(hsr::Config::defaults(8, false, 160), 288, 2, 4, 4);
+  const hsr::Frame frame = make_image(kText, 576, 4, 8, 7);
   const hsr::EncodeResult enc = hsr::encode(cfg, frame);
 
   // every traced field lies inside its chunk's budget and no two fields share a bit
@@ -509,13 +509,32 @@ void test_stream_handling() {
     }
   record(fields_ok, "traced fields are disjoint and inside B(L)");
 
-  // a damaged chunk fails at group 0 of its line and is reported as lenient
+  // a damaged chunk's line is decoded as it came, and the slice's next line fails at group 0
   std::vector<hsr::Chunk> marked = enc.chunks;
   marked[3].damaged = true;
   const hsr::DecodeResult damaged = hsr::decode(cfg, marked);
-  record(damaged.faults.size() == 1 && damaged.faults[0].lenient && damaged.faults[0].line == 1 &&
+  record(damaged.faults.size() == 1 && !damaged.faults[0].lenient && damaged.faults[0].line == 2 &&
              damaged.faults[0].slice == 1 && damaged.faults[0].group == 0,
-         "a damaged chunk is a lenient fault at group 0 of its line");
+         "a damaged chunk fails at group 0 of the slice's next line");
+
+  // a one bit in either kind of padding fails at the line's last group
+  for (const int kind : {int(hsr::kFieldPadding), int(hsr::kFieldSubstreamPadding)}) {
+    const hsr::FieldBits* found = nullptr;
+    for (const hsr::FieldBits& field : traced.fields)
+      if (field.kind == kind && !field.bits.empty() && field.line == 1) found = &field;
+    bool failed = false;
+    if (found) {
+      std::vector<hsr::Chunk> padded = enc.chunks;
+      hsr::Chunk& chunk = padded[size_t(found->line * cfg.slices + found->slice)];
+      const uint32_t bit = found->bits.back();
+      chunk.bytes[bit >> 3] ^= uint8_t(0x80 >> (bit & 7));
+      const hsr::DecodeResult result = hsr::decode(cfg, padded);
+      failed = result.faults.size() == 1 && result.faults[0].line == 1 && result.faults[0].slice == found->slice &&
+               result.faults[0].group == (288 + 2) / 3 - 1;
+    }
+    record(failed, kind == hsr::kFieldPadding ? "a one bit between the last word and B(L) fails at the last group"
+                                              : "a one bit in a substream's padding fails at the last group");
+  }
 
   // clean stream
   const std::vector<hsr::StreamBeat> beats = hsr::stream_beats(enc.chunks);
@@ -553,13 +572,13 @@ void test_stream_handling() {
   record(before.status == hsr::kStatusExtraChunks && before.frames[0].complete, "chunks before the first start");
 
   // pixel beats
-  const int per_line = 528 / build.pixels_per_beat;
+  const int per_line = 576 / build.pixels_per_beat;
   std::vector<hsr::PixelBeat> pixels;
   for (int y = 0; y < 4; ++y)
     for (int b = 0; b < per_line; ++b) {
       hsr::PixelBeat beat;
       for (int i = 0; i < build.pixels_per_beat; ++i)
-        beat.pixels.push_back(frame.pix[size_t(y) * 528 + size_t(b * build.pixels_per_beat + i)]);
+        beat.pixels.push_back(frame.pix[size_t(y) * 576 + size_t(b * build.pixels_per_beat + i)]);
       beat.user = y == 0 && b == 0;
       beat.last = b == per_line - 1;
       pixels.push_back(beat);
@@ -573,10 +592,10 @@ void test_stream_handling() {
   short_line.erase(short_line.begin() + per_line + 10, short_line.begin() + 2 * per_line);
   short_line[size_t(per_line + 9)].last = true;
   const hsr::RepairedInput shortened = hsr::repair_input(build, {cfg}, short_line);
-  const uint64_t last_pixel = frame.pix[size_t(528 + 10 * build.pixels_per_beat - 1)];
+  const uint64_t last_pixel = frame.pix[size_t(576 + 10 * build.pixels_per_beat - 1)];
   record(shortened.status == hsr::kStatusShortLine && shortened.frames[0].lines == 4 &&
-             shortened.frames[0].source.pix[528 + 527] == last_pixel &&
-             shortened.frames[0].source.pix[2 * 528] == frame.pix[2 * 528],
+             shortened.frames[0].source.pix[576 + 575] == last_pixel &&
+             shortened.frames[0].source.pix[2 * 576] == frame.pix[2 * 576],
          "a short line is completed with its last pixel");
 
   std::vector<hsr::PixelBeat> long_line = pixels;
