@@ -831,7 +831,7 @@ class StreamBench {
 
   struct Meet {
     int frame = 0;
-    int state = 0;  // 0 waiting, 1 holding, 2 armed, 3 done
+    int state = 0;  // 0 waiting, 1 holding, 4 enable written, 2 beat moved, 3 bit set
     long event = -1;
   };
 
@@ -892,8 +892,8 @@ class StreamBench {
   void meet_actions(Apb& apb, bool encoder, int frame, long event) {
     switch (frame) {
       case 0:
-        expect_irq(event + 1, encoder, false, "one cycle after FRAME_DONE");
-        expect_irq(event + 2, encoder, true, "two cycles after FRAME_DONE");
+        expect_irq(event + 1, encoder, false, "edge that sets FRAME_DONE");
+        expect_irq(event + 2, encoder, true, "edge after the one that sets FRAME_DONE");
         apb.write(kStatus, kFrameDone, "clear FRAME_DONE");
         apb.read(kStatus, [this, encoder](uint32_t) {
           // the clear's access cycle was two cycles before this read's
@@ -940,6 +940,9 @@ class StreamBench {
     }
   }
 
+  // The bit is set at the second edge after the frame's last beat moves, so
+  // the access that meets it goes into setup as the beat moves and its access
+  // cycle ends at that edge. meet.event is that access cycle.
   template <class Apb>
   void meet_gate(Apb& apb, Meet& meet, bool encoder, bool& hold) {
     if (meet.frame >= kMeetFrames) {
@@ -952,27 +955,35 @@ class StreamBench {
     if (meet.state == 1) {
       hold = true;
       if (valid && apb.idle()) {
-        // frame 0's IRQ_ENABLE goes ahead of the event, so its access is the event's setup
+        // frame 0's IRQ_ENABLE goes ahead of the event
         if (meet.frame == 0) {
           apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE ahead of FRAME_DONE");
-          apb.pause(2);
-          apb.read(kId, [](uint32_t) {});
-        } else {
-          meet_access(apb, encoder, meet.frame);
+          meet.state = 4;
+          return;
         }
+        meet_access(apb, encoder, meet.frame);
+        hold = false;
+        meet.event = cycle_ + 2;
         meet.state = 2;
       }
       return;
     }
-    if (meet.state == 2) {
-      hold = !(apb.in_access() && (meet.frame != 0 || apb.reading()));
+    if (meet.state == 4) {
+      hold = !(valid && apb.idle());
       if (!hold) {
-        meet.event = cycle_;
-        meet.state = 3;
+        meet.event = cycle_ + 2;
+        meet.state = 2;
       }
       return;
     }
     hold = false;
+    if (meet.state == 2 && cycle_ == meet.event) {
+      if (meet.frame != 0 && !apb.in_access())
+        fail(std::string(encoder ? "encoder" : "decoder") + " access of frame " + std::to_string(meet.frame) +
+             " missed the cycle of FRAME_DONE");
+      meet.state = 3;
+      return;
+    }
     if (meet.state == 3) {
       meet_actions(apb, encoder, meet.frame, meet.event);
       printf("%s FRAME_DONE of frame %d placed in the access cycle %ld\n", encoder ? "encoder" : "decoder", meet.frame,
