@@ -229,7 +229,9 @@ struct Scenario {
     else if (name == "field_bp_offset") field_flip(hsr::kFieldBpOffset, "BP offset above 9", true, true);
     else if (name == "field_ich_index") field_flip(hsr::kFieldIchIndex, "ICH index to an invalid entry", true, true);
     else if (name == "field_coarse") field_flip(hsr::kFieldCoarse, "coarse code 10", true, true);
-    else if (name == "field_padding") field_flip(hsr::kFieldPadding, "", false, false);
+    else if (name == "field_padding") field_flip(hsr::kFieldPadding, "one bit between the last word and B(L)", true, true);
+    else if (name == "field_substream_padding")
+      field_flip(hsr::kFieldSubstreamPadding, "one bit in a substream's padding", true, true);
     else if (name == "random_flips") {
       decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
         const Flip chosen = random_flip(c, chunks, test.seed);
@@ -520,8 +522,13 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   add("err_field_ich_index", "field_ich_index", "ICH index to an invalid entry: slice error from that group", modes,
       "ui", 604);
   add("err_field_coarse", "field_coarse", "coarse code 10: slice error from that group", coarse, "noise", 605);
-  add("err_field_padding", "field_padding", "bit flip in the chunk padding, which is not read: output exact",
+  add("err_field_padding", "field_padding",
+      "one bit between a line's last word and B(L): slice error, fill from the line's last group, next row exact",
       modes, "text", 606);
+  add("err_field_substream_padding", "field_substream_padding",
+      "one bit in a substream's padding behind its last element: slice error, fill from the line's last group, next "
+      "row exact",
+      modes, "text", 607);
   for (int i = 0; i < 3; ++i)
     add("err_random_flip_" + std::to_string(i), "random_flips",
         "bit flip at a random position that the model finds to be a slice error", modes,
