@@ -1000,7 +1000,10 @@ class SliceDecoder {
 
     // A wrong tlast or tkeep is seen with the chunk's last beat, after its line was decoded
     // from the beats as they came, so the next line of the slice fails at its first group.
-    if (damaged_before_) throw SliceError{"tlast or tkeep against B(L)"};
+    if (damaged_before_) {
+      damaged_before_ = false;
+      throw SliceError{"tlast or tkeep against B(L)"};
+    }
     damaged_before_ = chunk_ && chunk_->damaged;
     rate_.start_line(l);
     chunk_limit_ = chunk_ ? std::min(chunk_->bits, uint32_t(rate_.budget())) : 0;

@@ -88,6 +88,7 @@ class ApbPort {
   }
 
   bool idle() const { return queue_.empty() && phase_ == 0; }
+  bool in_setup() const { return phase_ == 1; }   // after drive()
   bool in_access() const { return phase_ == 2; }  // after drive()
   bool reading() const { return phase_ == 2 && !queue_.empty() && queue_.front().kind == Operation::kRead; }
 
@@ -831,7 +832,7 @@ class StreamBench {
 
   struct Meet {
     int frame = 0;
-    int state = 0;  // 0 waiting, 1 holding, 4 enable written, 2 beat moved, 3 bit set
+    int state = 0;  // 0 waiting, 1 holding, 4 access queued, 2 beat moved, 3 bit set
     long event = -1;
   };
 
@@ -892,8 +893,8 @@ class StreamBench {
   void meet_actions(Apb& apb, bool encoder, int frame, long event) {
     switch (frame) {
       case 0:
-        expect_irq(event + 1, encoder, false, "edge that sets FRAME_DONE");
-        expect_irq(event + 2, encoder, true, "edge after the one that sets FRAME_DONE");
+        expect_irq(event + 1, encoder, false, "edge that sets FRAME_DONE, one after the last beat");
+        expect_irq(event + 2, encoder, true, "second edge after the last beat");
         apb.write(kStatus, kFrameDone, "clear FRAME_DONE");
         apb.read(kStatus, [this, encoder](uint32_t) {
           // the clear's access cycle was two cycles before this read's
@@ -940,9 +941,10 @@ class StreamBench {
     }
   }
 
-  // The bit is set at the second edge after the frame's last beat moves, so
-  // the access that meets it goes into setup as the beat moves and its access
-  // cycle ends at that edge. meet.event is that access cycle.
+  // The block registers the event once before STATUS, so the bit is set at the
+  // edge after the one at which the frame's last beat moves. The access that
+  // meets it is in setup as the beat moves and its access cycle ends at the
+  // edge that sets the bit. meet.event is that access cycle.
   template <class Apb>
   void meet_gate(Apb& apb, Meet& meet, bool encoder, bool& hold) {
     if (meet.frame >= kMeetFrames) {
@@ -956,22 +958,16 @@ class StreamBench {
       hold = true;
       if (valid && apb.idle()) {
         // frame 0's IRQ_ENABLE goes ahead of the event
-        if (meet.frame == 0) {
-          apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE ahead of FRAME_DONE");
-          meet.state = 4;
-          return;
-        }
-        meet_access(apb, encoder, meet.frame);
-        hold = false;
-        meet.event = cycle_ + 2;
-        meet.state = 2;
+        if (meet.frame == 0) apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE ahead of FRAME_DONE");
+        else meet_access(apb, encoder, meet.frame);
+        meet.state = 4;
       }
       return;
     }
     if (meet.state == 4) {
-      hold = !(valid && apb.idle());
+      hold = !(valid && (meet.frame == 0 ? apb.idle() : apb.in_setup()));
       if (!hold) {
-        meet.event = cycle_ + 2;
+        meet.event = cycle_ + 1;
         meet.state = 2;
       }
       return;

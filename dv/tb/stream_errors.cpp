@@ -205,14 +205,15 @@ struct Scenario {
     });
   }
 
-  // beat edits on one chunk of frame 0, line 1 of the first slice row
+  // Beat edits go on one chunk of frame 0 in line 0, so that the slice's next
+  // line, where the error shows, is in the same slice row.
   template <class Edit>
   void beat_edit(const std::string& what, Edit edit) {
     const hsr::Config& c = config();
     decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
       beats = hsr::stream_beats(chunks);
       const int slice = int(test.seed % uint32_t(c.slices));
-      const int index = (c.slice_height > 1 ? 1 : 0) * c.slices + slice;
+      const int index = slice;
       const size_t first = chunk_starts(chunks)[index];
       edit(beats, first, hsr::chunk_beats(chunks[index].bits));
       plan.description = what + " on the chunk of line " + std::to_string(index / c.slices) + " slice " +
