@@ -359,11 +359,8 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
 
   TestCase& encoder_reset = suite.add("reset_encoder_mid_traffic",
                                       "encoder reset alone half way through frame 0, so the decoder gets a short "
-                                      "frame and sets SHORT_FRAME; frame 1 bit-exact. Known failure: the decoder "
-                                      "takes frame 1's chunks as the rest of frame 0, sends wrong lines and never "
-                                      "starts frame 1",
+                                      "frame and sets SHORT_FRAME; frame 1 bit-exact",
                                       reset_values, "text", 83);
-  encoder_reset.known_failure = true;
   encoder_reset.configs.push_back(reset_values);
   encoder_reset.images.push_back({"ui", 84});
   encoder_reset.reset_case = ResetCase::kEncoderMidFrame;

@@ -37,10 +37,6 @@ TestCase product_point(const hsr::Build& build, int bpp_x16, const std::string& 
   test.link_offset = 0;
   test.check_throughput = true;
   test.check_sustained = true;
-  if (!product) {
-    test.purpose += ". Known failure: the decoder starts its lines further apart than the source";
-    test.known_failure = true;
-  }
   return test;
 }
 
@@ -87,10 +83,7 @@ std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& bui
   // The row takes 1.3 million cycles, about three minutes on the small build
   // and several times that on the large one, so the test suite runs it on the
   // small build and the long suite on the large.
-  TestCase fraction_row = long_fraction_row(LineTiming::kZeroBlanking);
-  fraction_row.purpose += ". Known failure: the decoder starts its lines further apart than the source and falls "
-                          "behind the link";
-  fraction_row.known_failure = true;
+  const TestCase fraction_row = long_fraction_row(LineTiming::kZeroBlanking);
   if (suite == "test") {
     add_product_points(cases, build, kShortLines, 600);
     if (small) cases.push_back(fraction_row);

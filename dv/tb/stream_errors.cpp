@@ -671,27 +671,12 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "first open cycle, next frame exact",
       tall, "text", 682);
 
-  // Error handling that the RTL of this branch does not have yet. Each entry
-  // says what the test saw on the small build.
+  // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, std::string> known = {
-      {"err_tlast_early", "a damaged chunk is not flagged, its line is decoded in full"},
-      {"err_tlast_missing", "a damaged chunk is not flagged, its line is decoded in full"},
-      {"err_tkeep_extra", "a damaged chunk is not flagged, its line is decoded in full"},
-      {"err_tkeep_hole", "a damaged chunk is not flagged, its line is decoded in full"},
-      {"err_chunk_missing", "no SHORT_FRAME handling, frame 1 never comes out"},
-      {"err_short_frame_line", "no SHORT_FRAME handling, frame 1's chunks complete frame 0"},
-      {"err_short_frame_mid_chunk", "no SHORT_FRAME handling, frame 1's chunks complete frame 0"},
-      {"err_enc_short_line", "the short line is not completed with its last pixel"},
-      {"err_enc_long_line", "the beats after the counted last beat are coded"},
-      {"err_enc_long_line_into_start", "encoder core assertion a_group_at_line_start"},
-      {"err_enc_early_start_mid_line", "the line cut by the frame start is not completed"},
-      {"err_enc_early_start_line_boundary", "the decoder has no SHORT_FRAME handling"},
-      {"err_enc_start_with_tlast", "the short first line is not completed"},
-      {"err_enc_start_with_tlast_early", "the cut line and the short first line are not completed"},
-      {"err_enc_short_line_stalls", "encoder core assertion a_group_at_line_start"},
-      {"err_enc_early_start_mid_line_stalls", "the line cut by the frame start is not completed"},
-      {"err_register_meet", "irq rises three cycles after FRAME_DONE's beat, one late"},
-      {"err_reset_encoder_alone", "the decoder has no SHORT_FRAME handling"},
+      {"err_tlast_early", "the slice's next line after the damaged chunk is decoded instead of filled"},
+      {"err_tlast_missing", "the slice's next line after the damaged chunk is decoded instead of filled"},
+      {"err_tkeep_extra", "the slice's next line after the damaged chunk is decoded instead of filled"},
+      {"err_tkeep_hole", "the slice's next line after the damaged chunk is decoded instead of filled"},
   };
   for (TestCase& test : tests) {
     const auto found = known.find(test.name);
