@@ -330,18 +330,113 @@ test                           checks
 The source drops its beat when the encoder is reset, as a source on the same
 reset would, so the encoder does not set ``EXTRA_LINES``.
 
-A test can be marked as a known failure while the RTL lacks a mode it needs.
-Such a test runs and its result is listed, but it does not fail ``make test``.
-A known failure that passes is printed as such, so the mark can be removed.
-These tests are marked at present:
+Stream errors, registers and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``reset_encoder_mid_traffic``. The decoder takes frame 1's chunks as the
-  rest of the short frame 0, sends wrong lines for it and never starts frame
-  1.
-* ``zero_blanking``, the throughput tests at zero blanking and
-  ``rate_129_3840``. The decoder starts its lines further apart than the
-  source, so it falls behind the link by a few cycles on every line. Over
-  3840 lines this overruns the link model.
+These tests follow ``Stream errors`` and ``Interrupt`` in ``interface.rst``
+and ``Slice errors`` in ``bitstream.rst``. Each block gets its own scripted
+input, and the decoder takes either its own script or the encoder's output.
+The expected chunks, pixels, ``STATUS`` and ``SLICE_ERR`` come from the
+model's handling of the damaged stream (``hsr_model_errors.cpp``), and a slice
+error must fill from exactly the failing group that the model finds. Most run
+two to six lines of 8 bpp to 10 bpp at a slice width close to the minimum.
+
+====================================  ========================================
+test                                  checks
+====================================  ========================================
+``err_field_header`` ..               a flipped bit in a group header, size
+``err_field_coarse``                  prefix, suffix, BP offset (set to 9 to
+                                      15), ICH index or coarse code; slice
+                                      error where the model finds one, fill,
+                                      next slice row exact
+``err_field_padding``                 a one bit between a line's last word
+                                      and ``B(L)``; slice error at the line's
+                                      last group, fill from there, next slice
+                                      row exact
+``err_field_substream_padding``       a one bit behind a substream's last
+                                      element within its words; as above
+``err_random_flip_0`` .. 2            a random flip that the model finds to
+                                      be a slice error, the last with stalls
+``err_random_flips_all_slices``       flips in every slice of the first slice
+                                      row and in slice 0 of the second
+``err_tlast_early``,                  a wrong ``tlast`` or ``tkeep`` on a
+``err_tlast_missing``,                chunk of line 0; the damaged line is
+``err_tkeep_extra``,                  decoded from the beats as they came,
+``err_tkeep_hole``                    the slice's next line is fill from its
+                                      first group, chunks counted by ``B(L)``
+``err_chunk_missing``,                a chunk lost or sent twice on the link;
+``err_chunk_inserted``                later chunks shift slice, then
+                                      ``SHORT_FRAME`` or ``EXTRA_CHUNKS``, next
+                                      frame exact
+``err_short_frame_line``,             a frame start after half a frame, at a
+``err_short_frame_mid_chunk``         chunk boundary or inside a chunk;
+                                      ``SHORT_FRAME``, whole lines out, cut
+                                      chunk not flagged
+``err_extra_chunks``,                 chunk beats after a frame's last chunk
+``err_chunks_before_start``           or before the first frame start
+``err_enc_short_line`` ..             every encoder input error of the table
+``err_enc_start_with_tlast_early``    in ``interface.rst``, checked on the
+                                      encoder's chunks and on the decoded
+                                      frames; two of them again with stalls
+``err_refused_*``                     refused frames for every
+                                      ``CFG_REFUSAL`` bit and several at once,
+                                      dropped on both blocks
+``err_write_after_start``             registers written right after a frame
+                                      start act from the next frame
+``err_update_hold_edges``             ``UPDATE_HOLD`` at the first frame after
+                                      reset and after a refused frame
+``err_register_meet``                 a read, a W1C write and an
+                                      ``IRQ_ENABLE`` write whose access cycle
+                                      ends at the edge that sets
+                                      ``FRAME_DONE``, and the cycles at which
+                                      ``irq`` rises and falls
+``err_register_access``               read-only registers, byte strobes,
+                                      ``paddr[1:0]``, unmapped addresses and
+                                      ``prdata`` outside read accesses
+``err_reset_*``                       a reset of the encoder alone (with and
+                                      without the decoder) or the decoder alone
+                                      in the middle of a frame; ports closed,
+                                      registers at reset, first access and beat
+                                      in the first open cycle, next frame exact
+====================================  ========================================
+
+The event of ``err_register_meet`` is placed from the frame's last beat. The
+block registers the event once before ``STATUS``, so we take the bit to be
+set at the edge after the one at which the beat moves and ``irq`` to rise one
+edge later. The access that meets the event is in its setup cycle while the
+beat moves.
+
+Throughput
+~~~~~~~~~~
+
+The throughput tests run the product geometry (every slice at
+``MAX_SLICE_WIDTH``) for 16 lines with BP and ICH on. The source must find
+``s_axis_tready`` high on every active cycle, the decoder lines must be
+gapless, and the link runs at the exact rate from the first complete chunk.
+
+====================================  ========================================
+test                                  checks
+====================================  ========================================
+``throughput_*_product``              rates 128, 129, 200 and 288 (in 1/16
+                                      bpp) on noise, text and a gradient, at
+                                      product line timing
+``throughput_*_zero_blanking``        the same with no blanking between lines
+``rate_129_3840``                     small build: one slice row of 3840
+                                      lines of 328 pixels at 129/16 bpp with
+                                      no blanking; every chunk ``B(L)`` long
+                                      and no link drift at the end
+====================================  ========================================
+
+A test that fails on the RTL is marked as a known failure. Such a test runs
+and its result is listed, but it does not fail ``make test``. A known failure
+that passes is printed as such, so the mark can be removed. These tests are
+marked at present:
+
+* ``err_tlast_early``, ``err_tlast_missing``, ``err_tkeep_extra`` and
+  ``err_tkeep_hole``. The damaged line comes out as the model decodes it, but
+  the slice's next line is decoded from its chunk instead of being fill from
+  its first group, so the first difference is at sample 0 of line 1 of the
+  damaged slice.
 
 The back half's part of the frame abort is also tested alone by
 ``make -C dv/unit/dec_abort test``. Its ``raster`` target, which ``make test-unit``
