@@ -896,6 +896,15 @@ class SliceDecoder {
     for (Funnel& funnel : funnel_) funnel.trace(trace);
   }
 
+  // A damaged chunk in the frame's last line has no next line to fail, and
+  // is still a slice error of its slice.
+  void finish() {
+    if (!damaged_before_) return;
+    const int line = derived_.rows * derived_.slice_height - 1;
+    result_.slice_error_rows[size_t((derived_.rows - 1) * derived_.slices + slice_)] = true;
+    result_.faults.push_back({line, slice_, derived_.groups, false, "tlast or tkeep against B(L)"});
+  }
+
   void decode_row(int row) {
     rate_.start_row();
     history_.clear();
@@ -1289,6 +1298,7 @@ DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks, bool tr
   for (int s = 0; s < derived.slices; ++s) {
     SliceDecoder decoder(cfg, derived, s, index, result, trace);
     for (int row = 0; row < derived.rows; ++row) decoder.decode_row(row);
+    decoder.finish();
   }
   return result;
 }

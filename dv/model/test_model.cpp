@@ -517,6 +517,14 @@ void test_stream_handling() {
              damaged.faults[0].slice == 1 && damaged.faults[0].group == 0,
          "a damaged chunk fails at group 0 of the slice's next line");
 
+  // a damaged chunk in the frame's last line is flagged without fill
+  std::vector<hsr::Chunk> last_marked = enc.chunks;
+  last_marked.back().damaged = true;
+  const hsr::DecodeResult last_damaged = hsr::decode(cfg, last_marked);
+  record(last_damaged.faults.size() == 1 && last_damaged.faults[0].line == 3 && last_damaged.faults[0].slice == 1 &&
+             last_damaged.decoded.pix == enc.decoded.pix,
+         "a damaged chunk in the frame's last line is a slice error without fill");
+
   // a one bit in either kind of padding fails at the line's last group
   for (const int kind : {int(hsr::kFieldPadding), int(hsr::kFieldSubstreamPadding)}) {
     const hsr::FieldBits* found = nullptr;
