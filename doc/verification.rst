@@ -438,6 +438,12 @@ marked at present:
   its first group, so the first difference is at sample 0 of line 1 of the
   damaged slice.
 
+``make -C dv reset-seeds`` fails on the small build for seeds 3, 6, 8, 9, 10,
+11 and 14 of both of its tests. The assertion ``closed_while_reset`` of the
+encoder's splitter checker fires at cycle 1, while ``rst_n`` is still low and
+the flops behind the synchronized reset hold their random start values. Every
+testbench check of these runs passes, the closed ports included.
+
 The back half's part of the frame abort is also tested alone by
 ``make -C dv/unit/dec_abort test``. Its ``raster`` target, which ``make test-unit``
 runs, drives the output buffers and the raster output with hundreds of aborts
