@@ -205,14 +205,15 @@ struct Scenario {
     });
   }
 
-  // beat edits on one chunk of frame 0, line 1 of the first slice row
+  // Beat edits go on one chunk of frame 0 in line 0, so that the slice's next
+  // line, where the error shows, is in the same slice row.
   template <class Edit>
   void beat_edit(const std::string& what, Edit edit) {
     const hsr::Config& c = config();
     decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
       beats = hsr::stream_beats(chunks);
       const int slice = int(test.seed % uint32_t(c.slices));
-      const int index = (c.slice_height > 1 ? 1 : 0) * c.slices + slice;
+      const int index = slice;
       const size_t first = chunk_starts(chunks)[index];
       edit(beats, first, hsr::chunk_beats(chunks[index].bits));
       plan.description = what + " on the chunk of line " + std::to_string(index / c.slices) + " slice " +
@@ -229,7 +230,9 @@ struct Scenario {
     else if (name == "field_bp_offset") field_flip(hsr::kFieldBpOffset, "BP offset above 9", true, true);
     else if (name == "field_ich_index") field_flip(hsr::kFieldIchIndex, "ICH index to an invalid entry", true, true);
     else if (name == "field_coarse") field_flip(hsr::kFieldCoarse, "coarse code 10", true, true);
-    else if (name == "field_padding") field_flip(hsr::kFieldPadding, "", false, false);
+    else if (name == "field_padding") field_flip(hsr::kFieldPadding, "one bit between the last word and B(L)", true, true);
+    else if (name == "field_substream_padding")
+      field_flip(hsr::kFieldSubstreamPadding, "one bit in a substream's padding", true, true);
     else if (name == "random_flips") {
       decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
         const Flip chosen = random_flip(c, chunks, test.seed);
@@ -520,8 +523,13 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   add("err_field_ich_index", "field_ich_index", "ICH index to an invalid entry: slice error from that group", modes,
       "ui", 604);
   add("err_field_coarse", "field_coarse", "coarse code 10: slice error from that group", coarse, "noise", 605);
-  add("err_field_padding", "field_padding", "bit flip in the chunk padding, which is not read: output exact",
+  add("err_field_padding", "field_padding",
+      "one bit between a line's last word and B(L): slice error, fill from the line's last group, next row exact",
       modes, "text", 606);
+  add("err_field_substream_padding", "field_substream_padding",
+      "one bit in a substream's padding behind its last element: slice error, fill from the line's last group, next "
+      "row exact",
+      modes, "text", 607);
   for (int i = 0; i < 3; ++i)
     add("err_random_flip_" + std::to_string(i), "random_flips",
         "bit flip at a random position that the model finds to be a slice error", modes,
@@ -663,27 +671,12 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "first open cycle, next frame exact",
       tall, "text", 682);
 
-  // Error handling that the RTL of this branch does not have yet. Each entry
-  // says what the test saw on the small build.
+  // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, std::string> known = {
-      {"err_tlast_early", "a damaged chunk is not flagged, its line is decoded in full"},
-      {"err_tlast_missing", "a damaged chunk is not flagged, its line is decoded in full"},
-      {"err_tkeep_extra", "a damaged chunk is not flagged, its line is decoded in full"},
-      {"err_tkeep_hole", "a damaged chunk is not flagged, its line is decoded in full"},
-      {"err_chunk_missing", "no SHORT_FRAME handling, frame 1 never comes out"},
-      {"err_short_frame_line", "no SHORT_FRAME handling, frame 1's chunks complete frame 0"},
-      {"err_short_frame_mid_chunk", "no SHORT_FRAME handling, frame 1's chunks complete frame 0"},
-      {"err_enc_short_line", "the short line is not completed with its last pixel"},
-      {"err_enc_long_line", "the beats after the counted last beat are coded"},
-      {"err_enc_long_line_into_start", "encoder core assertion a_group_at_line_start"},
-      {"err_enc_early_start_mid_line", "the line cut by the frame start is not completed"},
-      {"err_enc_early_start_line_boundary", "the decoder has no SHORT_FRAME handling"},
-      {"err_enc_start_with_tlast", "the short first line is not completed"},
-      {"err_enc_start_with_tlast_early", "the cut line and the short first line are not completed"},
-      {"err_enc_short_line_stalls", "encoder core assertion a_group_at_line_start"},
-      {"err_enc_early_start_mid_line_stalls", "the line cut by the frame start is not completed"},
-      {"err_register_meet", "irq rises three cycles after FRAME_DONE's beat, one late"},
-      {"err_reset_encoder_alone", "the decoder has no SHORT_FRAME handling"},
+      {"err_tlast_early", "the slice's next line after the damaged chunk is decoded instead of filled"},
+      {"err_tlast_missing", "the slice's next line after the damaged chunk is decoded instead of filled"},
+      {"err_tkeep_extra", "the slice's next line after the damaged chunk is decoded instead of filled"},
+      {"err_tkeep_hole", "the slice's next line after the damaged chunk is decoded instead of filled"},
   };
   for (TestCase& test : tests) {
     const auto found = known.find(test.name);
