@@ -267,8 +267,8 @@ The output is registered, so ``irq`` in one cycle is
 
 The unit that sees an event registers it once before it reaches ``STATUS``.
 When the beat that causes an event moves at a rising edge (for
-``FRAME_DONE`` the frame's last beat), the bit is set at the second edge after
-it and ``irq`` rises at the third. A W1C write meets the event when its access
+``FRAME_DONE`` the frame's last beat), the bit is set at the next edge and
+``irq`` rises at the edge after that. A W1C write meets the event when its access
 cycle ends at the edge that sets the bit. ``irq`` falls at the edge after the
 one that ends the access cycle of the write that clears the last pending bit
 or its enable. ``irq`` is low during reset and in the first
