@@ -407,7 +407,7 @@ A decoder that meets any of these in a slice flags a slice error:
   group of the slice's next line, and the damaged line itself is decoded from
   the beats as the chunk demux placed them. A damaged chunk in the frame's last
   line is flagged without fill. For one in the last line of any other slice
-  row the outcome is not settled yet (``README.md``, known issues).
+  row the outcome is not settled yet, and no test reaches it.
 
 The groups decoded before the failing group keep their pixels. From the
 failing group to the end of the slice row the slice outputs the fill value
