@@ -89,9 +89,9 @@ The input-ready figure excludes the hold on each frame's first beat while its
 configuration bank is loaded. The latency and link figures were read from the
 `measure` lines of `make test` runs before the last merge of decoder timing
 changes in this landing (large build on the throughput tests' first run,
-small build on the integrated RTL without that merge); the suite's pass
-criteria (ready, gapless output, line period, exact link) hold on the final
-RTL. `rate_129_3840` runs on the large build only in
+small build on the integrated RTL without that merge). The same tests, with
+their pass criteria (ready, gapless output, line period, exact link), run in
+`make test` on every landing. `rate_129_3840` runs on the large build only in
 `make -C dv test-long`, which was not run on this landing's RTL.
 
 Quality, RGB-domain PSNR from ffmpeg's psnr filter on the nine images of the
