@@ -10,7 +10,7 @@
 /* Identification */
 #define HSR_ID_ENCODER 0x48534501u
 #define HSR_ID_DECODER 0x48534402u
-#define HSR_VERSION_1_0 0x00010000u
+#define HSR_VERSION_VALUE 0x00000009u
 
 /* Register addresses */
 #define HSR_ID 0x000u
@@ -39,6 +39,12 @@
 #define HSR_RC_TH_REGS 8u
 #define HSR_RC_OFS_REGS 4u
 #define HSR_PQ_THR_REGS 4u
+
+/* VERSION */
+#define HSR_VERSION_MINOR_SHIFT 0u
+#define HSR_VERSION_MINOR_MASK 0x0000FFFFu
+#define HSR_VERSION_MAJOR_SHIFT 16u
+#define HSR_VERSION_MAJOR_MASK 0xFFFF0000u
 
 /* BUILD */
 #define HSR_BUILD_NUM_SLICES_SHIFT 0u

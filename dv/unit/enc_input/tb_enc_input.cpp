@@ -169,7 +169,7 @@ class Bench {
                            HSR_FIELD_PREP(HSR_BUILD_PIXELS_PER_BEAT, kBeat) |
                            HSR_FIELD_PREP(HSR_BUILD_MAX_SLICE_WIDTH, kMaxWidth);
     const std::vector<Reg> read_only = {{HSR_ID, HSR_ID_ENCODER, 0},
-                                        {HSR_VERSION, HSR_VERSION_1_0, 0},
+                                        {HSR_VERSION, HSR_VERSION_VALUE, 0},
                                         {HSR_BUILD, build, 0},
                                         {HSR_IRQ_PENDING, 0, 0},
                                         {HSR_FRAME_COUNT, HSR_FRAME_COUNT_RESET, 0},
