@@ -429,14 +429,8 @@ test                                  checks
 
 A test that fails on the RTL is marked as a known failure. Such a test runs
 and its result is listed, but it does not fail ``make test``. A known failure
-that passes is printed as such, so the mark can be removed. These tests are
-marked at present:
-
-* ``err_tlast_early``, ``err_tlast_missing``, ``err_tkeep_extra`` and
-  ``err_tkeep_hole``. The damaged line comes out as the model decodes it, but
-  the slice's next line is decoded from its chunk instead of being fill from
-  its first group, so the first difference is at sample 0 of line 1 of the
-  damaged slice.
+that passes is printed as such, so the mark can be removed. No test is marked
+at present.
 
 ``make -C dv reset-seeds`` fails for seeds 3, 6, 8, 9, 10, 11 and 14 of both
 of its tests on both builds, and for seed 16 on the large build as well. The assertion ``closed_while_reset`` of the

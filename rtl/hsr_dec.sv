@@ -180,6 +180,7 @@ module hsr_dec
     logic                           chunk_complete;
     logic                           chunk_pad_any;
     logic         [LINE_BITS_W-1:0] chunk_pad_last;
+    logic                           chunk_damaged;
     logic                           chunk_done;
     logic                           beat_avail;
     logic                           next_beat_avail;
@@ -209,6 +210,7 @@ module hsr_dec
         .wr_row_first     (rx_row_first),
         .wr_frame_first   (rx_frame_first),
         .wr_parity        (rx_parity),
+        .wr_damaged       (demux_slice_err[s]),
         .chunk_valid      (chunk_valid),
         .chunk_line_bits  (chunk_line_bits),
         .chunk_row_first  (chunk_row_first),
@@ -219,6 +221,7 @@ module hsr_dec
         .chunk_complete   (chunk_complete),
         .chunk_pad_any    (chunk_pad_any),
         .chunk_pad_last   (chunk_pad_last),
+        .chunk_damaged    (chunk_damaged),
         .chunk_done       (chunk_done),
         .beat_avail       (beat_avail),
         .next_beat_avail  (next_beat_avail),
@@ -243,6 +246,7 @@ module hsr_dec
         .chunk_complete   (chunk_complete),
         .chunk_pad_any    (chunk_pad_any),
         .chunk_pad_last   (chunk_pad_last),
+        .chunk_damaged    (chunk_damaged),
         .chunk_done       (chunk_done),
         .beat_avail       (beat_avail),
         .next_beat_avail  (next_beat_avail),

@@ -17,6 +17,7 @@ module hsr_dec_front
     input  logic                         chunk_complete,
     input  logic                         chunk_pad_any,
     input  logic       [LINE_BITS_W-1:0] chunk_pad_last,
+    input  logic                         chunk_damaged,         // tlast or tkeep against B(L)
     output logic                         chunk_done,
     // beats of the head chunk
     input  logic                         beat_avail,
@@ -343,6 +344,11 @@ module hsr_dec_front
             word_bits         <= word_bits + LINE_BITS_W'(words_total) * LINE_BITS_W'(MUX_WORD_W);
             group_index       <= line_first_commit ? '0 : group_index + 1'b1;
             state             <= ST_PARSE;
+            // A damaged chunk fails the slice's next line from its first group. The error is
+            // cleared again when that line opens a new slice row.
+            if (commit_last && chunk_damaged) begin
+              row_error <= 1'b1;
+            end
           end
         end
         ST_PARSE: begin

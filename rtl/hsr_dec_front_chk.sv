@@ -13,6 +13,9 @@ module hsr_dec_front_chk
     input logic                                            beat_avail,
     input logic                                            next_beat_avail,
     input logic                                            fifo_push,
+    input logic                                            push_line_first,
+    input logic                                            push_row_first,
+    input logic                                            push_error,
     input logic                                            fifo_full,
     input logic       [               2:0]                 fifo_count,
     input logic                                            rc_decide_en,
@@ -37,6 +40,7 @@ module hsr_dec_front_chk
     input logic                                            record_line_first,
     input logic                                            record_wait,
     input logic                                            start_missed,
+    input logic                                            damaged_release,
     input logic                                            aborting,
     input logic                                            abort_reset
 );
@@ -85,6 +89,27 @@ module hsr_dec_front_chk
 
   grp_fifo_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd4);
+
+  // DAMAGED CHUNK
+  // The line after a chunk with a wrong tlast or tkeep is fill from its first group, unless it
+  // opens a new slice row.
+  logic damage_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      damage_pending <= 1'b0;
+    end else if (abort_reset) begin
+      damage_pending <= 1'b0;
+    end else if (damaged_release) begin
+      damage_pending <= 1'b1;
+    end else if (fifo_push && push_line_first) begin
+      damage_pending <= 1'b0;
+    end
+  end
+
+  damaged_fill_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      damage_pending && fifo_push && push_line_first && !push_row_first |-> push_error);
 
   // RECEIVE BUFFER
   // In the release cycle the read is the first beat of the next chunk.
@@ -202,6 +227,9 @@ bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
     .beat_avail(beat_avail),
     .next_beat_avail(next_beat_avail),
     .fifo_push(fifo_push),
+    .push_line_first(fifo_push_data.line_first),
+    .push_row_first(fifo_push_data.row_first),
+    .push_error(fifo_push_data.error),
     .fifo_full(fifo_full),
     .fifo_count(fifo_count),
     .rc_decide_en(rc_decide_en),
@@ -228,6 +256,7 @@ bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
                         ((state == ST_COMMIT) && !record_free) || (record_pending && fifo_full) ||
                         rc_drain || aborting ||
                         ((state == ST_COMMIT) && commit_last && !chunk_complete)),
+    .damaged_release(commit_next && commit_last && chunk_damaged),
     .aborting(aborting),
     .abort_reset(abort_reset),
     .start_missed((state == ST_PARSE) && group_ctx.line_last && !start_ok)

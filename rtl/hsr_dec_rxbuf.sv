@@ -15,6 +15,7 @@ module hsr_dec_rxbuf
     input  logic                       wr_row_first,
     input  logic                       wr_frame_first,
     input  logic                       wr_parity,
+    input  logic                       wr_damaged,            // framing error of the beat before
     // head chunk, to the front
     output logic                       chunk_valid,
     output logic     [LINE_BITS_W-1:0] chunk_line_bits,
@@ -26,6 +27,7 @@ module hsr_dec_rxbuf
     output logic                       chunk_complete,        // every bit of the chunk arrived
     output logic                       chunk_pad_any,         // a one bit below B(L) in the chunk
     output logic     [LINE_BITS_W-1:0] chunk_pad_last,        // last such bit, once all arrived
+    output logic                       chunk_damaged,         // tlast or tkeep against B(L)
     input  logic                       chunk_done,            // front has finished the chunk
     // beats of the head chunk, in order
     output logic                       beat_avail,
@@ -55,6 +57,7 @@ module hsr_dec_rxbuf
     logic                   parity;
     logic                   pad_any;
     logic [LINE_BITS_W-1:0] pad_last;
+    logic                   damaged;
   } chunk_desc_t;
 
   // WRITE QUEUE AND DESCRIPTORS
@@ -195,12 +198,19 @@ module hsr_dec_rxbuf
           frame_first: wr_frame_first,
           parity: wr_parity,
           pad_any: 1'b0,
-          pad_last: '0
+          pad_last: '0,
+          damaged: 1'b0
       };
     end
     if (pad_valid && pad_one_any) begin
       desc_entry[pad_index].pad_any  <= 1'b1;
       desc_entry[pad_index].pad_last <= pad_start | LINE_BITS_W'(pad_one_last);
+    end
+    // The flag comes a cycle after its beat, when the beat's chunk is the newest descriptor. It
+    // is stored a cycle before the chunk can count as complete, which the front's last commit
+    // waits for.
+    if (wr_damaged) begin
+      desc_entry[desc_wr_index-1'b1].damaged <= 1'b1;
     end
   end
 
@@ -288,6 +298,7 @@ module hsr_dec_rxbuf
   assign chunk_parity = desc_head.parity;
   assign chunk_pad_any = desc_head.pad_any;
   assign chunk_pad_last = desc_head.pad_last;
+  assign chunk_damaged = desc_head.damaged;
 
   assign beat_avail = chunk_valid && (read_ptr != head_end) && (signed'(write_ptr - read_ptr) > 0);
   assign next_beat_avail = prefetch_valid || prefetch_pending;

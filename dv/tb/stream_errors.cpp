@@ -672,12 +672,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       tall, "text", 682);
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
-  const std::map<std::string, std::string> known = {
-      {"err_tlast_early", "the slice's next line after the damaged chunk is decoded instead of filled"},
-      {"err_tlast_missing", "the slice's next line after the damaged chunk is decoded instead of filled"},
-      {"err_tkeep_extra", "the slice's next line after the damaged chunk is decoded instead of filled"},
-      {"err_tkeep_hole", "the slice's next line after the damaged chunk is decoded instead of filled"},
-  };
+  const std::map<std::string, std::string> known = {};
   for (TestCase& test : tests) {
     const auto found = known.find(test.name);
     if (found == known.end()) continue;

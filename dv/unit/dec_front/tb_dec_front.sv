@@ -81,6 +81,7 @@ module tb_dec_front
   logic       [NUM_ENGINES-1:0]                  chunk_complete;
   logic       [NUM_ENGINES-1:0]                  chunk_pad_any;
   logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_pad_last;
+  logic       [NUM_ENGINES-1:0]                  chunk_damaged;
   logic       [NUM_ENGINES-1:0]                  chunk_done;
   logic       [NUM_ENGINES-1:0]                  beat_avail;
   logic       [NUM_ENGINES-1:0]                  next_beat_avail;
@@ -204,6 +205,7 @@ module tb_dec_front
         .wr_row_first     (rx_row_first),
         .wr_frame_first   (rx_frame_first),
         .wr_parity        (rx_parity),
+        .wr_damaged       (demux_slice_err[engine]),
         .chunk_valid      (chunk_valid[engine]),
         .chunk_line_bits  (chunk_line_bits[engine]),
         .chunk_row_first  (chunk_row_first[engine]),
@@ -214,6 +216,7 @@ module tb_dec_front
         .chunk_complete   (chunk_complete[engine]),
         .chunk_pad_any    (chunk_pad_any[engine]),
         .chunk_pad_last   (chunk_pad_last[engine]),
+        .chunk_damaged    (chunk_damaged[engine]),
         .chunk_done       (chunk_done[engine]),
         .beat_avail       (beat_avail[engine]),
         .next_beat_avail  (next_beat_avail[engine]),
@@ -238,6 +241,7 @@ module tb_dec_front
         .chunk_complete   (chunk_complete[engine]),
         .chunk_pad_any    (chunk_pad_any[engine]),
         .chunk_pad_last   (chunk_pad_last[engine]),
+        .chunk_damaged    (chunk_damaged[engine]),
         .chunk_done       (chunk_done[engine]),
         .beat_avail       (beat_avail[engine]),
         .next_beat_avail  (next_beat_avail[engine]),
