@@ -405,9 +405,9 @@ A decoder that meets any of these in a slice flags a slice error:
 * a chunk whose ``tlast`` or ``tkeep`` disagrees with ``B(L)``. This is seen
   only when the chunk's last beat arrives, so the failing group is the first
   group of the slice's next line, and the damaged line itself is decoded from
-  the beats as the chunk demux placed them. A damaged chunk in the frame's last
-  line is flagged without fill. For one in the last line of any other slice
-  row the outcome is not settled yet, and no test reaches it.
+  the beats as the chunk demux placed them. A damaged chunk in the last line
+  of a slice row, the frame's last line included, has no next line in its row
+  to fail. It is flagged without fill, and the next slice row decodes normally.
 
 The groups decoded before the failing group keep their pixels. From the
 failing group to the end of the slice row the slice outputs the fill value

@@ -364,6 +364,10 @@ test                                  checks
 ``err_tkeep_extra``,                  decoded from the beats as they came,
 ``err_tkeep_hole``                    the slice's next line is fill from its
                                       first group, chunks counted by ``B(L)``
+``err_tlast_missing_row_end``,        a wrong ``tlast`` or ``tkeep`` on a
+``err_tkeep_extra_row_end``           chunk of the first slice row's last
+                                      line; slice error without fill, next
+                                      slice row exact, the second with stalls
 ``err_chunk_missing``,                a chunk lost or sent twice on the link;
 ``err_chunk_inserted``                later chunks shift slice, then
                                       ``SHORT_FRAME`` or ``EXTRA_CHUNKS``, next

@@ -896,15 +896,6 @@ class SliceDecoder {
     for (Funnel& funnel : funnel_) funnel.trace(trace);
   }
 
-  // A damaged chunk in the frame's last line has no next line to fail, and
-  // is still a slice error of its slice.
-  void finish() {
-    if (!damaged_before_) return;
-    const int line = derived_.rows * derived_.slice_height - 1;
-    result_.slice_error_rows[size_t((derived_.rows - 1) * derived_.slices + slice_)] = true;
-    result_.faults.push_back({line, slice_, derived_.groups, false, "tlast or tkeep against B(L)"});
-  }
-
   void decode_row(int row) {
     rate_.start_row();
     history_.clear();
@@ -921,6 +912,17 @@ class SliceDecoder {
       for (int x = group_ * 3; x < derived_.width; ++x) result_.decoded.pix[raster(line, x)] = 0;
       for (int rest = line + 1; rest < (row + 1) * derived_.slice_height; ++rest)
         for (int x = 0; x < derived_.width; ++x) result_.decoded.pix[raster(rest, x)] = 0;
+      damaged_before_ = false;
+      return;
+    }
+
+    // A damaged chunk in the row's last line has no next line in the row to fail, and is still
+    // a slice error of its slice. The next slice row decodes normally.
+    if (damaged_before_) {
+      damaged_before_ = false;
+      const int line = (row + 1) * derived_.slice_height - 1;
+      result_.slice_error_rows[size_t(row * derived_.slices + slice_)] = true;
+      result_.faults.push_back({line, slice_, derived_.groups, false, "tlast or tkeep against B(L)"});
     }
   }
 
@@ -1298,7 +1300,6 @@ DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks, bool tr
   for (int s = 0; s < derived.slices; ++s) {
     SliceDecoder decoder(cfg, derived, s, index, result, trace);
     for (int row = 0; row < derived.rows; ++row) decoder.decode_row(row);
-    decoder.finish();
   }
   return result;
 }

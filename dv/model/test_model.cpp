@@ -525,6 +525,17 @@ void test_stream_handling() {
              last_damaged.decoded.pix == enc.decoded.pix,
          "a damaged chunk in the frame's last line is a slice error without fill");
 
+  // a damaged chunk in the last line of an earlier slice row is flagged without fill as well
+  const hsr::Config rows_cfg = geometry(cfg, 288, 2, 2, 4);
+  const hsr::EncodeResult rows_enc = hsr::encode(rows_cfg, frame);
+  std::vector<hsr::Chunk> row_marked = rows_enc.chunks;
+  row_marked[3].damaged = true;
+  const hsr::DecodeResult row_damaged = hsr::decode(rows_cfg, row_marked);
+  record(row_damaged.faults.size() == 1 && row_damaged.faults[0].line == 1 && row_damaged.faults[0].slice == 1 &&
+             row_damaged.slice_error_rows[1] && !row_damaged.slice_error_rows[3] &&
+             row_damaged.decoded.pix == rows_enc.decoded.pix,
+         "a damaged chunk in a slice row's last line is a slice error without fill");
+
   // a one bit in either kind of padding fails at the line's last group
   for (const int kind : {int(hsr::kFieldPadding), int(hsr::kFieldSubstreamPadding)}) {
     const hsr::FieldBits* found = nullptr;

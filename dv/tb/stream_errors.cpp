@@ -206,14 +206,16 @@ struct Scenario {
   }
 
   // Beat edits go on one chunk of frame 0 in line 0, so that the slice's next
-  // line, where the error shows, is in the same slice row.
+  // line, where the error shows, is in the same slice row. With row_end they go
+  // on the last line of the first slice row, which is not the frame's last.
   template <class Edit>
   void beat_edit(const std::string& what, Edit edit) {
     const hsr::Config& c = config();
     decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
       beats = hsr::stream_beats(chunks);
       const int slice = int(test.seed % uint32_t(c.slices));
-      const int index = slice;
+      if (row_end && c.slice_height == c.frame_height) throw std::runtime_error("the frame has one slice row");
+      const int index = (row_end ? c.slice_height - 1 : 0) * c.slices + slice;
       const size_t first = chunk_starts(chunks)[index];
       edit(beats, first, hsr::chunk_beats(chunks[index].bits));
       plan.description = what + " on the chunk of line " + std::to_string(index / c.slices) + " slice " +
@@ -221,8 +223,13 @@ struct Scenario {
     });
   }
 
+  bool row_end = false;
+
   void make() {
-    const std::string& name = test.stream;
+    const std::string kRowEnd = "_row_end";
+    row_end = test.stream.size() > kRowEnd.size() &&
+              test.stream.compare(test.stream.size() - kRowEnd.size(), kRowEnd.size(), kRowEnd) == 0;
+    const std::string name = row_end ? test.stream.substr(0, test.stream.size() - kRowEnd.size()) : test.stream;
     const hsr::Config& c = config();
     if (name == "field_header") field_flip(hsr::kFieldHeader, "", true, false);
     else if (name == "field_prefix") field_flip(hsr::kFieldPrefix, "", true, false);
@@ -546,6 +553,13 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       modes, "ui", 622)
       .backpressure = true;
   add("err_tkeep_hole", "tkeep_hole", "a byte lane clear on a full beat: slice error", modes, "text", 623);
+  add("err_tlast_missing_row_end", "tlast_missing_row_end",
+      "no tlast on the last beat of a chunk in a slice row's last line: slice error without fill, next row exact",
+      modes, "text", 624);
+  add("err_tkeep_extra_row_end", "tkeep_extra_row_end",
+      "one byte lane too many on a chunk in a slice row's last line: slice error without fill, with stalls", modes,
+      "ui", 625)
+      .backpressure = true;
 
   // chunk counts
   const hsr::Config count = make_config(8, 160, all, width, 2, 4, true);
