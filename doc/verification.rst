@@ -355,6 +355,9 @@ test                                  checks
                                       row exact
 ``err_field_substream_padding``       a one bit behind a substream's last
                                       element within its words; as above
+``err_field_stuffing``                a flipped stuffing bit, which the
+                                      decoder skips; no slice error and the
+                                      frame exact
 ``err_random_flip_0`` .. 2            a random flip that the model finds to
                                       be a slice error, the last with stalls
 ``err_random_flips_all_slices``       flips in every slice of the first slice
@@ -602,6 +605,10 @@ command                                   does
                                           ``reset_first_cycle`` once for each
                                           of 16 random-reset seeds
                                           (``RESET_SEEDS``)
+``make -C dv flip-seeds``                 the bit-flip tests once for each
+                                          of 20 case seeds (``FLIP_SEEDS``),
+                                          each seed moving the flipped bits,
+                                          the slice, the stalls and the images
 ``make -C dv test FRONTEND=simulator``    the same tests through the
                                           simulator's front end
 ``make -C dv test BLOCKS=dec``            the decoder RTL with a stand-in
@@ -609,8 +616,9 @@ command                                   does
 ========================================  ====================================
 
 For triage, ``hsr_tb --trace`` prints the cycle of every line start, chunk
-completion and link event, and ``--first-frame N`` drops the frames of a test
-before frame ``N``.
+completion and link event, ``--first-frame N`` drops the frames of a test
+before frame ``N``, and ``--seed N`` runs a test with case seed ``N`` in place
+of its own (the image seeds move by the same amount).
 
 Builds go to ``build/tb``. ``JOBS`` sets how many tests run at once (2 by
 default), ``SEED`` the random-reset seed and ``CONFIGS`` the builds. A test

@@ -50,7 +50,7 @@ RTL_DEPENDS ?= $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/macro_models/*.sv)
 SOURCES_enc ?=
 SOURCES_dec ?=
 
-.PHONY: all build test test-long quality coverage selftest run-suite reset-seeds clean
+.PHONY: all build test test-long quality coverage selftest run-suite reset-seeds flip-seeds clean
 .DELETE_ON_ERROR:
 
 all: build
@@ -175,6 +175,25 @@ reset-seeds: build
 	    +verilator+rand+reset+2 +verilator+seed+$$s > $$dir/log 2>&1; \
 	  if grep -q "^RESULT PASS" $$dir/log; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); echo "FAIL  $$c/$$t seed $$s: $$(grep -m1 '%Error\|^RESULT' $$dir/log | cut -c1-220)"; fi; \
+	done; done; done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+# CORRUPTION WITH MANY SEEDS
+# --seed moves the flipped bits, the damaged slice, the stalls and the images of
+# each bit-flip test, so every seed damages a different place.
+FLIP_SEEDS ?= $(shell seq 1001 1020)
+FLIP_TESTS ?= err_field_header err_field_prefix err_field_suffix err_field_bp_offset err_field_ich_index \
+              err_field_coarse err_field_stuffing err_field_padding err_field_substream_padding \
+              err_random_flip_0 err_random_flip_1 err_random_flip_2 err_random_flips_all_slices
+flip-seeds: build
+	@rm -rf $(OUT)/results/flip-seeds
+	@for c in $(CONFIGS); do for t in $(FLIP_TESTS); do for s in $(FLIP_SEEDS); do echo $$c $$t $$s; done; done; done | \
+	  xargs -P $(JOBS) -n 3 sh -c 'dir=$(OUT)/results/flip-seeds/$$0/$$1/$$2; mkdir -p $$dir; \
+	    timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite test --test $$1 --seed $$2 --workdir $$dir $(PLUSARGS) \
+	      > $$dir/log 2>&1; echo $$? > $$dir/rc'
+	@pass=0; fail=0; for c in $(CONFIGS); do for t in $(FLIP_TESTS); do for s in $(FLIP_SEEDS); do \
+	  dir=$(OUT)/results/flip-seeds/$$c/$$t/$$s; \
+	  if [ "$$(cat $$dir/rc 2>/dev/null)" = 0 ] && grep -q "^RESULT PASS" $$dir/log; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); echo "FAIL  $$c/$$t seed $$s: $$(grep -m1 '^RESULT' $$dir/log | cut -c1-300)"; fi; \
 	done; done; done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 # SELF-CHECK OF THE BENCH

@@ -40,6 +40,7 @@ struct Arguments {
   bool list = false, trace = false;
   int first_frame = 0;  // triage: drop the frames before this one
   int link_offset = -1;
+  long case_seed = -1;  // replaces the test's own seed, image seeds move by the same amount
   tb::StandInFaults faults;
 };
 
@@ -61,6 +62,7 @@ Arguments parse(int argc, char** argv) {
     else if (word == "--trace") arguments.trace = true;
     else if (word == "--first-frame") arguments.first_frame = std::stoi(value());
     else if (word == "--link-offset") arguments.link_offset = std::stoi(value());
+    else if (word == "--seed") arguments.case_seed = std::stol(value());
     else if (word == "--inject-chunk") arguments.faults.chunk_beat = std::stol(value());
     else if (word == "--inject-pixel") arguments.faults.pixel_beat = std::stol(value());
     else if (word == "--inject-input-stall") arguments.faults.input_stall = std::stol(value());
@@ -114,6 +116,11 @@ int main(int argc, char** argv) {
     return 2;
   }
   if (arguments.link_offset >= 0) chosen->link_offset = arguments.link_offset;
+  if (arguments.case_seed >= 0) {
+    const uint32_t shift = uint32_t(arguments.case_seed) - chosen->seed;
+    chosen->seed = uint32_t(arguments.case_seed);
+    for (tb::ImageSpec& image : chosen->images) image.seed += shift;
+  }
   if (arguments.first_frame > 0) {
     if (arguments.first_frame >= int(chosen->configs.size())) {
       fprintf(stderr, "test %s has only %zu frames\n", chosen->name.c_str(), chosen->configs.size());

@@ -74,7 +74,8 @@ std::vector<size_t> chunk_starts(const std::vector<hsr::Chunk>& chunks) {
 
 // A bit flip in a field of the first slice row of one slice, chosen so that
 // the model finds the slice error it is meant to cause (any error when reason
-// is empty, none asked for when require is false).
+// is empty, none asked for when require is false, and no error allowed when
+// reason is "none").
 struct Flip {
   int chunk = -1;
   std::vector<uint32_t> bits;
@@ -123,7 +124,9 @@ Flip find_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunks,
       const hsr::SliceFault* fault = nullptr;
       for (const hsr::SliceFault& candidate : result.faults)
         if (candidate.slice == slice && candidate.line < config.slice_height) fault = &candidate;
-      if (require) {
+      if (require && reason == "none") {
+        if (fault) continue;
+      } else if (require) {
         if (!fault || (!reason.empty() && fault->reason != reason) ||
             (same_group && (fault->line != field->line || fault->group != field->group)))
           continue;
@@ -230,6 +233,7 @@ struct Scenario {
     else if (name == "field_bp_offset") field_flip(hsr::kFieldBpOffset, "BP offset above 9", true, true);
     else if (name == "field_ich_index") field_flip(hsr::kFieldIchIndex, "ICH index to an invalid entry", true, true);
     else if (name == "field_coarse") field_flip(hsr::kFieldCoarse, "coarse code 10", true, true);
+    else if (name == "field_stuffing") field_flip(hsr::kFieldStuffing, "none", true, false);
     else if (name == "field_padding") field_flip(hsr::kFieldPadding, "one bit between the last word and B(L)", true, true);
     else if (name == "field_substream_padding")
       field_flip(hsr::kFieldSubstreamPadding, "one bit in a substream's padding", true, true);
@@ -523,6 +527,12 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   add("err_field_ich_index", "field_ich_index", "ICH index to an invalid entry: slice error from that group", modes,
       "ui", 604);
   add("err_field_coarse", "field_coarse", "coarse code 10: slice error from that group", coarse, "noise", 605);
+  // The fullness starts at its lowest legal value, so flat groups carry stuffing from group 0.
+  hsr::Config stuffed = make_config(8, 288, all, width, 2, 4, true);
+  stuffed.init_offset = hsr::flush_bound(stuffed) + 18;
+  add("err_field_stuffing", "field_stuffing",
+      "bit flip in a stuffing share, which the decoder skips unchecked: no slice error, the stream decoded exactly",
+      stuffed, "flat", 608);
   add("err_field_padding", "field_padding",
       "one bit between a line's last word and B(L): slice error, fill from the line's last group, next row exact",
       modes, "text", 606);
