@@ -289,6 +289,14 @@ test                           checks
                                timing, exact ``START_EXTRA``, link from the
                                first complete chunk; full output rate within
                                every line
+``register_tables``            every ``RC_TH``, ``RC_OFS`` and ``PQ_THR``
+                               entry and every field of ``RC_QP``, ``FLAT``
+                               and ``RAMP`` away from its default, frame 1's
+                               values written during frame 0; the staging copy
+                               is read back after each write set (cover: the
+                               model's chunks change when any one written
+                               field is put back to its default, in frame 0
+                               or frame 1)
 =============================  ===============================================
 
 The reset tests follow the ``Resets`` section of ``interface.rst``. They run

@@ -433,6 +433,55 @@ class Bench {
       printf("cover ICH in the first two groups of a later line: %ld groups\n", ich_starts);
       if (ich_starts == 0) fail("cover point missed: no ICH group at a line start");
     }
+    if (test_.cover_register_fields) cover_register_fields();
+  }
+
+  // A field reaches the frame's bank only if the chunks depend on it, so each
+  // field is put back to its default in turn and the frame coded again.
+  void cover_register_fields() {
+    struct Field {
+      std::string name;
+      std::function<int&(hsr::Config&)> value;
+    };
+    std::vector<Field> fields;
+    for (int k = 0; k < 15; ++k)
+      fields.push_back({"RC_TH[" + std::to_string(k) + "]", [k](hsr::Config& c) -> int& { return c.rc_th[k]; }});
+    for (int k = 0; k < 16; ++k)
+      fields.push_back({"RC_OFS[" + std::to_string(k) + "]", [k](hsr::Config& c) -> int& { return c.rc_ofs[k]; }});
+    for (int k = 0; k < 8; ++k)
+      fields.push_back({"PQ_THR[" + std::to_string(k) + "]", [k](hsr::Config& c) -> int& { return c.pq_thr[k]; }});
+    fields.push_back({"QP_BASE", [](hsr::Config& c) -> int& { return c.qp_base; }});
+    fields.push_back({"FLAT_DELTA", [](hsr::Config& c) -> int& { return c.flat_delta; }});
+    fields.push_back({"ACT_DELTA", [](hsr::Config& c) -> int& { return c.act_delta; }});
+    fields.push_back({"ACT_TH", [](hsr::Config& c) -> int& { return c.act_th; }});
+    fields.push_back({"ICH_SHIFT", [](hsr::Config& c) -> int& { return c.ich_shift; }});
+    fields.push_back({"FLAT_TH", [](hsr::Config& c) -> int& { return c.flat_th; }});
+    fields.push_back({"RAMP_STEP", [](hsr::Config& c) -> int& { return c.ramp_step; }});
+
+    std::vector<std::string> seen_in(fields.size());
+    for (size_t f = 0; f < frames_.size(); ++f) {
+      const FramePlan& frame = frames_[f];
+      if (frame.refusal != 0) continue;
+      hsr::Config defaults = hsr::Config::defaults(frame.config.bit_depth, frame.config.ycbcr, frame.config.bpp_x16);
+      hsr::Config written = frame.config;
+      for (size_t i = 0; i < fields.size(); ++i) {
+        hsr::Config reverted = frame.config;
+        fields[i].value(reverted) = fields[i].value(defaults);
+        if (fields[i].value(reverted) == fields[i].value(written)) continue;
+        const hsr::EncodeResult other = hsr::encode(reverted, frame.source);
+        bool differs = other.chunks.size() != frame.expected.chunks.size();
+        for (size_t c = 0; !differs && c < other.chunks.size(); ++c)
+          differs = other.chunks[c].bytes != frame.expected.chunks[c].bytes;
+        if (differs) seen_in[i] += (seen_in[i].empty() ? "" : ",") + std::to_string(f);
+      }
+    }
+    std::string missed;
+    for (size_t i = 0; i < fields.size(); ++i) {
+      printf("cover field %s: %s\n", fields[i].name.c_str(),
+             seen_in[i].empty() ? "no frame depends on it" : ("frames " + seen_in[i]).c_str());
+      if (seen_in[i].empty()) missed += " " + fields[i].name;
+    }
+    if (!missed.empty()) fail("cover point missed: the chunks depend on no value written to" + missed);
   }
 
   // RESET AND SET-UP
@@ -1244,6 +1293,7 @@ class Bench {
   void write_next(Apb& apb, int next) {
     if (next != test_.hold_frame && next != test_.hold_frame + 1) {
       apb.program(frames_[next].config);
+      if (test_.read_back_writes) apb.read_back(frames_[next].config);
       return;
     }
     const hsr::Config& update = frames_[test_.hold_frame + 1].config;

@@ -337,6 +337,47 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
   hold.images = {{"text", 76}, {"ui", 77}, {"gradient", 78}};
   hold.hold_frame = 1;
 
+  // REGISTER TABLES
+  // Every rate, QP, flatness and ICH field differs from its default in at
+  // least one frame whose chunks depend on it. Frame 0 has the flatness
+  // threshold, frame 1 the PQ table, whose small entries split the YCbCr
+  // gradient's groups at every luma level.
+  hsr::Config tables = make_config(12, false, 160, suite.slices(2), suite.width(480), 4, 4);
+  tables.bp_en = true;
+  tables.ich_en = true;
+  tables.qp_base += 3;
+  tables.flat_delta = 3;
+  tables.act_delta = 2;
+  tables.act_th += 5;
+  tables.ich_shift = 0;
+  tables.flat_th /= 4;
+  tables.ramp_step = 40;
+  for (int k = 0; k < 15; ++k) tables.rc_th[k] = 4000 + 2000 * k / 14;
+  for (int j = 0; j < 16; ++j) tables.rc_ofs[j] = j < 8 ? j - 9 : j - 6;
+  for (int j = 0; j < 8; ++j) tables.pq_thr[j] = 3 * (j + 1);
+  hsr::Config pq_tables = make_config(10, true, 160, suite.slices(2), suite.width(480), 4, 4);
+  pq_tables.bp_en = true;
+  pq_tables.ich_en = true;
+  pq_tables.pq_en = true;
+  pq_tables.qp_base += 2;
+  pq_tables.flat_delta = 4;
+  pq_tables.act_delta = 3;
+  pq_tables.act_th += 3;
+  pq_tables.ich_shift = 3;
+  pq_tables.flat_th *= 3;
+  pq_tables.ramp_step = 24;
+  for (int k = 0; k < 15; ++k) pq_tables.rc_th[k] = 4200 + 1800 * k / 14;
+  for (int j = 0; j < 16; ++j) pq_tables.rc_ofs[j] = j < 8 ? j - 10 : j - 5;
+  for (int j = 0; j < 8; ++j) pq_tables.pq_thr[j] = j % 3;
+  TestCase& table_test = suite.add("register_tables",
+                                   "every rate-control, QP, flatness, PQ and ICH field written away from its default, "
+                                   "read back from the staging copy and used by the frame's bank",
+                                   tables, "pq_text", 85);
+  table_test.configs.push_back(pq_tables);
+  table_test.images.push_back({"gradient", 86});
+  table_test.cover_register_fields = true;
+  table_test.read_back_writes = true;
+
   // RESETS
   // The first test runs on the reset values, so the frame-start beats offered
   // before the registers are written need no configuration of their own.
