@@ -401,6 +401,14 @@ test                                  checks
                                       ends at the edge that sets
                                       ``FRAME_DONE``, and the cycles at which
                                       ``irq`` rises and falls
+``err_slice_error_meet``              eight frames with one flip each under
+                                      back-to-back W1C writes of
+                                      ``SLICE_ERROR``, shifted by one cycle
+                                      per frame, with only ``SLICE_ERROR``
+                                      enabled; every event gives an ``irq``
+                                      pulse of one cycle, or of two where it
+                                      met a write and won (cover: at least
+                                      one such meeting)
 ``err_register_access``               read-only registers, byte strobes,
                                       ``paddr[1:0]``, unmapped addresses and
                                       ``prdata`` outside read accesses

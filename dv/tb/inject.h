@@ -88,6 +88,7 @@ class ApbPort {
   }
 
   bool idle() const { return queue_.empty() && phase_ == 0; }
+  size_t queued() const { return queue_.size(); }
   bool in_setup() const { return phase_ == 1; }   // after drive()
   bool in_access() const { return phase_ == 2; }  // after drive()
   bool reading() const { return phase_ == 2 && !queue_.empty() && queue_.front().kind == Operation::kRead; }
@@ -228,6 +229,7 @@ class StreamBench {
     if (plan_.directed == "register_meet") register_meet();
     else if (plan_.directed == "register_access") register_access();
     else if (plan_.directed.rfind("reset_", 0) == 0) block_reset();
+    else if (plan_.directed == "slice_error_meet") slice_error_meet();
     else loop();
     if (errors_.empty()) close_out();
     printf("cycles %ld\n", cycle_);
@@ -434,7 +436,7 @@ class StreamBench {
   bool finished() const {
     return enc_next_ >= plan_.enc_script.size() && enc_taken_ >= enc_expected_.size() &&
            dec_next_ >= plan_.dec_script.size() && out_frame_ >= outputs_.size() && enc_apb_.idle() &&
-           dec_apb_.idle();
+           (dec_apb_.idle() || dec_apb_free_running_);
   }
 
   std::string progress() const {
@@ -594,7 +596,7 @@ class StreamBench {
     if (!available) return;
     beat = plan_.dec_from_encoder ? pipe_.front() : to_chunk_beat(plan_.dec_script[dec_next_]);
     if (!dec_presenting_) {
-      if (beat.user && !(dec_configured_ >= dec_started_ && dec_apb_.idle())) return;
+      if (beat.user && !(dec_configured_ >= dec_started_ && (dec_apb_.idle() || dec_apb_free_running_))) return;
       if (beat.user && cycle_ - dec_last_beat_ < plan_.frame_gap) return;
       if (!dec_offer_) return;
       dec_presenting_ = true;
@@ -782,7 +784,8 @@ class StreamBench {
       slice_err &= ~lowest;
       dec_apb_.write(kSliceErr, lowest, "clear the lowest SLICE_ERR bit");
       dec_apb_.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR after clearing one bit");
-      dec_apb_.expect(kStatus, kStatusSliceErrorBit, kStatusSliceErrorBit, "SLICE_ERROR is not cleared through SLICE_ERR");
+      if (dec_status_ & kStatusSliceErrorBit)
+        dec_apb_.expect(kStatus, kStatusSliceErrorBit, kStatusSliceErrorBit, "SLICE_ERROR is not cleared through SLICE_ERR");
     }
     enc_apb_.write(kStatus, 0x3f, "clear STATUS");
     dec_apb_.write(kStatus, 0x3f, "clear STATUS");
@@ -1191,6 +1194,71 @@ class StreamBench {
     pixel_held_ = false;
     dec_frames_ = 1;
   }
+
+  // DIRECTED: SLICE ERROR AND W1C IN ONE CYCLE
+  // W1C writes of SLICE_ERROR run back to back, so their access cycles end at
+  // every second edge, and each frame start moves them by one cycle. With only
+  // SLICE_ERROR enabled, irq is high for one cycle after an event that falls
+  // between two writes, and for two cycles after one that meets a write and
+  // wins. A write that wins leaves no pulse.
+  void slice_error_meet() {
+    long events = 0;
+    for (const ExpectedOutput& out : outputs_)
+      for (uint32_t bits = out.slice_errors; bits != 0; bits &= bits - 1) ++events;
+    dec_apb_.write(kIrqEnable, kStatusSliceErrorBit, "IRQ_ENABLE of SLICE_ERROR only");
+    dec_apb_free_running_ = true;
+    bool writing = true;
+    int shifted = 0;
+    long high = 0;
+    std::vector<long> pulses;
+    gate_ = [&]() {
+      if (!writing) return;
+      if (dec_started_ > shifted) {
+        dec_apb_.pause(1);
+        shifted = dec_started_;
+      }
+      while (dec_apb_.queued() < 4) dec_apb_.write(kStatus, kStatusSliceErrorBit, "W1C of SLICE_ERROR");
+    };
+    before_edge_ = [&]() {
+      if (dec_.irq) {
+        ++high;
+      } else if (high > 0) {
+        pulses.push_back(high);
+        printf("decoder irq pulse of %ld cycles ending at cycle %ld\n", high, cycle_);
+        high = 0;
+      }
+    };
+    loop();
+    writing = false;
+    run_until_idle();
+    for (int i = 0; i < 4; ++i) step();
+    before_edge_ = nullptr;
+    gate_ = nullptr;
+    dec_apb_free_running_ = false;
+    if (high > 0) pulses.push_back(high);
+
+    long met = 0;
+    for (long length : pulses) {
+      met += length == 2;
+      if (length != 1 && length != 2)
+        fail("decoder irq pulse of " + std::to_string(length) + " cycles with W1C writes of SLICE_ERROR every second "
+             "edge, expected 1 (event between writes) or 2 (event met a write and won)");
+    }
+    printf("slice error events %ld, irq pulses %zu, %ld of them after an event that met a W1C write\n", events,
+           pulses.size(), met);
+    if (long(pulses.size()) != events)
+      fail("decoder irq pulsed " + std::to_string(pulses.size()) + " times for " + std::to_string(events) +
+           " slice error events; a W1C write that meets the event must not clear it");
+    else if (met == 0)
+      fail("cover point missed: no slice error event met the access cycle of a W1C write");
+    // SLICE_ERR was left alone, so the closing checks still see every slice's bit
+    dec_apb_.write(kIrqEnable, 0, "IRQ_ENABLE off");
+    dec_apb_.write(kStatus, 0x3f, "clear STATUS");
+    run_until_idle();
+    dec_status_ = 0;
+  }
+
+  bool dec_apb_free_running_ = false;  // frame starts do not wait for the decoder's APB queue
 
   std::vector<IrqCheck> irq_checks_;
   std::map<long, int> irq_history_;

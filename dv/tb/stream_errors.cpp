@@ -174,6 +174,8 @@ Flip random_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunk
 }
 
 // SCENARIOS
+constexpr int kMeetErrorFrames = 8;
+
 struct Scenario {
   const TestCase& test;
   const hsr::Build& build;
@@ -324,6 +326,19 @@ struct Scenario {
         again[0].user = false;
         append(beats, again);
       });
+    } else if (name == "slice_error_meet") {
+      // one flip per frame, so every frame has exactly one slice error event
+      plan.directed = name;
+      plan.description = "one flip per frame under back-to-back W1C writes of SLICE_ERROR:";
+      for (int f = 0; f < kMeetErrorFrames; ++f) {
+        std::vector<hsr::Chunk> chunks = chunks_of(test, c, f);
+        const Flip chosen = random_flip(c, chunks, test.seed + uint32_t(31 * f));
+        for (uint32_t bit : chosen.bits) flip(chunks[chosen.chunk], bit);
+        plan.description += " " + chosen.found + ";";
+        append(plan.dec_script, hsr::stream_beats(chunks));
+      }
+      plan.dec_banks.assign(kMeetErrorFrames, c);
+      plan.frame_gap = gap();
     } else if (name == "chunks_before_start") {
       plan.description = "chunk beats without a frame start after reset, then two frames";
       std::vector<hsr::Chunk> chunks = chunks_of(test, c, 0);
@@ -665,6 +680,9 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   add("err_register_meet", "register_meet",
       "W1C write, reads and IRQ_ENABLE write in the cycle of a FRAME_DONE event, irq rise and fall timing", small,
       "ui", 680);
+  add("err_slice_error_meet", "slice_error_meet",
+      "a slice error event in the access cycle of a W1C write of SLICE_ERROR: the event wins, seen on irq", modes,
+      "text", 685);
   add("err_register_access", "register_access",
       "read-only registers, byte strobes, paddr[1:0], addresses outside the map, prdata outside read accesses",
       small, "text", 684);
