@@ -375,6 +375,10 @@ test                                  checks
 ``err_tkeep_extra``,                  decoded from the beats as they came,
 ``err_tkeep_hole``                    the slice's next line is fill from its
                                       first group, chunks counted by ``B(L)``
+``err_tlast_early_last_line``,        a wrong ``tlast`` on a chunk of the
+``err_tlast_missing_last_line``       frame's last line; slice error without
+                                      fill, the line decoded from the beats as
+                                      they came, next frame exact
 ``err_chunk_missing``,                a chunk lost or sent twice on the link;
 ``err_chunk_inserted``                later chunks shift slice, then
                                       ``SHORT_FRAME`` or ``EXTRA_CHUNKS``, next

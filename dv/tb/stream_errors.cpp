@@ -211,14 +211,15 @@ struct Scenario {
   }
 
   // Beat edits go on one chunk of frame 0 in line 0, so that the slice's next
-  // line, where the error shows, is in the same slice row.
+  // line, where the error shows, is in the same slice row. The _last_line
+  // scenarios put them in the frame's last line, which is flagged without fill.
   template <class Edit>
-  void beat_edit(const std::string& what, Edit edit) {
+  void beat_edit(const std::string& what, Edit edit, int line = 0) {
     const hsr::Config& c = config();
     decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
       beats = hsr::stream_beats(chunks);
       const int slice = int(test.seed % uint32_t(c.slices));
-      const int index = slice;
+      const int index = line * c.slices + slice;
       const size_t first = chunk_starts(chunks)[index];
       edit(beats, first, hsr::chunk_beats(chunks[index].bits));
       plan.description = what + " on the chunk of line " + std::to_string(index / c.slices) + " slice " +
@@ -259,15 +260,15 @@ struct Scenario {
         }
         beats = hsr::stream_beats(chunks);
       });
-    } else if (name == "tlast_early") {
+    } else if (name == "tlast_early" || name == "tlast_early_last_line") {
       beat_edit("tlast on the first beat", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
         if (count < 2) throw std::runtime_error("the chunk has one beat");
         beats[first].last = true;
-      });
-    } else if (name == "tlast_missing") {
+      }, name == "tlast_early" ? 0 : c.frame_height - 1);
+    } else if (name == "tlast_missing" || name == "tlast_missing_last_line") {
       beat_edit("no tlast on the last beat", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
         beats[first + count - 1].last = false;
-      });
+      }, name == "tlast_missing" ? 0 : c.frame_height - 1);
     } else if (name == "tkeep_extra") {
       beat_edit("one byte lane too many in tkeep", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
         hsr::StreamBeat& beat = beats[first + count - 1];
@@ -571,6 +572,12 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       modes, "ui", 622)
       .backpressure = true;
   add("err_tkeep_hole", "tkeep_hole", "a byte lane clear on a full beat: slice error", modes, "text", 623);
+  add("err_tlast_early_last_line", "tlast_early_last_line",
+      "tlast on the first beat of a chunk in the frame's last line: slice error without fill, count by B(L)", modes,
+      "text", 624);
+  add("err_tlast_missing_last_line", "tlast_missing_last_line",
+      "no tlast on the last beat of a chunk in the frame's last line: slice error without fill, next frame exact",
+      modes, "ui", 625);
 
   // chunk counts
   const hsr::Config count = make_config(8, 160, all, width, 2, 4, true);
