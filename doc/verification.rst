@@ -289,6 +289,14 @@ test                           checks
                                timing, exact ``START_EXTRA``, link from the
                                first complete chunk; full output rate within
                                every line
+``register_tables``            every ``RC_TH``, ``RC_OFS`` and ``PQ_THR``
+                               entry and every field of ``RC_QP``, ``FLAT``
+                               and ``RAMP`` away from its default, frame 1's
+                               values written during frame 0; the staging copy
+                               is read back after each write set (cover: the
+                               model's chunks change when any one written
+                               field is put back to its default, in frame 0
+                               or frame 1)
 =============================  ===============================================
 
 The reset tests follow the ``Resets`` section of ``interface.rst``. They run
@@ -355,6 +363,9 @@ test                                  checks
                                       row exact
 ``err_field_substream_padding``       a one bit behind a substream's last
                                       element within its words; as above
+``err_field_stuffing``                a flipped stuffing bit, which the
+                                      decoder skips; no slice error and the
+                                      frame exact
 ``err_random_flip_0`` .. 2            a random flip that the model finds to
                                       be a slice error, the last with stalls
 ``err_random_flips_all_slices``       flips in every slice of the first slice
@@ -368,6 +379,10 @@ test                                  checks
 ``err_tkeep_extra_row_end``           chunk of the first slice row's last
                                       line; slice error without fill, next
                                       slice row exact, the second with stalls
+``err_tlast_early_last_line``,        a wrong ``tlast`` on a chunk of the
+``err_tlast_missing_last_line``       frame's last line; slice error without
+                                      fill, the line decoded from the beats as
+                                      they came, next frame exact
 ``err_chunk_missing``,                a chunk lost or sent twice on the link;
 ``err_chunk_inserted``                later chunks shift slice, then
                                       ``SHORT_FRAME`` or ``EXTRA_CHUNKS``, next
@@ -394,6 +409,14 @@ test                                  checks
                                       ends at the edge that sets
                                       ``FRAME_DONE``, and the cycles at which
                                       ``irq`` rises and falls
+``err_slice_error_meet``              eight frames with one flip each under
+                                      back-to-back W1C writes of
+                                      ``SLICE_ERROR``, shifted by one cycle
+                                      per frame, with only ``SLICE_ERROR``
+                                      enabled; every event gives an ``irq``
+                                      pulse of one cycle, or of two where it
+                                      met a write and won (cover: at least
+                                      one such meeting)
 ``err_register_access``               read-only registers, byte strobes,
                                       ``paddr[1:0]``, unmapped addresses and
                                       ``prdata`` outside read accesses
@@ -600,6 +623,10 @@ command                                   does
                                           ``reset_first_cycle`` once for each
                                           of 16 random-reset seeds
                                           (``RESET_SEEDS``)
+``make -C dv flip-seeds``                 the bit-flip tests once for each
+                                          of 20 case seeds (``FLIP_SEEDS``),
+                                          each seed moving the flipped bits,
+                                          the slice, the stalls and the images
 ``make -C dv test FRONTEND=simulator``    the same tests through the
                                           simulator's front end
 ``make -C dv test BLOCKS=dec``            the decoder RTL with a stand-in
@@ -607,8 +634,9 @@ command                                   does
 ========================================  ====================================
 
 For triage, ``hsr_tb --trace`` prints the cycle of every line start, chunk
-completion and link event, and ``--first-frame N`` drops the frames of a test
-before frame ``N``.
+completion and link event, ``--first-frame N`` drops the frames of a test
+before frame ``N``, and ``--seed N`` runs a test with case seed ``N`` in place
+of its own (the image seeds move by the same amount).
 
 Builds go to ``build/tb``. ``JOBS`` sets how many tests run at once (2 by
 default), ``SEED`` the random-reset seed and ``CONFIGS`` the builds. A test

@@ -74,7 +74,8 @@ std::vector<size_t> chunk_starts(const std::vector<hsr::Chunk>& chunks) {
 
 // A bit flip in a field of the first slice row of one slice, chosen so that
 // the model finds the slice error it is meant to cause (any error when reason
-// is empty, none asked for when require is false).
+// is empty, none asked for when require is false, and no error allowed when
+// reason is "none").
 struct Flip {
   int chunk = -1;
   std::vector<uint32_t> bits;
@@ -123,7 +124,9 @@ Flip find_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunks,
       const hsr::SliceFault* fault = nullptr;
       for (const hsr::SliceFault& candidate : result.faults)
         if (candidate.slice == slice && candidate.line < config.slice_height) fault = &candidate;
-      if (require) {
+      if (require && reason == "none") {
+        if (fault) continue;
+      } else if (require) {
         if (!fault || (!reason.empty() && fault->reason != reason) ||
             (same_group && (fault->line != field->line || fault->group != field->group)))
           continue;
@@ -171,6 +174,8 @@ Flip random_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunk
 }
 
 // SCENARIOS
+constexpr int kMeetErrorFrames = 8;
+
 struct Scenario {
   const TestCase& test;
   const hsr::Build& build;
@@ -207,15 +212,17 @@ struct Scenario {
 
   // Beat edits go on one chunk of frame 0 in line 0, so that the slice's next
   // line, where the error shows, is in the same slice row. With row_end they go
-  // on the last line of the first slice row, which is not the frame's last.
+  // on the last line of the first slice row, which is not the frame's last. The
+  // _last_line scenarios put them in the frame's last line. Both are flagged
+  // without fill.
   template <class Edit>
-  void beat_edit(const std::string& what, Edit edit) {
+  void beat_edit(const std::string& what, Edit edit, int line = 0) {
     const hsr::Config& c = config();
     decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
       beats = hsr::stream_beats(chunks);
       const int slice = int(test.seed % uint32_t(c.slices));
       if (row_end && c.slice_height == c.frame_height) throw std::runtime_error("the frame has one slice row");
-      const int index = (row_end ? c.slice_height - 1 : 0) * c.slices + slice;
+      const int index = (row_end ? c.slice_height - 1 : line) * c.slices + slice;
       const size_t first = chunk_starts(chunks)[index];
       edit(beats, first, hsr::chunk_beats(chunks[index].bits));
       plan.description = what + " on the chunk of line " + std::to_string(index / c.slices) + " slice " +
@@ -237,6 +244,7 @@ struct Scenario {
     else if (name == "field_bp_offset") field_flip(hsr::kFieldBpOffset, "BP offset above 9", true, true);
     else if (name == "field_ich_index") field_flip(hsr::kFieldIchIndex, "ICH index to an invalid entry", true, true);
     else if (name == "field_coarse") field_flip(hsr::kFieldCoarse, "coarse code 10", true, true);
+    else if (name == "field_stuffing") field_flip(hsr::kFieldStuffing, "none", true, false);
     else if (name == "field_padding") field_flip(hsr::kFieldPadding, "one bit between the last word and B(L)", true, true);
     else if (name == "field_substream_padding")
       field_flip(hsr::kFieldSubstreamPadding, "one bit in a substream's padding", true, true);
@@ -260,15 +268,15 @@ struct Scenario {
         }
         beats = hsr::stream_beats(chunks);
       });
-    } else if (name == "tlast_early") {
+    } else if (name == "tlast_early" || name == "tlast_early_last_line") {
       beat_edit("tlast on the first beat", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
         if (count < 2) throw std::runtime_error("the chunk has one beat");
         beats[first].last = true;
-      });
-    } else if (name == "tlast_missing") {
+      }, name == "tlast_early" ? 0 : c.frame_height - 1);
+    } else if (name == "tlast_missing" || name == "tlast_missing_last_line") {
       beat_edit("no tlast on the last beat", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
         beats[first + count - 1].last = false;
-      });
+      }, name == "tlast_missing" ? 0 : c.frame_height - 1);
     } else if (name == "tkeep_extra") {
       beat_edit("one byte lane too many in tkeep", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
         hsr::StreamBeat& beat = beats[first + count - 1];
@@ -327,6 +335,19 @@ struct Scenario {
         again[0].user = false;
         append(beats, again);
       });
+    } else if (name == "slice_error_meet") {
+      // one flip per frame, so every frame has exactly one slice error event
+      plan.directed = name;
+      plan.description = "one flip per frame under back-to-back W1C writes of SLICE_ERROR:";
+      for (int f = 0; f < kMeetErrorFrames; ++f) {
+        std::vector<hsr::Chunk> chunks = chunks_of(test, c, f);
+        const Flip chosen = random_flip(c, chunks, test.seed + uint32_t(31 * f));
+        for (uint32_t bit : chosen.bits) flip(chunks[chosen.chunk], bit);
+        plan.description += " " + chosen.found + ";";
+        append(plan.dec_script, hsr::stream_beats(chunks));
+      }
+      plan.dec_banks.assign(kMeetErrorFrames, c);
+      plan.frame_gap = gap();
     } else if (name == "chunks_before_start") {
       plan.description = "chunk beats without a frame start after reset, then two frames";
       std::vector<hsr::Chunk> chunks = chunks_of(test, c, 0);
@@ -530,6 +551,12 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   add("err_field_ich_index", "field_ich_index", "ICH index to an invalid entry: slice error from that group", modes,
       "ui", 604);
   add("err_field_coarse", "field_coarse", "coarse code 10: slice error from that group", coarse, "noise", 605);
+  // The fullness starts at its lowest legal value, so flat groups carry stuffing from group 0.
+  hsr::Config stuffed = make_config(8, 288, all, width, 2, 4, true);
+  stuffed.init_offset = hsr::flush_bound(stuffed) + 18;
+  add("err_field_stuffing", "field_stuffing",
+      "bit flip in a stuffing share, which the decoder skips unchecked: no slice error, the stream decoded exactly",
+      stuffed, "flat", 608);
   add("err_field_padding", "field_padding",
       "one bit between a line's last word and B(L): slice error, fill from the line's last group, next row exact",
       modes, "text", 606);
@@ -560,6 +587,12 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "one byte lane too many on a chunk in a slice row's last line: slice error without fill, with stalls", modes,
       "ui", 625)
       .backpressure = true;
+  add("err_tlast_early_last_line", "tlast_early_last_line",
+      "tlast on the first beat of a chunk in the frame's last line: slice error without fill, count by B(L)", modes,
+      "text", 626);
+  add("err_tlast_missing_last_line", "tlast_missing_last_line",
+      "no tlast on the last beat of a chunk in the frame's last line: slice error without fill, next frame exact",
+      modes, "ui", 627);
 
   // chunk counts
   const hsr::Config count = make_config(8, 160, all, width, 2, 4, true);
@@ -669,6 +702,9 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   add("err_register_meet", "register_meet",
       "W1C write, reads and IRQ_ENABLE write in the cycle of a FRAME_DONE event, irq rise and fall timing", small,
       "ui", 680);
+  add("err_slice_error_meet", "slice_error_meet",
+      "a slice error event in the access cycle of a W1C write of SLICE_ERROR: the event wins, seen on irq", modes,
+      "text", 685);
   add("err_register_access", "register_access",
       "read-only registers, byte strobes, paddr[1:0], addresses outside the map, prdata outside read accesses",
       small, "text", 684);
