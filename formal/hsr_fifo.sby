@@ -1,12 +1,17 @@
+[tasks]
+depth3
+depth4
+
 [options]
-mode bmc
-depth 20
+mode prove
+depth 4
 
 [engines]
 smtbmc boolector
 
 [script]
-read_slang hsr_fifo.sv hsr_fifo_fv.sv --top hsr_fifo_fv
+depth3: read_slang hsr_fifo.sv hsr_fifo_fv.sv --top hsr_fifo_fv -G DEPTH=3
+depth4: read_slang hsr_fifo.sv hsr_fifo_fv.sv --top hsr_fifo_fv -G DEPTH=4
 prep -top hsr_fifo_fv
 
 [files]

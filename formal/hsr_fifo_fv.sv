@@ -107,7 +107,7 @@ module hsr_fifo_fv #(
 
   // Invariants that carry the order proof through induction.
   a_span :
-  assert property (@(posedge clk) !rst_n || COUNT_W'(push_pos - pop_pos) == held);
+  assert property (@(posedge clk) !rst_n || push_pos - pop_pos == POS_W'(held));
 
   a_pointers :
   assert property (@(posedge clk)
@@ -115,6 +115,18 @@ module hsr_fifo_fv #(
                  && 32'(u_dut.wr_ptr_q) == (32'(u_dut.rd_ptr_q) + 32'(held)) % DEPTH));
 
   a_track_ahead :
-  assert property (@(posedge clk) !(rst_n && !track_seen) || (push_pos <= track_pos && !track_done));
+  assert property (@(posedge clk)
+      !(rst_n && !track_seen) || (pop_pos <= push_pos && push_pos <= track_pos && !track_done));
+
+  logic [POS_W-1:0] track_distance;
+  logic [WIDTH-1:0] track_slot_data;
+
+  assign track_distance = track_pos - pop_pos;
+  assign track_slot_data = u_dut.mem_q[(32'(u_dut.rd_ptr_q) + 32'(track_distance)) % DEPTH];
+
+  a_track_held :
+  assert property (@(posedge clk)
+      !(rst_n && track_seen && !track_done)
+      || (32'(track_distance) < 32'(held) && track_slot_data == track_data));
 
 endmodule
