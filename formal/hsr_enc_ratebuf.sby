@@ -1,15 +1,9 @@
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 20
+mode prove
+depth 5
 
 [engines]
-prove: abc pdr
-bmc: smtbmc boolector
+smtbmc yices
 
 [script]
 read_slang hsr_pkg.sv hsr_ram_sp_cut.sv hsr_fifo.sv hsr_enc_ratebuf.sv hsr_enc_ratebuf_fv.sv --top hsr_enc_ratebuf_fv

@@ -76,17 +76,25 @@ module hsr_enc_ratebuf_fv
   // each comes only in the cycle after word_ready. This is the assumption that ties the buffer to
   // the rate model: with it the buffer stalls the model instead of overflowing, and the rate
   // model's bound on the fullness is what keeps that stall from ever happening in a frame.
+  // A chunk is one slice line of at least MIN_SLICE_WIDTH pixels, so it spans far more than the
+  // CHUNK_MIN_CYCLES that the proof assumes between its start and its end.
+  localparam int unsigned CHUNK_MIN_CYCLES = 4;
+
   logic ready_q;
   logic chunk_open;
+  logic [2:0] chunk_age;  // cycles since the chunk start, saturating
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q    <= 1'b0;
       chunk_open <= 1'b0;
+      chunk_age  <= '0;
     end else begin
       ready_q <= word_ready;
       if (chunk_end) chunk_open <= 1'b0;
       else if (chunk_start) chunk_open <= 1'b1;
+      if (chunk_start) chunk_age <= 3'd1;
+      else if (chunk_age != 3'd7) chunk_age <= chunk_age + 1'b1;
     end
   end
 
@@ -96,14 +104,77 @@ module hsr_enc_ratebuf_fv
       if (word_count != '0 || chunk_start || chunk_end) assume (ready_q);
       if (chunk_start) assume (!chunk_open);
       if (word_count != '0 || chunk_end) assume (chunk_open || chunk_start);
+      if (chunk_end) assume (!chunk_start && 32'(chunk_age) >= CHUNK_MIN_CYCLES);
     end
   end
 
   // PROPERTIES
+  localparam int unsigned ROOM_MARGIN = 4;
+
   lines_bound_a :
   assert property (@(posedge clk) !rst_n || 32'(u_dut.lines_used) <= LINES);
 
   read_written_a :
   assert property (@(posedge clk) !rst_n || !u_dut.ram_read || 32'(u_dut.lines_used) > 32'(u_dut.queue_count));
+
+  one_pending_a :
+  assert property (@(posedge clk) !rst_n || !chunk_end || !u_dut.pending_valid);
+
+  // INDUCTION INVARIANTS
+  // Every line of a chunk is in the RAM or the write queue until its beats are read, and the write
+  // queue holds only lines of the pending chunk and of the open one.
+  logic [31:0] head_left;
+  logic [31:0] second_lines;
+  logic [31:0] pending_lines;
+  logic [31:0] lines_held;
+
+  always_comb begin
+    head_left = 0;
+    if (u_dut.desc_count != '0 && u_dut.head_desc.lines > u_dut.beat_index) begin
+      head_left = 32'(u_dut.head_desc.lines) - 32'(u_dut.beat_index);
+    end
+    second_lines = 0;
+    if (u_dut.desc_count == 2'd2) begin
+      second_lines = 32'(u_dut.u_desc_fifo.mem_q[!u_dut.u_desc_fifo.rd_ptr_q][9:2]);  // lines field
+    end
+    pending_lines = u_dut.pending_valid ? 32'(u_dut.pending_lines) : 0;
+    lines_held = head_left + second_lines + 32'(u_dut.chunk_lines);
+    if (u_dut.pending_valid) lines_held += 32'(u_dut.pending_desc.lines);
+  end
+
+  lines_held_a :
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.lines_used) >= lines_held);
+
+  queue_owned_a :
+  assert property (@(posedge clk)
+      !rst_n || 32'(u_dut.queue_count) <= pending_lines + 32'(u_dut.chunk_lines));
+
+  pending_queued_a :
+  assert property (@(posedge clk)
+      !rst_n || !u_dut.pending_valid
+      || (32'(u_dut.pending_lines) <= 32'(u_dut.queue_count)
+          && u_dut.pending_lines <= u_dut.pending_desc.lines));
+
+  beat_index_a :
+  assert property (@(posedge clk)
+      !rst_n || (u_dut.desc_count == '0 ? u_dut.beat_index == '0
+                 : (u_dut.beat_total == '0 || u_dut.beat_index < u_dut.beat_total)));
+
+  queue_fits_a :
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.queue_base) + 32'(u_dut.lines_out) <= 2);
+
+  queue_max_a :
+  assert property (@(posedge clk) !rst_n || u_dut.queue_count <= 2'd2);
+
+  desc_fifo_a :
+  assert property (@(posedge clk)
+      !rst_n || (u_dut.desc_count <= 2'd2
+                 && u_dut.u_desc_fifo.wr_ptr_q == (u_dut.u_desc_fifo.rd_ptr_q ^ u_dut.desc_count[0])
+                 && u_dut.u_desc_fifo.full_q == (u_dut.desc_count == 2'd2)
+                 && u_dut.u_desc_fifo.empty_q == (u_dut.desc_count == '0)));
+
+  ready_room_a :
+  assert property (@(posedge clk)
+      !rst_n || !u_dut.word_ready || 32'(u_dut.lines_used) + ROOM_MARGIN <= LINES);
 
 endmodule
