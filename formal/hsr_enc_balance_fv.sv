@@ -4,7 +4,8 @@ module hsr_enc_balance_fv
 #(
     parameter int unsigned ELEM_W = 80,
     parameter int unsigned DEPTH  = 4,   // words
-    parameter int unsigned LEN_MAX = 73  // longest element
+    parameter int unsigned LEN_MAX = 73,  // longest element
+    parameter bit ORDER = 1'b1  // prove the bit order, or else the occupancy by induction
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -125,79 +126,116 @@ module hsr_enc_balance_fv
   a_pop_ready :
   assert property (@(posedge clk) !rst_n || u_dut.prefetch_pop <= u_dut.prefetch_count);
 
+  if (!ORDER) begin : g_induction
+    // Invariants that carry the occupancy proof through induction. Every held bit is in a RAM word,
+    // the word being read, a prefetch word or the accumulator, and the fill of a line's last word
+    // is counted while the accumulator flushes.
+    logic [31:0] acc_fill;
+    logic [31:0] held_words;
+
+    assign acc_fill = (u_dut.flush_pending && 32'(u_dut.acc_bits) % WORD_W != 0)
+                    ? WORD_W - 32'(u_dut.acc_bits) % WORD_W : 0;
+    assign held_words = 32'(u_dut.ram_count) + 32'(u_dut.landing) + 32'(u_dut.prefetch_count);
+
+    a_held_bits :
+    assert property (@(posedge clk)
+        !rst_n || (32'(held_bits) == WORD_W * held_words + 32'(u_dut.acc_bits) + acc_fill
+                   && 32'(held_bits) <= DEPTH * WORD_W));
+
+    a_line_offset :
+    assert property (@(posedge clk)
+        !rst_n || (u_dut.flush_pending ? push_offset == '0
+                   : 32'(push_offset) == 32'(u_dut.acc_bits) % WORD_W));
+
+    a_ram_pointers :
+    assert property (@(posedge clk)
+        !rst_n || (32'(u_dut.rd_ptr) < DEPTH
+                   && 32'(u_dut.wr_ptr) == (32'(u_dut.rd_ptr) + 32'(u_dut.ram_count)) % DEPTH));
+
+    a_prefetch_count :
+    assert property (@(posedge clk) !rst_n || 32'(u_dut.prefetch_count) + 32'(u_dut.landing) <= PREFETCH);
+
+    a_accumulator_drain :
+    assert property (@(posedge clk)
+        !rst_n || 32'(u_dut.acc_bits) <= (elem_recent[0] ? LEN_MAX + WORD_W - 1
+                                          : elem_recent[1] ? LEN_MAX - 1 : WORD_W - 1));
+  end
+
   // BIT ORDER
   // The bit pushed at a chosen position of line 0 or 1 is popped at that position, and
   // positions past the line's data read zero. Line counts stop at 2.
-  logic [BITS_W-1:0] track_pos;  // held without reset: any position and line
-  logic [       1:0] track_line;
-  logic [       1:0] push_line;
-  logic [       1:0] pop_line;
-  logic [BITS_W-1:0] push_pos;
-  logic [BITS_W-1:0] pop_pos;
-  logic              track_seen;
-  logic              track_value;
-  logic              line_pushed;  // the tracked line's last element is in
-  logic              track_hit;
-  logic [BITS_W-1:0] hit_offset;
-  logic              pop_hit0;
-  logic              pop_hit1;
-  logic              pop_bit0;
-  logic              pop_bit1;
-  logic              expect_bit;
+  if (ORDER) begin : g_order
+    logic [BITS_W-1:0] track_pos;  // held without reset: any position and line
+    logic [       1:0] track_line;
+    logic [       1:0] push_line;
+    logic [       1:0] pop_line;
+    logic [BITS_W-1:0] push_pos;
+    logic [BITS_W-1:0] pop_pos;
+    logic              track_seen;
+    logic              track_value;
+    logic              line_pushed;  // the tracked line's last element is in
+    logic              track_hit;
+    logic [BITS_W-1:0] hit_offset;
+    logic              pop_hit0;
+    logic              pop_hit1;
+    logic              pop_bit0;
+    logic              pop_bit1;
+    logic              expect_bit;
 
-  always_ff @(posedge clk) begin
-    track_pos  <= track_pos;
-    track_line <= track_line;
-  end
-
-  always_comb assume (track_line < 2'd2);
-
-  assign track_hit = elem_valid && push_line == track_line && !line_pushed
-                   && track_pos >= push_pos && track_pos < push_pos + BITS_W'(elem_len);
-  assign hit_offset = track_pos - push_pos;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_line   <= '0;
-      push_pos    <= '0;
-      track_seen  <= 1'b0;
-      line_pushed <= 1'b0;
-    end else if (elem_valid) begin
-      push_pos <= elem_line_last ? '0 : push_pos + BITS_W'(elem_len);
-      if (elem_line_last && push_line != 2'd2) push_line <= push_line + 1'b1;
-      if (track_hit) track_seen <= 1'b1;
-      if (elem_line_last && push_line == track_line) line_pushed <= 1'b1;
+    always_ff @(posedge clk) begin
+      track_pos  <= track_pos;
+      track_line <= track_line;
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (track_hit) track_value <= elem_bits[ELEM_W-1-hit_offset];
-  end
+    always_comb assume (track_line < 2'd2);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_line <= '0;
-      pop_pos  <= '0;
-    end else if (line_done) begin
-      if (pop_line != 2'd2) pop_line <= pop_line + 1'b1;
-      pop_pos  <= '0;
-    end else begin
-      pop_pos <= pop_pos + BITS_W'(WORD_W) * BITS_W'(word_pop);
+    assign track_hit = elem_valid && push_line == track_line && !line_pushed
+                     && track_pos >= push_pos && track_pos < push_pos + BITS_W'(elem_len);
+    assign hit_offset = track_pos - push_pos;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        push_line   <= '0;
+        push_pos    <= '0;
+        track_seen  <= 1'b0;
+        line_pushed <= 1'b0;
+      end else if (elem_valid) begin
+        push_pos <= elem_line_last ? '0 : push_pos + BITS_W'(elem_len);
+        if (elem_line_last && push_line != 2'd2) push_line <= push_line + 1'b1;
+        if (track_hit) track_seen <= 1'b1;
+        if (elem_line_last && push_line == track_line) line_pushed <= 1'b1;
+      end
     end
+
+    always_ff @(posedge clk) begin
+      if (track_hit) track_value <= elem_bits[ELEM_W-1-hit_offset];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pop_line <= '0;
+        pop_pos  <= '0;
+      end else if (line_done) begin
+        if (pop_line != 2'd2) pop_line <= pop_line + 1'b1;
+        pop_pos  <= '0;
+      end else begin
+        pop_pos <= pop_pos + BITS_W'(WORD_W) * BITS_W'(word_pop);
+      end
+    end
+
+    assign pop_hit0 = word_pop != '0 && pop_line == track_line
+                    && track_pos >= pop_pos && track_pos < pop_pos + BITS_W'(WORD_W);
+    assign pop_hit1 = word_pop == 2'd2 && pop_line == track_line
+                    && track_pos >= pop_pos + BITS_W'(WORD_W) && track_pos < pop_pos + BITS_W'(2 * WORD_W);
+    assign pop_bit0 = word_data[0][WORD_W-1-(track_pos-pop_pos)];
+    assign pop_bit1 = word_data[1][2*WORD_W-1-(track_pos-pop_pos)];
+    assign expect_bit = track_seen ? track_value : 1'b0;
+
+    a_order_first :
+    assert property (@(posedge clk) !(rst_n && pop_hit0) || (track_seen || line_pushed) && pop_bit0 == expect_bit);
+
+    a_order_second :
+    assert property (@(posedge clk) !(rst_n && pop_hit1) || (track_seen || line_pushed) && pop_bit1 == expect_bit);
   end
-
-  assign pop_hit0 = word_pop != '0 && pop_line == track_line
-                  && track_pos >= pop_pos && track_pos < pop_pos + BITS_W'(WORD_W);
-  assign pop_hit1 = word_pop == 2'd2 && pop_line == track_line
-                  && track_pos >= pop_pos + BITS_W'(WORD_W) && track_pos < pop_pos + BITS_W'(2 * WORD_W);
-  assign pop_bit0 = word_data[0][WORD_W-1-(track_pos-pop_pos)];
-  assign pop_bit1 = word_data[1][2*WORD_W-1-(track_pos-pop_pos)];
-  assign expect_bit = track_seen ? track_value : 1'b0;
-
-  a_order_first :
-  assert property (@(posedge clk) !(rst_n && pop_hit0) || (track_seen || line_pushed) && pop_bit0 == expect_bit);
-
-  a_order_second :
-  assert property (@(posedge clk) !(rst_n && pop_hit1) || (track_seen || line_pushed) && pop_bit1 == expect_bit);
 
 endmodule
