@@ -22,7 +22,9 @@ module hsr_enc_balance_chk
     input logic                       zero_mode,
     input logic                       popped_last,
     input logic [                1:0] count_after_pop,
-    input logic                       landing
+    input logic                       landing,
+    input logic [                1:0] prefetch_count,
+    input logic [                1:0] prefetch_pop
 );
 
   // OCCUPANCY
@@ -40,6 +42,9 @@ module hsr_enc_balance_chk
 
   prefetch_fits :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_after_pop) + 32'(landing) <= PREFETCH);
+
+  prefetch_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_pop <= prefetch_count);
 
   // ELEMENTS
   element_not_empty :
@@ -78,5 +83,7 @@ bind hsr_enc_balance hsr_enc_balance_chk #(
     .zero_mode        (zero_mode),
     .popped_last      (popped_last),
     .count_after_pop  (count_after_pop),
-    .landing          (landing)
+    .landing          (landing),
+    .prefetch_count   (prefetch_count),
+    .prefetch_pop     (prefetch_pop)
 );
