@@ -198,7 +198,11 @@ register in a cycle where its bank is idle, so no RAM enable waits on the
 commit. It also decides the start rule and the complete flag of its head chunk
 a cycle ahead, in flops. That commit waits until the whole chunk has
 arrived, because the padding check reads the position of the chunk's last one
-bit, which the receive buffer records as the beats are accepted. The bits
+bit, which the receive buffer records as the beats are accepted. A wrong
+``tlast`` or ``tkeep`` that the chunk demux finds on a beat is recorded with
+the chunk in the same way, a cycle after the beat. The last commit of such a
+chunk puts the rest of the slice row in error, which the next slice row
+clears. The bits
 behind the last element in each funnel are checked in the report of the last
 group. In the parse cycle of the last group the front
 tests the start rule on the next chunk and starts the rate model's line, whose

@@ -359,7 +359,8 @@ module hsr_dec_front
           state <= ST_REPORT;
         end
         ST_REPORT: begin
-          // The line started in the parse cycle takes the error path if this group failed.
+          // The line started in the parse cycle takes the error path if this group failed or
+          // its chunk was damaged.
           if (!group_ctx.line_last) begin
             state <= ST_COMMIT;
           end else if (!line_open) begin
