@@ -461,11 +461,9 @@ marked at present:
   its first group, so the first difference is at sample 0 of line 1 of the
   damaged slice.
 
-``make -C dv reset-seeds`` fails for seeds 3, 6, 8, 9, 10, 11 and 14 of both
-of its tests on both builds, and for seed 16 on the large build as well. The assertion ``closed_while_reset`` of the
-encoder's splitter checker fires at cycle 1, while ``rst_n`` is still low and
-the flops behind the synchronized reset hold their random start values. Every
-testbench check of these runs passes, the closed ports included.
+``make -C dv reset-seeds`` passes for all 16 seeds of both of its tests on
+both builds, now that the encoder's splitter checker checks its closed port
+only from the second edge of reset.
 
 The back half's part of the frame abort is also tested alone by
 ``make -C dv/unit/dec_abort test``. Its ``raster`` target, which ``make test-unit``
