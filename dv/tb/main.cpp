@@ -129,6 +129,10 @@ int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->errorLimit(1000000);
+#if VM_COVERAGE
+  // Instances stay apart in the data, so that a module used by both blocks is counted for each.
+  context->coveragep()->forcePerInstance(true);
+#endif
 
   bool pass = false;
   std::string first_error;
@@ -170,14 +174,14 @@ int main(int argc, char** argv) {
 #ifndef HSR_STANDIN_DEC
     dec_model->final();
 #endif
+#if VM_COVERAGE
+    // The counters belong to the models, so the data is written before they are destroyed.
+    context->coveragep()->write((arguments.workdir + "/coverage.dat").c_str());
+#endif
   } catch (const std::exception& caught) {
     pass = false;
     first_error = std::string("exception: ") + caught.what();
   }
-
-#if VM_COVERAGE
-  context->coveragep()->write((arguments.workdir + "/coverage.dat").c_str());
-#endif
 
   if (pass) printf("RESULT PASS %s\n", chosen->name.c_str());
   else printf("RESULT FAIL %s: %s\n", chosen->name.c_str(), first_error.c_str());
