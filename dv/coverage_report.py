@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Per-block line and branch coverage and named cover points from a merged coverage.dat.
-
-Fails when a block is below the line or branch limit, when a cover point of the plan was never
-hit, when an exclusion names a point that no longer exists, or when the data has no points.
-"""
 import argparse
 import re
 import sys
@@ -11,42 +6,45 @@ from collections import defaultdict
 from pathlib import Path
 
 BLOCKS = ("hsr_enc", "hsr_dec")
+HEADER = "# SystemC::Coverage-3"
+KINDS = {"v_line": "line", "v_branch": "branch", "v_user": "cover"}
 
 
 def parse(path):
     points = []
-    for number, text in enumerate(Path(path).read_text(errors="replace").splitlines(), start=1):
-        if not text.startswith("C '"):
-            continue
-        match = re.match(r"C '(.*)' (\d+)$", text)
+    failures = []
+    if not Path(path).is_file():
+        return points, [f"{path} is missing"]
+    lines = Path(path).read_text(errors="replace").splitlines()
+    if not lines or lines[0] != HEADER:
+        failures.append(f"{path} does not begin with {HEADER!r}")
+    for number, text in enumerate(lines[1:], start=2):
+        match = re.fullmatch(r"C '(\x01.*)' (\d+)", text)
         if not match:
-            sys.exit(f"coverage: unparsed line {number} of {path}")
+            failures.append(f"unparsed line {number} of {path}: {text[:80]!r}")
+            continue
         fields = {}
         for pair in match.group(1).split("\x01")[1:]:
-            key, _, value = pair.partition("\x02")
+            key, separator, value = pair.partition("\x02")
+            if not separator:
+                failures.append(f"unparsed field {pair[:40]!r} on line {number} of {path}")
             fields[key] = value
         fields["count"] = int(match.group(2))
         points.append(fields)
-    return points
+    return points, failures
 
 
 def block_of(point):
+    # The bench names its models enc and dec, and each block's instances lie below its top.
     hier = point.get("h", "")
     for block in BLOCKS:
-        if re.match(rf"(TOP\.)?{block}(\.|$)", hier):
+        if re.match(rf"(\w+\.)?{block}(\.|$)", hier):
             return block
     return None
 
 
 def kind_of(point):
-    page = point.get("page", "")
-    if page.startswith("v_user"):
-        return "cover"
-    if page.startswith("v_branch"):
-        return "branch"
-    if page.startswith("v_line"):
-        return "line"
-    return None
+    return KINDS.get(point.get("page", "").split("/")[0])
 
 
 def source_key(point):
@@ -59,15 +57,23 @@ def load_exclusions(path):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
-        if len(fields) != 5 or fields[0] == "block":
-            if fields[0] == "block":
-                continue
+        if fields[0] == "block":
+            continue
+        if len(fields) != 5:
             sys.exit(f"coverage: exclusion line {number} needs block, kind, file, line and reason")
         block, kind, file, line, reason = fields
+        if block not in BLOCKS + ("*",) or kind not in ("line", "branch", "*"):
+            sys.exit(f"coverage: exclusion line {number} names an unknown block or kind")
         if not reason.strip():
             sys.exit(f"coverage: exclusion line {number} gives no reason")
         rows.append((block, kind, file, line, reason))
     return rows
+
+
+def excluded_by(row, key):
+    block, kind, file, line, _ = row
+    return (block in ("*", key[0]) and kind in ("*", key[1]) and Path(key[2]).name == file
+            and line in ("*", key[3]))
 
 
 def main():
@@ -77,19 +83,29 @@ def main():
     parser.add_argument("--limit", type=float, default=90.0)
     args = parser.parse_args()
 
-    points = parse(args.data)
+    points, failures = parse(args.data)
     if not points:
-        sys.exit("coverage: no points in the data")
+        failures.append("no points in the data")
     exclusions = load_exclusions(args.exclusions)
-    failures = []
+
+    # POINT CHECKS
+    strays = defaultdict(int)
+    for point in points:
+        if kind_of(point) is None:
+            strays[f"point of unknown kind {point.get('page', '?')}"] += 1
+        elif block_of(point) is None:
+            strays[f"point outside both blocks at {point.get('h', '?')}"] += 1
+    for text, count in sorted(strays.items()):
+        failures.append(f"{count} {text}")
 
     # LINES AND BRANCHES
+    # Instances of a module are merged, so a point counts once it is hit in any of them.
     merged = defaultdict(int)
     for point in points:
         kind, block = kind_of(point), block_of(point)
         if kind in ("line", "branch") and block:
             key = (block, kind) + source_key(point)
-            merged[key] = max(merged[key], point["count"])
+            merged[key] += point["count"]
     used = set()
     for block in BLOCKS:
         for kind in ("line", "branch"):
@@ -98,15 +114,14 @@ def main():
                 failures.append(f"{block} has no {kind} points")
                 continue
             excluded = set()
-            for index, (ex_block, ex_kind, ex_file, ex_line, _) in enumerate(exclusions):
-                if ex_block == block and ex_kind == kind:
-                    hits = {k for k in keys if Path(k[2]).name == ex_file and k[3] == ex_line}
-                    if hits:
-                        used.add(index)
-                    excluded |= hits
+            for index, row in enumerate(exclusions):
+                hits = {k for k in keys if excluded_by(row, k)}
+                if hits:
+                    used.add(index)
+                excluded |= hits
             counted = [k for k in keys if k not in excluded]
             covered = sum(merged[k] > 0 for k in counted)
-            percent = 100.0 * covered / len(counted)
+            percent = 100.0 * covered / len(counted) if counted else 0.0
             state = "PASS" if percent >= args.limit else "FAIL"
             print(f"{state}  {block} {kind} {percent:.1f}% ({covered} of {len(counted)} points, "
                   f"{len(excluded)} excluded)")
@@ -121,10 +136,9 @@ def main():
     # COVER POINTS
     covers = defaultdict(int)
     for point in points:
-        if kind_of(point) == "cover":
-            # Instances of one property are merged in the data, so the label names the point.
-            name = (block_of(point) or "?") + " " + point.get("o", "?")
-            covers[name] = max(covers[name], point["count"])
+        block = block_of(point)
+        if kind_of(point) == "cover" and block:
+            covers[f"{block} {point.get('o', '?')}"] += point["count"]
     if not covers:
         failures.append("no cover points in the data")
     for name in sorted(covers):
