@@ -29,6 +29,7 @@ PARAMS_small := 2 2 1280
 CXX ?= g++
 CXXFLAGS := -O2 -std=c++17 -Wall -Wno-unused-parameter
 JOBS ?= 2
+BUILD_JOBS ?= 2
 SEED ?= 7
 TEST_TIMEOUT ?= 900
 LONG_TIMEOUT ?= 86400
@@ -38,8 +39,11 @@ TB := $(ROOT)/dv/tb
 VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 
 VFLAGS := --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-          --build-jobs 2 -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line --coverage-user)
+          --build-jobs $(BUILD_JOBS) -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line --coverage-user)
 PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# The coverage build compiles its model at lower levels, because the large build's coverage
+# model is about four times the small one's C++.
+MODEL_OPT := $(if $(filter coverage,$(VARIANT)),OPT_FAST=-O1 OPT_SLOW=-O0,OPT_FAST=-O2 OPT_SLOW=-O1) OPT_GLOBAL=-O2
 MACROS := $(wildcard $(RTL)/macro_models.f)
 
 TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
@@ -86,7 +90,7 @@ $(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS) $(WRAP_$(2))
 	  -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
 	  -F $(RTL)/hsr_$(2).f) $(WRAP_$(2)) \
 	  $(if $(filter coverage,$(VARIANT)),$(RTL)/hsr_$(2)_cov.sv)
-	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j 2 Vhsr_$(2)__ALL.a libverilated.a OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j $(BUILD_JOBS) Vhsr_$(2)__ALL.a libverilated.a $(MODEL_OPT)
 endef
 
 # $(1) config
@@ -121,17 +125,31 @@ quality: build
 	-@$(MAKE) --no-print-directory -f $(THIS) run-suite SUITE=quality TARGET=quality
 	@python3 $(ROOT)/dv/quality_report.py $(OUT)/results/quality | sed 's/^/[quality] /'
 
+# A test that fails under the coverage build fails the target, as in test, and a listed test
+# that wrote no data fails its build's report. Build and run times are printed apart.
+COVERAGE_DIR := $(BUILD)/coverage
 coverage:
-	@$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build
-	-@$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage
-	@status=0; for c in $(CONFIGS); do \
-	  files=$$(ls $(BUILD)/coverage/results/test/$$c/*/coverage.dat 2>/dev/null); \
-	  if [ -z "$$files" ]; then echo "FAIL  coverage $$c: no coverage data was written"; status=1; continue; fi; \
-	  verilator_coverage --write $(BUILD)/coverage/$$c.dat $$files && \
-	  verilator_coverage --annotate $(BUILD)/coverage/annotated/$$c --annotate-min 1 $(BUILD)/coverage/$$c.dat \
-	    > $(BUILD)/coverage/$$c.annotate.txt || { echo "FAIL  coverage $$c: merge failed"; status=1; continue; }; \
-	  python3 $(ROOT)/dv/coverage_report.py $(BUILD)/coverage/$$c.dat --exclusions $(ROOT)/dv/coverage_exclusions.tsv \
-	    > $(BUILD)/coverage/$$c.report.txt; rc=$$?; sed "s/^/[coverage] $$c /" $(BUILD)/coverage/$$c.report.txt; \
+	@start=$$(date +%s); $(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build || exit 1; \
+	  echo "[coverage] build of $(CONFIGS) took $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage || \
+	  { echo "FAIL  coverage: a test failed under the coverage build"; status=1; }; \
+	echo "[coverage] run of $(CONFIGS) took $$(( $$(date +%s) - start )) s"; \
+	results=$(COVERAGE_DIR)/results/test; \
+	for c in $(CONFIGS); do \
+	  files=; missing=0; \
+	  for name in $$(awk -v c=$$c '$$1 == c { print $$2 }' $$results/list); do \
+	    if [ -s $$results/$$c/$$name/coverage.dat ]; then files="$$files $$results/$$c/$$name/coverage.dat"; \
+	    else echo "FAIL  coverage $$c/$$name: no coverage data was written"; missing=1; fi; \
+	  done; \
+	  [ $$missing -eq 0 ] || status=1; \
+	  if [ -z "$$files" ]; then echo "FAIL  coverage $$c: no test of the build ran"; status=1; continue; fi; \
+	  rm -rf $(COVERAGE_DIR)/annotated/$$c $(COVERAGE_DIR)/$$c.dat; \
+	  verilator_coverage --write $(COVERAGE_DIR)/$$c.dat $$files && \
+	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated/$$c --annotate-min 1 $(COVERAGE_DIR)/$$c.dat \
+	    > $(COVERAGE_DIR)/$$c.annotate.txt || { echo "FAIL  coverage $$c: merge failed"; status=1; continue; }; \
+	  python3 $(ROOT)/dv/coverage_report.py $(COVERAGE_DIR)/$$c.dat --exclusions $(ROOT)/dv/coverage_exclusions.tsv \
+	    > $(COVERAGE_DIR)/$$c.report.txt; rc=$$?; sed "s/^/[coverage] $$c /" $(COVERAGE_DIR)/$$c.report.txt; \
 	  [ $$rc -eq 0 ] || status=1; \
 	done; exit $$status
 
