@@ -127,12 +127,16 @@ quality: build
 
 # A test that fails under the coverage build fails the target, as in test, and a listed test
 # that wrote no data fails its build's report. Build and run times are printed apart.
+# The time-out is longer than the test suite's because the counters slow every test, most of
+# all rate_129_3840.
 COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_TIMEOUT ?= 3600
 coverage:
 	@start=$$(date +%s); $(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build || exit 1; \
 	  echo "[coverage] build of $(CONFIGS) took $$(( $$(date +%s) - start )) s"
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage || \
+	$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage \
+	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) || \
 	  { echo "FAIL  coverage: a test failed under the coverage build"; status=1; }; \
 	echo "[coverage] run of $(CONFIGS) took $$(( $$(date +%s) - start )) s"; \
 	results=$(COVERAGE_DIR)/results/test; \
@@ -144,7 +148,7 @@ coverage:
 	  done; \
 	  [ $$missing -eq 0 ] || status=1; \
 	  if [ -z "$$files" ]; then echo "FAIL  coverage $$c: no test of the build ran"; status=1; continue; fi; \
-	  rm -rf $(COVERAGE_DIR)/annotated/$$c $(COVERAGE_DIR)/$$c.dat; \
+	  rm -rf $(COVERAGE_DIR)/annotated/$$c $(COVERAGE_DIR)/$$c.dat; mkdir -p $(COVERAGE_DIR)/annotated/$$c; \
 	  verilator_coverage --write $(COVERAGE_DIR)/$$c.dat $$files && \
 	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated/$$c --annotate-min 1 $(COVERAGE_DIR)/$$c.dat \
 	    > $(COVERAGE_DIR)/$$c.annotate.txt || { echo "FAIL  coverage $$c: merge failed"; status=1; continue; }; \
@@ -155,10 +159,21 @@ coverage:
 
 # Runs every test of SUITE on every config, JOBS at a time, then prints the
 # measurements and the closing count. Known failures are listed, not counted.
+# LONG_TESTS start first, so that the longest test does not run alone at the end. TESTS, when
+# set, narrows the suite to the tests it names, as test, config/test or config/*.
+LONG_TESTS ?= rate_129_3840 rate_129_narrow
+TESTS ?=
 RESULTS = $(OUT)/results/$(SUITE)
 run-suite:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	@for c in $(CONFIGS); do $(OUT)/$$c/hsr_tb --suite $(SUITE) --list | sed "s|^|$$c |" || exit 1; done > $(RESULTS)/list
+	@for c in $(CONFIGS); do $(OUT)/$$c/hsr_tb --suite $(SUITE) --list | sed "s|^|$$c |" || exit 1; done > $(RESULTS)/list.bench
+	@awk -v long="$(LONG_TESTS)" -v only="$(TESTS)" \
+	  'BEGIN { split(long, names, " "); for (i in names) first[names[i]] = 1; \
+	           split(only, names, " "); for (i in names) chosen[names[i]] = 1 } \
+	   only != "" && !($$2 in chosen) && !(($$1 "/" $$2) in chosen) && !(($$1 "/*") in chosen) { next } \
+	   $$2 in first { print; next } { rest[++count] = $$0 } END { for (i = 1; i <= count; i++) print rest[i] }' \
+	  $(RESULTS)/list.bench > $(RESULTS)/list
+	@test -s $(RESULTS)/list || { echo "FAIL  no test of SUITE=$(SUITE) TESTS=$(TESTS) in the builds"; exit 1; }
 	@cut -d' ' -f1,2 $(RESULTS)/list | xargs -P $(JOBS) -n 2 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; \
 	  timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite $(SUITE) --test $$1 --workdir $(RESULTS)/$$0/$$1 \
 	    $(PLUSARGS) > $(RESULTS)/$$0/$$1/log 2>&1; echo $$? > $(RESULTS)/$$0/$$1/rc'
