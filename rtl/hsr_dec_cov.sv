@@ -25,7 +25,7 @@ module hsr_dec_cov #(
   // FRAME AND CHUNK STATE
   logic in_frame;
   logic in_chunk;
-  logic traffic_seen = 1'b0;  // no reset, to see a reset that comes after traffic
+  logic frame_open_seen = 1'b0;  // no reset, so that it outlives the reset it observes
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -39,7 +39,7 @@ module hsr_dec_cov #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && s_axis_tvalid && s_axis_tready) traffic_seen <= 1'b1;
+    frame_open_seen <= rst_n && in_frame;
   end
 
   // COVER POINTS
@@ -70,8 +70,8 @@ module hsr_dec_cov #(
   c_dec_error_stray_beat :
   cover property (@(posedge clk) disable iff (!rst_n) stray_beat);
 
-  c_dec_reset_after_traffic :
-  cover property (@(posedge clk) traffic_seen && !rst_n);
+  c_dec_reset_mid_frame :
+  cover property (@(posedge clk) frame_open_seen && !rst_n);
 
 endmodule
 
@@ -96,4 +96,87 @@ bind hsr_dec hsr_dec_cov #(
     .demux_slice_err(demux_slice_err),
     .front_slice_err(front_slice_err),
     .back_slice_err (back_slice_err)
+);
+
+module hsr_chunk_demux_cov
+  import hsr_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    beat_accept,
+    input logic                    beat_last,
+    input logic                    s_axis_tlast,
+    input logic [CHUNK_KEEP_W-1:0] s_axis_tkeep,
+    input logic [CHUNK_KEEP_W-1:0] keep_last
+);
+
+  logic [CHUNK_KEEP_W-1:0] keep_expected;
+
+  assign keep_expected = beat_last ? keep_last : '1;
+
+  // DAMAGED CHUNKS BY KIND
+  c_dec_error_tlast_early :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_accept && s_axis_tlast && !beat_last);
+
+  c_dec_error_tlast_missing :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_accept && !s_axis_tlast && beat_last);
+
+  c_dec_error_tkeep_extra :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_accept && (|(s_axis_tkeep & ~keep_expected)));
+
+  c_dec_error_tkeep_hole :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_accept && (|(~s_axis_tkeep & keep_expected)));
+
+endmodule
+
+bind hsr_chunk_demux hsr_chunk_demux_cov u_hsr_chunk_demux_cov (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .beat_accept (beat_accept),
+    .beat_last   (beat_last),
+    .s_axis_tlast(s_axis_tlast),
+    .s_axis_tkeep(s_axis_tkeep),
+    .keep_last   (keep_last)
+);
+
+module hsr_dec_back_cov
+  import hsr_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     issue,
+    input hsr_group_t               grp_q,
+    input logic       [WIDTH_W-1:0] x_q
+);
+
+  logic bp_issue;
+
+  assign bp_issue = issue && grp_q.mode == MODE_BP && !grp_q.error;
+
+  // BP AT THE SLICE'S LEFT EDGE
+  // A pixel below x = o reads rec(0), and the pixel at x = 0 reads the line above.
+  `define HSR_COVER_BP_LEFT(offset) \
+  c_bp_left_offset_``offset : cover property (@(posedge clk) disable iff (!rst_n) \
+    bp_issue && grp_q.bp_offset == BP_OFFSET_W'(offset) && x_q < WIDTH_W'(offset));
+
+  `HSR_COVER_BP_LEFT(1)
+  `HSR_COVER_BP_LEFT(2)
+  `HSR_COVER_BP_LEFT(3)
+  `HSR_COVER_BP_LEFT(4)
+  `HSR_COVER_BP_LEFT(5)
+  `HSR_COVER_BP_LEFT(6)
+  `HSR_COVER_BP_LEFT(7)
+  `HSR_COVER_BP_LEFT(8)
+  `HSR_COVER_BP_LEFT(9)
+
+endmodule
+
+`undef HSR_COVER_BP_LEFT
+
+bind hsr_dec_back hsr_dec_back_cov u_hsr_dec_back_cov (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .issue(issue),
+    .grp_q(grp_q),
+    .x_q  (x_q)
 );

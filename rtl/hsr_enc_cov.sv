@@ -22,7 +22,7 @@ module hsr_enc_cov
   // FRAME AND CHUNK STATE
   logic in_frame;
   logic in_chunk;
-  logic traffic_seen = 1'b0;  // no reset, to see a reset that comes after traffic
+  logic frame_open_seen = 1'b0;  // no reset, so that it outlives the reset it observes
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -36,7 +36,7 @@ module hsr_enc_cov
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && s_axis_tvalid && s_axis_tready) traffic_seen <= 1'b1;
+    frame_open_seen <= rst_n && in_frame;
   end
 
   // COVER POINTS
@@ -61,8 +61,8 @@ module hsr_enc_cov
   c_enc_error_extra_lines :
   cover property (@(posedge clk) disable iff (!rst_n) status_set[5]);
 
-  c_enc_reset_after_traffic :
-  cover property (@(posedge clk) traffic_seen && !rst_n);
+  c_enc_reset_mid_frame :
+  cover property (@(posedge clk) frame_open_seen && !rst_n);
 
 endmodule
 
@@ -177,19 +177,30 @@ module hsr_enc_core_cov
   `HSR_COVER_ICH(31)
 
   // BP AT THE SLICE'S LEFT EDGE
+  // Offset o reaches past x = 0 in groups that start below x = o. There, offsets 3, 6 and 9 read
+  // the same pixels as the next smaller offset, and the ranking takes the smallest offset on a
+  // tie, so the encoder never sends them. The decoder's cover points take all nine.
+  logic [1:0] group_index;  // saturates at 3
+  logic [1:0] group_count;
+
+  assign group_index = grp.line_first ? 2'd0 : group_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) group_count <= '0;
+    else if (taken) group_count <= (group_index == 2'd3) ? 2'd3 : group_index + 2'd1;
+  end
+
   `define HSR_COVER_BP_LEFT(offset) \
   c_bp_left_offset_``offset : cover property (@(posedge clk) disable iff (!rst_n) \
-    taken && grp.line_first && grp.mode == MODE_BP && grp.bp_offset == BP_OFFSET_W'(offset));
+    taken && grp.mode == MODE_BP && grp.bp_offset == BP_OFFSET_W'(offset) && \
+    6'(3 * group_index) < 6'(offset));
 
   `HSR_COVER_BP_LEFT(1)
   `HSR_COVER_BP_LEFT(2)
-  `HSR_COVER_BP_LEFT(3)
   `HSR_COVER_BP_LEFT(4)
   `HSR_COVER_BP_LEFT(5)
-  `HSR_COVER_BP_LEFT(6)
   `HSR_COVER_BP_LEFT(7)
   `HSR_COVER_BP_LEFT(8)
-  `HSR_COVER_BP_LEFT(9)
 
 endmodule
 
