@@ -36,19 +36,6 @@ module hsr_enc_sizes
 
   typedef logic signed [RES_W-1:0] res_t;
 
-  function automatic logic [SIZE_W-1:0] residual_size(input res_t value);
-    logic [ RES_W-1:0] magnitude;
-    logic [SIZE_W-1:0] size;
-    magnitude = (value < 0) ? ~value : value;
-    size = '0;
-    for (int i = 0; i < RES_W; i++) begin
-      if (magnitude[i]) size = SIZE_W'(i + 2);
-    end
-    if (value == '0) return '0;
-    if (value == '1) return SIZE_W'(1);
-    return size;
-  endfunction
-
   function automatic logic [SIZE_W-1:0] max_size(input logic [SIZE_W-1:0] a,
                                                  input logic [SIZE_W-1:0] b);
     return (a > b) ? a : b;
