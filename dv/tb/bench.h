@@ -398,7 +398,7 @@ class Bench {
 
   // Cover points that make a directed test exercise its case at all.
   void check_cover_points() {
-    long left_edge_first = 0, left_edge_later = 0, ich_starts = 0, free_groups = 0, free_above = 0;
+    long left_edge_first = 0, left_edge_later = 0, ich_starts = 0, free_groups = 0, free_above = 0, free_below = 0;
     for (size_t f = 0; f < frames_.size(); ++f) {
       const FramePlan& frame = frames_[f];
       if (frame.refusal != 0) continue;
@@ -408,6 +408,7 @@ class Bench {
         if (!group.coarse) {
           ++free_groups;
           free_above += test_.max_free_qp >= 0 && group.qp > test_.max_free_qp;
+          free_below += test_.min_free_qp >= 0 && group.qp < test_.min_free_qp;
         }
         if (!group.coarse && group.group == 0 && group.mode == hsr::kModeBp)
           ++(first_line ? left_edge_first : left_edge_later);
@@ -423,6 +424,11 @@ class Bench {
       printf("cover free groups: %ld, %ld above QP %d\n", free_groups, free_above, test_.max_free_qp);
       if (free_groups == 0 || free_above != 0)
         fail("cover point missed: free groups must exist and stay at or below QP " + std::to_string(test_.max_free_qp));
+    }
+    if (test_.min_free_qp >= 0) {
+      printf("cover free groups: %ld, %ld below QP %d\n", free_groups, free_below, test_.min_free_qp);
+      if (free_groups == 0 || free_below != 0)
+        fail("cover point missed: free groups must exist and stay at or above QP " + std::to_string(test_.min_free_qp));
     }
     if (test_.cover_left_edge_bp) {
       printf("cover BP in group 0: %ld on first lines of a row, %ld on later lines\n", left_edge_first,

@@ -244,6 +244,13 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
             "noise", 62)
       .max_free_qp = 0;
 
+  // The offsets push every region past QP_MAX, so each free group takes the clamped top QP.
+  hsr::Config top = make_config(8, false, 128, suite.slices(2), suite.width(480), 2, 2);
+  top.qp_base = 12;
+  for (int& offset : top.rc_ofs) offset = 8;
+  suite.add("noise_8bit_qp_top", "8-bit noise with every free group at the top QP (15)", top, "noise", 85)
+      .min_free_qp = 15;
+
   // R4, small build
   if (small) {
     TestCase& link = suite.add("link_small_18bpp", "18 bpp, costly left half of every slice, link at the exact rate",
@@ -290,6 +297,12 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
   edge.bp_en = true;
   TestCase& left = suite.add("bp_left_edge", "text touching the slice's left edge with BP on", edge, "edge_text", 69);
   left.cover_left_edge_bp = true;
+
+  hsr::Config offsets = make_config(8, false, 160, suite.slices(2), suite.width(320), 4, 24);
+  offsets.bp_en = true;
+  suite.add("bp_edge_offsets", "line starts that BP codes best with each offset reaching past the left edge",
+            offsets, "bp_edge", 86)
+      .cover_left_edge_bp = true;
 
   // R13
   // The decoder output stalls while the encoder runs without blanking, so the

@@ -52,6 +52,7 @@ struct TestCase {
 
   // cover points on the model's groups
   int max_free_qp = -1;               // every free group at or below this QP
+  int min_free_qp = -1;               // every free group at or above this QP
   bool cover_stuffing = false;        // stuffing in every frame
   bool cover_ich_line_start = false;  // ICH in the first two groups of a line that is not a row's first
   bool cover_left_edge_bp = false;    // BP in group 0, counted on first and later lines of a row

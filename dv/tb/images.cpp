@@ -192,6 +192,30 @@ void make_edge_text(Canvas& canvas, std::mt19937& random, int slice_width) {
     }
 }
 
+// Line starts that BP codes best with an offset reaching past the slice's left edge. Each line
+// of a slice takes one of the offsets 1, 2, 4, 5, 7 and 8, the only ones that the offset ranking
+// can pick there, and its group copies the pixels that offset reads, with a small error on the
+// pixels that every offset reads alike. The other pixels of the first three groups are random.
+void make_bp_edge(Canvas& canvas, std::mt19937& random, int slice_width) {
+  make_gradient(canvas);
+  const int targets[6][2] = {{0, 1}, {0, 2}, {1, 4}, {1, 5}, {2, 7}, {2, 8}};  // group, offset
+  auto component = [&](int base) { return std::clamp(base + int(random() % 9) - 4, 0, 255); };
+  for (int left = 0; left < canvas.width(); left += slice_width)
+    for (int y = 0; y < canvas.height(); ++y) {
+      const int group = targets[(y + left / slice_width) % 6][0];
+      const int offset = targets[(y + left / slice_width) % 6][1];
+      int start[9][3];
+      for (auto& pixel : start)
+        for (int& value : pixel) value = int(random() % 256);
+      for (int x = std::max(3 * group, 1); x < 3 * group + 3; ++x)
+        for (int k = 0; k < 3; ++k) {
+          const int source = start[std::max(x - offset, 0)][k];
+          start[x][k] = x >= offset ? source : component(source);
+        }
+      for (int x = 0; x < 9; ++x) canvas.set(left + x, y, canvas.scale(start[x][0], start[x][1], start[x][2]));
+    }
+}
+
 // A ramp whose slice lines end in twelve random colours: six in groups G - 4
 // and G - 3, then six new ones in the last two groups. The next line starts
 // with the first six and then the new ones. Group 0 of a line addresses the
@@ -327,6 +351,7 @@ hsr::Frame make_image(const ImageSpec& spec, int width, int height, int bit_dept
   else if (spec.kind == "flat") make_flat(canvas);
   else if (spec.kind == "front_loaded") make_front_loaded(canvas, random, slice);
   else if (spec.kind == "edge_text") make_edge_text(canvas, random, slice);
+  else if (spec.kind == "bp_edge") make_bp_edge(canvas, random, slice);
   else if (spec.kind == "line_colours") make_line_colours(canvas, random, slice);
   else if (is_rendered(spec.kind)) render(canvas, spec.kind, bit_depth);
   else throw std::invalid_argument("unknown image kind " + spec.kind);

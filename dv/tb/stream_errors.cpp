@@ -205,6 +205,50 @@ struct Scenario {
     });
   }
 
+  // At the left edge, every offset from 3 x group + 2 up reads rec(0) for each pixel of the group,
+  // so those offsets predict alike. The encoder takes the smallest of them, so the BP offset
+  // fields of groups 0 to 2 are rewritten in turn to the others, which gives the decoder every
+  // offset where it reaches past x = 0, and the model must decode the same pixels as before.
+  void bp_left_edge_offsets() {
+    const hsr::Config& c = config();
+    decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+      const hsr::DecodeResult clean = hsr::decode(c, chunks, true);
+      constexpr int kOffsets = 9;
+      std::vector<long> reached(kOffsets + 1, 0);
+      long rewritten = 0;
+      int turn[3] = {0, 0, 0};  // per group, so that each group starts from its smallest alike offset
+      for (const hsr::FieldBits& field : clean.fields) {
+        if (field.kind != hsr::kFieldBpOffset || field.group > 2) continue;
+        hsr::Chunk& chunk = chunks[field.line * c.slices + field.slice];
+        int offset = 1;
+        for (size_t i = 0; i < field.bits.size(); ++i)
+          offset += chunk_bit(chunk, field.bits[i]) << (field.bits.size() - 1 - i);
+        const int alike = 3 * field.group + 2;
+        if (offset >= alike) {
+          const int wanted = alike + turn[field.group]++ % (kOffsets + 1 - alike);
+          for (size_t i = 0; i < field.bits.size(); ++i)
+            if (chunk_bit(chunk, field.bits[i]) != ((wanted - 1) >> (field.bits.size() - 1 - i) & 1))
+              flip(chunk, field.bits[i]);
+          rewritten += wanted != offset;
+          offset = wanted;
+        }
+        if (offset > 3 * field.group) ++reached[offset];
+      }
+      const hsr::DecodeResult result = hsr::decode(c, chunks);
+      if (!result.faults.empty()) throw std::runtime_error("a rewritten BP offset gave a slice error in the model");
+      if (result.decoded.pix != clean.decoded.pix)
+        throw std::runtime_error("a rewritten BP offset changed the model's decoded pixels");
+      // Offset 1 has no alike offset, so only the rewritten ones are required here.
+      plan.description = std::to_string(rewritten) + " BP offsets rewritten, BP groups at the left edge per offset:";
+      for (int offset = 1; offset <= kOffsets; ++offset) plan.description += " " + std::to_string(reached[offset]);
+      for (int offset = 2; offset <= kOffsets; ++offset)
+        if (reached[offset] == 0)
+          throw std::runtime_error("cover point missed: no BP group at the left edge with offset " +
+                                   std::to_string(offset) + " (" + plan.description + ")");
+      beats = hsr::stream_beats(chunks);
+    });
+  }
+
   // Beat edits go on one chunk of frame 0 in line 0, so that the slice's next
   // line, where the error shows, is in the same slice row.
   template <class Edit>
@@ -228,6 +272,7 @@ struct Scenario {
     else if (name == "field_prefix") field_flip(hsr::kFieldPrefix, "", true, false);
     else if (name == "field_suffix") field_flip(hsr::kFieldSuffix, "", false, false);
     else if (name == "field_bp_offset") field_flip(hsr::kFieldBpOffset, "BP offset above 9", true, true);
+    else if (name == "bp_left_edge_offsets") bp_left_edge_offsets();
     else if (name == "field_ich_index") field_flip(hsr::kFieldIchIndex, "ICH index to an invalid entry", true, true);
     else if (name == "field_coarse") field_flip(hsr::kFieldCoarse, "coarse code 10", true, true);
     else if (name == "field_padding") field_flip(hsr::kFieldPadding, "one bit between the last word and B(L)", true, true);
@@ -520,6 +565,12 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "bit flip in a residual suffix, which is no syntax error: the damaged stream decoded exactly", modes, "ui", 602);
   add("err_field_bp_offset", "field_bp_offset", "BP offset field of 9 to 15: slice error from that group", modes,
       "text", 603);
+  hsr::Config edge = make_config(8, 160, all, width, 4, 24, false);
+  edge.bp_en = true;
+  add("bp_left_edge_offsets", "bp_left_edge_offsets",
+      "BP offsets of groups 0 to 2 rewritten to the offsets that predict alike there, every offset at the left "
+      "edge: decoded exactly",
+      edge, "bp_edge", 640);
   add("err_field_ich_index", "field_ich_index", "ICH index to an invalid entry: slice error from that group", modes,
       "ui", 604);
   add("err_field_coarse", "field_coarse", "coarse code 10: slice error from that group", coarse, "noise", 605);
