@@ -131,12 +131,26 @@ quality: build
 # all rate_129_3840.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_TIMEOUT ?= 3600
+
+# The small build runs the whole suite. The large build runs a selection, so that its run fits
+# the CI time: the tests that added points in a greedy pass over the small build's per-test
+# data, and the tests aimed at the cover properties.
+COVERAGE_LARGE_TESTS ?= reset_encoder_mid_traffic short_frames_backpressure err_field_header \
+  err_update_hold_edges err_enc_start_with_tlast_early throughput_128_noise_product flat_18bpp \
+  err_random_flips_all_slices err_enc_long_line_into_start random_04 err_register_meet err_tkeep_extra \
+  random_00 backpressure_12b err_enc_long_line err_field_coarse err_reset_decoder_alone \
+  noise_low_th noise_8bit_qp_top noise_12bit_qp0 basic_rgb8 rgb10_160 rgb12_240 ycbcr8_150 \
+  ycbcr10_200 ycbcr12_288 ich_thrash ich_ui bp_ich_random_00 bp_left_edge bp_edge_offsets \
+  bp_left_edge_offsets backpressure mid_frame_write refused_width err_enc_short_line \
+  err_enc_early_start_mid_line err_enc_extra_lines err_tlast_early err_tlast_missing err_tkeep_hole \
+  err_short_frame_line err_extra_chunks err_field_ich_index reset_decoder_mid_traffic
+COVERAGE_TESTS ?= small/* $(addprefix large/,$(COVERAGE_LARGE_TESTS))
 coverage:
 	@start=$$(date +%s); $(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build || exit 1; \
 	  echo "[coverage] build of $(CONFIGS) took $$(( $$(date +%s) - start )) s"
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage \
-	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) || \
+	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) TESTS="$(COVERAGE_TESTS)" || \
 	  { echo "FAIL  coverage: a test failed under the coverage build"; status=1; }; \
 	echo "[coverage] run of $(CONFIGS) took $$(( $$(date +%s) - start )) s"; \
 	results=$(COVERAGE_DIR)/results/test; \
