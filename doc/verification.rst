@@ -256,6 +256,9 @@ test                           checks
 ``noise_12bit_qp0``            12-bit RGB noise at 18 bpp with ``QP_BASE``,
                                ``RC_OFS``, ``ACT_DELTA`` and ``FLAT_DELTA``
                                zero (cover: every free group at QP 0)
+``noise_8bit_qp_top``          8-bit RGB noise with ``QP_BASE = 12`` and every
+                               ``RC_OFS`` at 8, so that each region lies above
+                               ``QP_MAX`` (cover: every free group at QP 15)
 ``link_small_18bpp``           small build: 18 bpp at ``W = 1280`` with noise
                                over the left half of every slice, product
                                timing, link at the exact rate from the first
@@ -349,6 +352,14 @@ test                                  checks
                                       15), ICH index or coarse code; slice
                                       error where the model finds one, fill,
                                       next slice row exact
+``bp_left_edge_offsets``              no error: the BP offsets of groups 0
+                                      to 2 are rewritten to other offsets
+                                      that predict the same pixels there,
+                                      which the encoder never sends, so that
+                                      every offset from 1 to 9 reaches past
+                                      ``x = 0``; the model must decode the
+                                      same pixels as before, and the decoder
+                                      the model's pixels
 ``err_field_padding``                 a one bit between a line's last word
                                       and ``B(L)``; slice error at the line's
                                       last group, fill from there, next slice
@@ -532,6 +543,90 @@ Cover points
 * Stalls in the middle of a chunk and of a line, by construction of the
   backpressure tests.
 
+Coverage
+~~~~~~~~
+
+``make coverage`` builds both configurations with Verilator's line and branch
+coverage and runs the ``test`` suite on each. The cover properties of
+``rtl/hsr_enc_cov.sv`` and ``rtl/hsr_dec_cov.sv`` are bound into the blocks in
+this build only. Each test writes its own data file with every instance kept
+apart, so that a module used by both blocks counts for each of them, and
+``dv/coverage_report.py`` reports the merged data of a build per block.
+
+The run fails when:
+
+* a test fails that is not a listed known failure, as in ``make test``;
+* a listed test wrote no data file, or a line of the data cannot be parsed;
+* a point lies outside both blocks or is of an unknown kind;
+* the lines or the branches of ``hsr_enc`` or ``hsr_dec`` are below 90 %;
+* a cover property was never hit;
+* an exclusion matches no point.
+
+The small build runs the whole suite. The large build's coverage model is
+about four times the small one's C++, so its build is the longest step, and
+it runs a selection (``COVERAGE_LARGE_TESTS`` in ``dv/Makefile``): the tests
+that added points in a greedy pass over the small build's per-test data, and
+the tests aimed at the cover properties. The selection must reach every limit
+on its own. The coverage build compiles its model at ``-O1`` (``-O0`` for the
+code that runs once), and its tests have a time-out of 3600 s because
+``rate_129_3840`` exceeded 900 s in the coverage build.
+
+Exclusions are listed with their reasons in ``dv/coverage_exclusions.tsv``.
+Only code outside the design is excluded: the cover modules, the assertion
+checkers and the simulation models of the macros. Every point of the design
+that no test reaches is printed with its file and line.
+
+========================================  =====  =================================
+cover property                            block  hit when
+========================================  =====  =================================
+``c_mode_dpcm`` .. ``c_mode_coarse``      enc    a group of each mode is coded
+``c_fullness_region_0`` .. ``15``         enc    the rate model takes a QP from
+                                                 each region
+``c_forced_coarse``                       enc    the rate model forces a group
+                                                 coarse
+``c_stuffing``                            enc    a group carries stuffing
+``c_qp_zero``, ``c_qp_top``               enc    a free group at QP 0, a group at
+                                                 ``QP_MAX``
+``c_rgb_8`` .. ``c_ycbcr_12``             enc    a frame of each depth and format
+``c_ich_hit_0`` .. ``31``                 enc    an ICH group uses each entry
+``c_ich_thrash``                          enc    a push into a full history
+``c_bp_left_offset_1``, 2, 4, 5, 7, 8     enc    a BP group with offset ``o``
+                                                 that starts below ``x = o``
+``c_bp_left_offset_1`` .. ``9``           dec    a BP pixel below ``x = o`` with
+                                                 offset ``o``
+``c_enc_backpressure_mid_chunk``          enc    ``m_axis_tready`` low inside a
+                                                 chunk
+``c_dec_link_stall_mid_chunk``            dec    ``s_axis_tready`` low inside a
+                                                 chunk
+``c_dec_output_stall``                    dec    ``m_axis_tready`` low
+``c_*_register_write_mid_frame``          both   an APB write while a frame is
+                                                 open
+``c_*_config_refused``                    both   a frame start refused its
+                                                 configuration
+``c_enc_error_short_line`` ..             enc    ``SHORT_LINE``, ``LONG_LINE``,
+                                                 ``EARLY_SOF``, ``EXTRA_LINES``
+                                                 set (short line, long line,
+                                                 early SOF, extra lines)
+``c_dec_error_chunk_length``              dec    a damaged chunk
+``c_dec_error_tlast_early`` ..            dec    each kind of damaged chunk:
+                                                 ``tlast`` early or missing,
+                                                 ``tkeep`` extra or with a hole
+``c_dec_error_substream``                 dec    a syntax error in the front end
+``c_dec_error_back_end``                  dec    an ICH index error in the back
+                                                 end
+``c_dec_error_early_sof``                 dec    ``SHORT_FRAME`` set
+``c_dec_error_stray_beat``                dec    ``EXTRA_CHUNKS`` set
+``c_*_reset_mid_frame``                   both   ``rst_n`` low while a frame was
+                                                 open
+========================================  =====  =================================
+
+The encoder never sends BP offsets 3, 6 and 9 at the left edge. There each of
+them predicts the same pixels as the next smaller offset, and the ranking takes
+the smallest offset on a tie. ``bp_left_edge_offsets`` gives them to the
+decoder. A block's cover module sees only its own reset, so the reset points
+are reached alone by the tests that reset one block (``reset_*_mid_traffic``
+and ``err_reset_*_alone``).
+
 Targets and measurements
 ------------------------
 
@@ -594,7 +689,9 @@ command                                   does
                                           every mode enabled, and of text,
                                           testsrc2 and mandelbrot at 8 bpp
                                           for slice widths from 288 to 960
-``make -C dv coverage``                   the ``test`` suite with coverage
+``make -C dv coverage``                   the ``test`` suite with coverage,
+                                          a selection of it on the large
+                                          build (``COVERAGE_TESTS``)
 ``make -C dv selftest``                   the testbench against its
                                           stand-ins, clean and with planted
                                           faults
