@@ -29,6 +29,7 @@ PARAMS_small := 2 2 1280
 CXX ?= g++
 CXXFLAGS := -O2 -std=c++17 -Wall -Wno-unused-parameter
 JOBS ?= 2
+BUILD_JOBS ?= 2
 SEED ?= 7
 TEST_TIMEOUT ?= 900
 LONG_TIMEOUT ?= 86400
@@ -38,8 +39,11 @@ TB := $(ROOT)/dv/tb
 VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 
 VFLAGS := --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-          --build-jobs 2 -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line --coverage-user)
+          --build-jobs $(BUILD_JOBS) -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line --coverage-user)
 PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# The coverage build compiles its model at lower levels, because the large build's coverage
+# model is about four times the small one's C++.
+MODEL_OPT := $(if $(filter coverage,$(VARIANT)),OPT_FAST=-O1 OPT_SLOW=-O0,OPT_FAST=-O2 OPT_SLOW=-O1) OPT_GLOBAL=-O2
 MACROS := $(wildcard $(RTL)/macro_models.f)
 
 TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
@@ -86,7 +90,7 @@ $(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS) $(WRAP_$(2))
 	  -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
 	  -F $(RTL)/hsr_$(2).f) $(WRAP_$(2)) \
 	  $(if $(filter coverage,$(VARIANT)),$(RTL)/hsr_$(2)_cov.sv)
-	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j 2 Vhsr_$(2)__ALL.a libverilated.a OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j $(BUILD_JOBS) Vhsr_$(2)__ALL.a libverilated.a $(MODEL_OPT)
 endef
 
 # $(1) config
@@ -121,26 +125,69 @@ quality: build
 	-@$(MAKE) --no-print-directory -f $(THIS) run-suite SUITE=quality TARGET=quality
 	@python3 $(ROOT)/dv/quality_report.py $(OUT)/results/quality | sed 's/^/[quality] /'
 
+# A test that fails under the coverage build fails the target, as in test, and a listed test
+# that wrote no data fails its build's report. Build and run times are printed apart.
+# The time-out is longer than the test suite's because the counters slow every test, most of
+# all rate_129_3840.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_TIMEOUT ?= 3600
+
+# The small build runs the whole suite. The large build runs a selection, so that its run fits
+# the CI time: the tests that added points in a greedy pass over the small build's per-test
+# data, and the tests aimed at the cover properties.
+COVERAGE_LARGE_TESTS ?= reset_encoder_mid_traffic short_frames_backpressure err_field_header \
+  err_update_hold_edges err_enc_start_with_tlast_early throughput_128_noise_product flat_18bpp \
+  err_random_flips_all_slices err_enc_long_line_into_start random_04 err_register_meet err_tkeep_extra \
+  random_00 backpressure_12b err_enc_long_line err_field_coarse err_reset_decoder_alone \
+  noise_low_th noise_8bit_qp_top noise_12bit_qp0 basic_rgb8 rgb10_160 rgb12_240 ycbcr8_150 \
+  ycbcr10_200 ycbcr12_288 ich_thrash ich_ui bp_ich_random_00 bp_left_edge bp_edge_offsets \
+  bp_left_edge_offsets backpressure mid_frame_write refused_width err_enc_short_line \
+  err_enc_early_start_mid_line err_enc_extra_lines err_tlast_early err_tlast_missing err_tkeep_hole \
+  err_short_frame_line err_extra_chunks err_field_ich_index reset_decoder_mid_traffic
+COVERAGE_TESTS ?= small/* $(addprefix large/,$(COVERAGE_LARGE_TESTS))
 coverage:
-	@$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build
-	-@$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage
-	@status=0; for c in $(CONFIGS); do \
-	  files=$$(ls $(BUILD)/coverage/results/test/$$c/*/coverage.dat 2>/dev/null); \
-	  if [ -z "$$files" ]; then echo "FAIL  coverage $$c: no coverage data was written"; status=1; continue; fi; \
-	  verilator_coverage --write $(BUILD)/coverage/$$c.dat $$files && \
-	  verilator_coverage --annotate $(BUILD)/coverage/annotated/$$c --annotate-min 1 $(BUILD)/coverage/$$c.dat \
-	    > $(BUILD)/coverage/$$c.annotate.txt || { echo "FAIL  coverage $$c: merge failed"; status=1; continue; }; \
-	  python3 $(ROOT)/dv/coverage_report.py $(BUILD)/coverage/$$c.dat --exclusions $(ROOT)/dv/coverage_exclusions.tsv \
-	    > $(BUILD)/coverage/$$c.report.txt; rc=$$?; sed "s/^/[coverage] $$c /" $(BUILD)/coverage/$$c.report.txt; \
+	@start=$$(date +%s); $(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build || exit 1; \
+	  echo "[coverage] build of $(CONFIGS) took $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage \
+	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) TESTS="$(COVERAGE_TESTS)" || \
+	  { echo "FAIL  coverage: a test failed under the coverage build"; status=1; }; \
+	echo "[coverage] run of $(CONFIGS) took $$(( $$(date +%s) - start )) s"; \
+	results=$(COVERAGE_DIR)/results/test; \
+	for c in $(CONFIGS); do \
+	  files=; missing=0; \
+	  for name in $$(awk -v c=$$c '$$1 == c { print $$2 }' $$results/list); do \
+	    if [ -s $$results/$$c/$$name/coverage.dat ]; then files="$$files $$results/$$c/$$name/coverage.dat"; \
+	    else echo "FAIL  coverage $$c/$$name: no coverage data was written"; missing=1; fi; \
+	  done; \
+	  [ $$missing -eq 0 ] || status=1; \
+	  if [ -z "$$files" ]; then echo "FAIL  coverage $$c: no test of the build ran"; status=1; continue; fi; \
+	  rm -rf $(COVERAGE_DIR)/annotated/$$c $(COVERAGE_DIR)/$$c.dat; mkdir -p $(COVERAGE_DIR)/annotated/$$c; \
+	  verilator_coverage --write $(COVERAGE_DIR)/$$c.dat $$files && \
+	  verilator_coverage --annotate $(COVERAGE_DIR)/annotated/$$c --annotate-min 1 $(COVERAGE_DIR)/$$c.dat \
+	    > $(COVERAGE_DIR)/$$c.annotate.txt || { echo "FAIL  coverage $$c: merge failed"; status=1; continue; }; \
+	  python3 $(ROOT)/dv/coverage_report.py $(COVERAGE_DIR)/$$c.dat --exclusions $(ROOT)/dv/coverage_exclusions.tsv \
+	    > $(COVERAGE_DIR)/$$c.report.txt; rc=$$?; sed "s/^/[coverage] $$c /" $(COVERAGE_DIR)/$$c.report.txt; \
 	  [ $$rc -eq 0 ] || status=1; \
 	done; exit $$status
 
 # Runs every test of SUITE on every config, JOBS at a time, then prints the
 # measurements and the closing count. Known failures are listed, not counted.
+# LONG_TESTS start first, so that the longest test does not run alone at the end. TESTS, when
+# set, narrows the suite to the tests it names, as test, config/test or config/*.
+LONG_TESTS ?= rate_129_3840 rate_129_narrow
+TESTS ?=
 RESULTS = $(OUT)/results/$(SUITE)
 run-suite:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
-	@for c in $(CONFIGS); do $(OUT)/$$c/hsr_tb --suite $(SUITE) --list | sed "s|^|$$c |" || exit 1; done > $(RESULTS)/list
+	@for c in $(CONFIGS); do $(OUT)/$$c/hsr_tb --suite $(SUITE) --list | sed "s|^|$$c |" || exit 1; done > $(RESULTS)/list.bench
+	@awk -v long="$(LONG_TESTS)" -v only="$(TESTS)" \
+	  'BEGIN { split(long, names, " "); for (i in names) first[names[i]] = 1; \
+	           split(only, names, " "); for (i in names) chosen[names[i]] = 1 } \
+	   only != "" && !($$2 in chosen) && !(($$1 "/" $$2) in chosen) && !(($$1 "/*") in chosen) { next } \
+	   $$2 in first { print; next } { rest[++count] = $$0 } END { for (i = 1; i <= count; i++) print rest[i] }' \
+	  $(RESULTS)/list.bench > $(RESULTS)/list
+	@test -s $(RESULTS)/list || { echo "FAIL  no test of SUITE=$(SUITE) TESTS=$(TESTS) in the builds"; exit 1; }
 	@cut -d' ' -f1,2 $(RESULTS)/list | xargs -P $(JOBS) -n 2 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; \
 	  timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite $(SUITE) --test $$1 --workdir $(RESULTS)/$$0/$$1 \
 	    $(PLUSARGS) > $(RESULTS)/$$0/$$1/log 2>&1; echo $$? > $(RESULTS)/$$0/$$1/rc'
