@@ -145,12 +145,15 @@ COVERAGE_LARGE_TESTS ?= reset_encoder_mid_traffic short_frames_backpressure err_
   err_enc_early_start_mid_line err_enc_extra_lines err_tlast_early err_tlast_missing err_tkeep_hole \
   err_short_frame_line err_extra_chunks err_field_ich_index reset_decoder_mid_traffic
 COVERAGE_TESTS ?= small/* $(addprefix large/,$(COVERAGE_LARGE_TESTS))
+# rate_129_3840 stays in test but not here: under the counters it takes about half an hour
+# alone, longer than the rest of the run. The coverage figures are taken without it.
+COVERAGE_SKIP ?= small/rate_129_3840
 coverage:
 	@start=$$(date +%s); $(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 build || exit 1; \
 	  echo "[coverage] build of $(CONFIGS) took $$(( $$(date +%s) - start )) s"
 	@start=$$(date +%s); status=0; \
 	$(MAKE) --no-print-directory -f $(THIS) COVERAGE=1 run-suite SUITE=test TARGET=coverage \
-	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) TESTS="$(COVERAGE_TESTS)" || \
+	  TEST_TIMEOUT=$(COVERAGE_TIMEOUT) TESTS="$(COVERAGE_TESTS)" SKIP_TESTS="$(COVERAGE_SKIP)" || \
 	  { echo "FAIL  coverage: a test failed under the coverage build"; status=1; }; \
 	echo "[coverage] run of $(CONFIGS) took $$(( $$(date +%s) - start )) s"; \
 	results=$(COVERAGE_DIR)/results/test; \
@@ -174,17 +177,22 @@ coverage:
 # Runs every test of SUITE on every config, JOBS at a time, then prints the
 # measurements and the closing count. Known failures are listed, not counted.
 # LONG_TESTS start first, so that the longest test does not run alone at the end. TESTS, when
-# set, narrows the suite to the tests it names, as test, config/test or config/*.
+# set, narrows the suite to the tests it names, as test, config/test or config/*. SKIP_TESTS
+# leaves out the tests it names, as test or config/test.
 LONG_TESTS ?= rate_129_3840 rate_129_narrow
 TESTS ?=
+SKIP_TESTS ?=
 RESULTS = $(OUT)/results/$(SUITE)
 run-suite:
 	@rm -rf $(RESULTS) && mkdir -p $(RESULTS)
 	@for c in $(CONFIGS); do $(OUT)/$$c/hsr_tb --suite $(SUITE) --list | sed "s|^|$$c |" || exit 1; done > $(RESULTS)/list.bench
 	@awk -v long="$(LONG_TESTS)" -v only="$(TESTS)" \
+	  -v skip="$(SKIP_TESTS)" \
 	  'BEGIN { split(long, names, " "); for (i in names) first[names[i]] = 1; \
-	           split(only, names, " "); for (i in names) chosen[names[i]] = 1 } \
+	           split(only, names, " "); for (i in names) chosen[names[i]] = 1; \
+	           split(skip, names, " "); for (i in names) skipped[names[i]] = 1 } \
 	   only != "" && !($$2 in chosen) && !(($$1 "/" $$2) in chosen) && !(($$1 "/*") in chosen) { next } \
+	   ($$2 in skipped) || (($$1 "/" $$2) in skipped) { next } \
 	   $$2 in first { print; next } { rest[++count] = $$0 } END { for (i = 1; i <= count; i++) print rest[i] }' \
 	  $(RESULTS)/list.bench > $(RESULTS)/list
 	@test -s $(RESULTS)/list || { echo "FAIL  no test of SUITE=$(SUITE) TESTS=$(TESTS) in the builds"; exit 1; }
