@@ -19,6 +19,7 @@ MACROS := $(sort $(shell grep -ohE '^[[:space:]]*fake(ram7|regfile)_[0-9]+x[0-9]
 MACRO_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS     = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(MACRO_LIBS)
+export GDS_ALLOW_EMPTY     = fake.*
 
 # FLOORPLAN AND PLACEMENT
 # Units that are mostly RAM get a lower utilization, so that the core is taller than their
@@ -29,10 +30,17 @@ UTILIZATION_hsr_enc_infifo  = 30
 UTILIZATION_hsr_dec_outbuf  = 30
 UTILIZATION_hsr_enc_balance = 35
 export CORE_UTILIZATION   ?= $(or $(UTILIZATION_$(DESIGN_NAME)),45)
-export CORE_ASPECT_RATIO   = 1
 export PLACE_DENSITY      ?= 0.60
 export MACRO_PLACE_HALO    = 2 2
 export TNS_END_PERCENT     = 100
+
+# REGISTER FILES
+# Units with register-file macros place them by script in two columns facing the middle of the
+# core. Five macros stand three high, so those units get a core about twice as tall as wide.
+ASPECT_RATIO_hsr_enc_infifo = 2.2
+ASPECT_RATIO_hsr_dec_outbuf = 2.2
+export CORE_ASPECT_RATIO   = $(or $(ASPECT_RATIO_$(DESIGN_NAME)),1)
+export MACRO_PLACEMENT_TCL = $(if $(filter fakeregfile_%,$(MACROS)),$(dir $(DESIGN_CONFIG))macro_place.tcl)
 
 # HOLD
 # A margin on hold at the fast corner covers the spread between placement and the extracted
