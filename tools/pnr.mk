@@ -8,9 +8,13 @@ PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_FLOW_DIR ?= syn/pnr
 PNR_CONFIG = $(abspath $(PNR_FLOW_DIR)/config.mk)
 PNR_CORES ?= 2
+# The core is the longest layout by far. It is listed first, so that make -j starts it first, and
+# keeps two threads when PNR_CORES gives the other units one.
+PNR_CORES_hsr_enc_core ?= 2
+PNR_FLOW_FILES = $(addprefix $(PNR_FLOW_DIR)/,config.mk constraint.sdc macro_place.tcl report.tcl)
 PNR_SYNTH_THREADS ?= 2
 PNR_STOP ?= finish
-PNR_ENC_UNITS ?= hsr_enc_infifo hsr_enc_core hsr_enc_ssenc hsr_enc_balance hsr_enc_muxmodel \
+PNR_ENC_UNITS ?= hsr_enc_core hsr_enc_infifo hsr_enc_ssenc hsr_enc_balance hsr_enc_muxmodel \
   hsr_enc_ratebuf
 PNR_DEC_UNITS ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf
 PNR_UNITS ?= $(PNR_ENC_UNITS) $(PNR_DEC_UNITS)
@@ -31,10 +35,9 @@ pnr_synth_args = top $(1) list $(call pnr_list,$(1)) out $(PNR_DIR)/$(1)/synth/r
 pnr_flow = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v) \
-  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES)
+  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(or $(PNR_CORES_$(1)),$(PNR_CORES))
 
 .PHONY: pnr pnr-synth pnr-summary
-.NOTPARALLEL: pnr pnr-synth
 
 pnr: $(addprefix pnr.,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-summary
@@ -77,7 +80,7 @@ $(PNR_DIR)/$(1)/synth/$(1).v: $(PNR_DIR)/$(1)/synth/$(1).stamp
 
 # The flow redoes every stage on each call, so a finished unit is left alone until its netlist
 # or the flow files change.
-$(call pnr_reports,$(1))/signoff.rpt: $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_FLOW_DIR)/config.mk $(PNR_FLOW_DIR)/constraint.sdc
+$(call pnr_reports,$(1))/signoff.rpt: $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_FLOW_FILES)
 	@rm -rf $(PNR_DIR)/$(1)/results $(PNR_DIR)/$(1)/reports $(PNR_DIR)/$(1)/logs $(PNR_DIR)/$(1)/objects
 	@echo "layout: $(1) in $(PNR_DIR)/$(1)"
 	@start=$$$$(date +%s); \
