@@ -32,7 +32,9 @@ pnr_synth_args = top $(1) list $(call pnr_list,$(1)) out $(PNR_DIR)/$(1)/synth/r
   $(foreach library,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),lib $(library)) \
   $(foreach pattern,$(SYNTH_DONT_USE),dont_use '$(pattern)')
 
-pnr_flow = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
+# The stock flow's stages race under make -j and must stop at their first error, so the flow runs
+# with one job and without the caller's -k.
+pnr_flow = $(MAKE) -j1 -S --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v) \
   OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(or $(PNR_CORES_$(1)),$(PNR_CORES))
