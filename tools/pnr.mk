@@ -18,6 +18,7 @@ PNR_ENC_UNITS ?= hsr_enc_core hsr_enc_infifo hsr_enc_ssenc hsr_enc_balance hsr_e
   hsr_enc_ratebuf
 PNR_DEC_UNITS ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf
 PNR_UNITS ?= $(PNR_ENC_UNITS) $(PNR_DEC_UNITS)
+PNR_FIRST_NETLIST = $(PNR_DIR)/$(firstword $(PNR_UNITS))/synth/$(firstword $(PNR_UNITS)).v
 # Copies of a unit in one engine, for the engine totals of the summary.
 PNR_COPIES_hsr_enc_ssenc = 3
 PNR_COPIES_hsr_enc_balance = 3
@@ -81,8 +82,10 @@ $(PNR_DIR)/$(1)/synth/$(1).v: $(PNR_DIR)/$(1)/synth/$(1).stamp
 	@test -s $$@
 
 # The flow redoes every stage on each call, so a finished unit is left alone until its netlist
-# or the flow files change.
-$(call pnr_reports,$(1))/signoff.rpt: $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_FLOW_FILES)
+# or the flow files change. Under make pnr the other units wait for the first unit's netlist, so
+# that make -j starts the first unit's layout before theirs.
+$(call pnr_reports,$(1))/signoff.rpt: $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_FLOW_FILES) \
+    | $(if $(filter pnr,$(MAKECMDGOALS)),$(filter-out $(PNR_DIR)/$(1)/%,$(PNR_FIRST_NETLIST)))
 	@rm -rf $(PNR_DIR)/$(1)/results $(PNR_DIR)/$(1)/reports $(PNR_DIR)/$(1)/logs $(PNR_DIR)/$(1)/objects
 	@echo "layout: $(1) in $(PNR_DIR)/$(1)"
 	@start=$$$$(date +%s); \
