@@ -8,12 +8,17 @@ PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_FLOW_DIR ?= syn/pnr
 PNR_CONFIG = $(abspath $(PNR_FLOW_DIR)/config.mk)
 PNR_CORES ?= 2
+# The core is the longest layout by far. It is listed first, so that make -j starts it first, and
+# keeps two threads when PNR_CORES gives the other units one.
+PNR_CORES_hsr_enc_core ?= 2
+PNR_FLOW_FILES = $(addprefix $(PNR_FLOW_DIR)/,config.mk constraint.sdc macro_place.tcl report.tcl)
 PNR_SYNTH_THREADS ?= 2
 PNR_STOP ?= finish
-PNR_ENC_UNITS ?= hsr_enc_infifo hsr_enc_core hsr_enc_ssenc hsr_enc_balance hsr_enc_muxmodel \
+PNR_ENC_UNITS ?= hsr_enc_core hsr_enc_infifo hsr_enc_ssenc hsr_enc_balance hsr_enc_muxmodel \
   hsr_enc_ratebuf
 PNR_DEC_UNITS ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf
 PNR_UNITS ?= $(PNR_ENC_UNITS) $(PNR_DEC_UNITS)
+PNR_FIRST_NETLIST = $(PNR_DIR)/$(firstword $(PNR_UNITS))/synth/$(firstword $(PNR_UNITS)).v
 # Copies of a unit in one engine, for the engine totals of the summary.
 PNR_COPIES_hsr_enc_ssenc = 3
 PNR_COPIES_hsr_enc_balance = 3
@@ -28,13 +33,14 @@ pnr_synth_args = top $(1) list $(call pnr_list,$(1)) out $(PNR_DIR)/$(1)/synth/r
   $(foreach library,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),lib $(library)) \
   $(foreach pattern,$(SYNTH_DONT_USE),dont_use '$(pattern)')
 
-pnr_flow = $(MAKE) --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
+# The stock flow's stages race under make -j and must stop at their first error, so the flow runs
+# with one job and without the caller's -k.
+pnr_flow = $(MAKE) -j1 -S --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(abspath $(PNR_DIR)/$(1)) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v) \
-  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES)
+  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(or $(PNR_CORES_$(1)),$(PNR_CORES))
 
 .PHONY: pnr pnr-synth pnr-summary
-.NOTPARALLEL: pnr pnr-synth
 
 pnr: $(addprefix pnr.,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-summary
@@ -76,8 +82,10 @@ $(PNR_DIR)/$(1)/synth/$(1).v: $(PNR_DIR)/$(1)/synth/$(1).stamp
 	@test -s $$@
 
 # The flow redoes every stage on each call, so a finished unit is left alone until its netlist
-# or the flow files change.
-$(call pnr_reports,$(1))/signoff.rpt: $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_FLOW_DIR)/config.mk $(PNR_FLOW_DIR)/constraint.sdc
+# or the flow files change. Under make pnr the other units wait for the first unit's netlist, so
+# that make -j starts the first unit's layout before theirs.
+$(call pnr_reports,$(1))/signoff.rpt: $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_FLOW_FILES) \
+    | $(if $(filter pnr,$(MAKECMDGOALS)),$(filter-out $(PNR_DIR)/$(1)/%,$(PNR_FIRST_NETLIST)))
 	@rm -rf $(PNR_DIR)/$(1)/results $(PNR_DIR)/$(1)/reports $(PNR_DIR)/$(1)/logs $(PNR_DIR)/$(1)/objects
 	@echo "layout: $(1) in $(PNR_DIR)/$(1)"
 	@start=$$$$(date +%s); \
