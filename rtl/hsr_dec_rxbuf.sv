@@ -64,6 +64,7 @@ module hsr_dec_rxbuf
   logic [DESC_IDX_W:0] desc_count;
   chunk_desc_t desc_entry[DESC_DEPTH];
   chunk_desc_t desc_head;
+  chunk_desc_t desc_new;
   logic [PTR_W-1:0] next_base;
   logic [LINE_BITS_W-1:0] next_line_bits;
   logic desc_full;
@@ -131,19 +132,33 @@ module hsr_dec_rxbuf
   // LAST ONE BIT
   // The position of the last one bit below B(L) is kept with each chunk as its beats are
   // accepted, so the front can check the padding behind its last word without reading it. The
-  // search runs a cycle after the accept, from a copy of the beat, and still ends before the beat
-  // counts as arrived.
-  logic [ BEAT_CNT_W-1:0] wr_beat_count;  // beats of the chunk in reception, accepted so far
-  logic [ BEAT_CNT_W-1:0] wr_beat_index;
-  logic [LINE_BITS_W-1:0] wr_beat_start;
-  logic [            8:0] wr_beat_valid;  // bits of the beat below B(L)
-  logic                   pad_valid;
-  logic [ DESC_IDX_W-1:0] pad_index;
-  logic [LINE_BITS_W-1:0] pad_start;
-  logic [            8:0] pad_bits;
-  logic [CHUNK_BUS_W-1:0] pad_data;
-  logic                   pad_one_any;
-  logic [            7:0] pad_one_last;
+  // search takes the two cycles after the accept: each byte lane is masked to its bits below B(L)
+  // and reduced to a flag and the last bit within the lane, then the last lane with a one bit is
+  // picked. The result is written with the edge that makes the beat count as arrived at the
+  // earliest, and the front reads it only once the chunk is complete, a cycle later.
+  localparam int unsigned LANES = CHUNK_BUS_W / 8;
+
+  logic [ BEAT_CNT_W-1:0]      wr_beat_count;  // beats of the chunk in reception, accepted so far
+  logic [ BEAT_CNT_W-1:0]      wr_beat_index;
+  logic [LINE_BITS_W-1:0]      wr_beat_start;
+  logic [            8:0]      wr_beat_valid;  // bits of the beat below B(L)
+  logic                        pad_valid_s1;
+  logic [ DESC_IDX_W-1:0]      pad_index_s1;
+  logic [LINE_BITS_W-1:0]      pad_start_s1;
+  logic [            8:0]      pad_bits_s1;
+  logic [CHUNK_BUS_W-1:0]      pad_data_s1;
+  logic [      LANES-1:0][7:0] pad_lane_bits;  // in chunk order
+  logic [      LANES-1:0]      pad_lane_any;
+  logic [      LANES-1:0][2:0] pad_lane_last;
+  logic                        pad_valid_s2;
+  logic [ DESC_IDX_W-1:0]      pad_index_s2;
+  logic [LINE_BITS_W-1:0]      pad_start_s2;
+  logic [      LANES-1:0]      pad_lane_any_s2;
+  logic [      LANES-1:0][2:0] pad_lane_last_s2;
+  logic                        pad_one_any;
+  logic                        pad_write;
+  logic [LINE_BITS_W-1:0]      pad_last_new;
+  logic [            7:0]      pad_one_last;
 
   assign wr_beat_index = wr_chunk_first ? '0 : wr_beat_count;
   assign wr_beat_start = LINE_BITS_W'(wr_beat_index) << 8;
@@ -153,12 +168,15 @@ module hsr_dec_rxbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_beat_count <= '0;
-      pad_valid     <= 1'b0;
+      pad_valid_s1  <= 1'b0;
+      pad_valid_s2  <= 1'b0;
     end else if (flush) begin
       wr_beat_count <= '0;
-      pad_valid     <= 1'b0;
+      pad_valid_s1  <= 1'b0;
+      pad_valid_s2  <= 1'b0;
     end else begin
-      pad_valid <= accept;
+      pad_valid_s1 <= accept;
+      pad_valid_s2 <= pad_valid_s1;
       if (accept) begin
         wr_beat_count <= wr_beat_index + 1'b1;
       end
@@ -167,28 +185,51 @@ module hsr_dec_rxbuf
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      pad_index <= wr_chunk_first ? desc_wr_index : desc_wr_index - 1'b1;
-      pad_start <= wr_beat_start;
-      pad_bits  <= wr_beat_valid;
-      pad_data  <= wr_data;
+      pad_index_s1 <= wr_chunk_first ? desc_wr_index : desc_wr_index - 1'b1;
+      pad_start_s1 <= wr_beat_start;
+      pad_bits_s1  <= wr_beat_valid;
+      pad_data_s1  <= wr_data;
     end
   end
 
-  // Chunk bit i of the beat sits at bit 7 - (i mod 8) of byte lane i / 8.
+  // Lane masks
+  // Chunk bit 8 * lane + i of the beat sits at bit 7 - i of byte lane lane.
   always_comb begin
-    pad_one_any  = 1'b0;
-    pad_one_last = '0;
-    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
-      if (pad_data[8*(bit_index/8)+7-(bit_index%8)] && (9'(bit_index) < pad_bits)) begin
-        pad_one_any  = 1'b1;
-        pad_one_last = 8'(bit_index);
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int i = 0; i < 8; i++) begin
+        pad_lane_bits[lane][i] = pad_data_s1[8*lane+7-i] && (9'(8 * lane + i) < pad_bits_s1);
+      end
+      pad_lane_any[lane]  = |pad_lane_bits[lane];
+      pad_lane_last[lane] = '0;
+      for (int i = 0; i < 8; i++) begin
+        if (pad_lane_bits[lane][i]) begin
+          pad_lane_last[lane] = 3'(i);
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (desc_push) begin
-      desc_entry[desc_wr_index] <= '{
+    if (pad_valid_s1) begin
+      pad_index_s2     <= pad_index_s1;
+      pad_start_s2     <= pad_start_s1;
+      pad_lane_any_s2  <= pad_lane_any;
+      pad_lane_last_s2 <= pad_lane_last;
+    end
+  end
+
+  // Last lane with a one bit
+  always_comb begin
+    pad_one_any  = |pad_lane_any_s2;
+    pad_one_last = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (pad_lane_any_s2[lane]) begin
+        pad_one_last = {5'(lane), pad_lane_last_s2[lane]};
+      end
+    end
+  end
+
+  assign desc_new = '{
           base: alloc_ptr,
           line_bits: wr_line_bits,
           row_first: wr_row_first,
@@ -197,10 +238,16 @@ module hsr_dec_rxbuf
           pad_any: 1'b0,
           pad_last: '0
       };
+  assign pad_write = pad_valid_s2 && pad_one_any;
+  assign pad_last_new = pad_start_s2 | LINE_BITS_W'(pad_one_last);
+
+  always_ff @(posedge clk) begin
+    if (desc_push) begin
+      desc_entry[desc_wr_index] <= desc_new;
     end
-    if (pad_valid && pad_one_any) begin
-      desc_entry[pad_index].pad_any  <= 1'b1;
-      desc_entry[pad_index].pad_last <= pad_start | LINE_BITS_W'(pad_one_last);
+    if (pad_write) begin
+      desc_entry[pad_index_s2].pad_any  <= 1'b1;
+      desc_entry[pad_index_s2].pad_last <= pad_last_new;
     end
   end
 

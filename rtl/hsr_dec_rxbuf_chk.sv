@@ -25,7 +25,13 @@ module hsr_dec_rxbuf_chk
     input logic        [            1:0] bank_prefetch,
     input logic        [            9:0] head_end,
     input logic        [            9:0] head_base,
-    input logic        [            7:0] head_beats
+    input logic        [            7:0] head_beats,
+    input logic                          chunk_complete,
+    input logic        [            1:0] desc_rd_index,
+    input logic                          pad_valid_s1,
+    input logic        [            1:0] pad_index_s1,
+    input logic                          pad_valid_s2,
+    input logic        [            1:0] pad_index_s2
 );
 
   // The reset is asynchronous in the design and only disables the properties here.
@@ -91,6 +97,13 @@ module hsr_dec_rxbuf_chk
   held_a :
   assert property (@(posedge clk) disable iff (!rst_n) held <= 10'sd256);
 
+  // PADDING SEARCH
+  // The last one bit of a chunk is recorded before the chunk counts as complete.
+  pad_before_complete_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_complete |-> !(pad_valid_s1 && pad_index_s1 == desc_rd_index) &&
+                         !(pad_valid_s2 && pad_index_s2 == desc_rd_index));
+
 endmodule
 
 bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
@@ -117,5 +130,11 @@ bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
     .bank_prefetch  (bank_prefetch),
     .head_end       (head_end),
     .head_base      (desc_head.base),
-    .head_beats     (head_beats)
+    .head_beats     (head_beats),
+    .chunk_complete (chunk_complete),
+    .desc_rd_index  (desc_rd_index),
+    .pad_valid_s1   (pad_valid_s1),
+    .pad_index_s1   (pad_index_s1),
+    .pad_valid_s2   (pad_valid_s2),
+    .pad_index_s2   (pad_index_s2)
 );
