@@ -63,8 +63,10 @@ module hsr_dec_rxbuf
   logic [DESC_IDX_W-1:0] desc_rd_index;
   logic [DESC_IDX_W:0] desc_count;
   chunk_desc_t desc_entry[DESC_DEPTH];
-  chunk_desc_t desc_head;
+  chunk_desc_t desc_head;  // flop copy of desc_entry[desc_rd_index]
   chunk_desc_t desc_new;
+  chunk_desc_t head_next;
+  logic [DESC_IDX_W-1:0] head_index_next;
   logic [PTR_W-1:0] next_base;
   logic [LINE_BITS_W-1:0] next_line_bits;
   logic desc_full;
@@ -72,6 +74,8 @@ module hsr_dec_rxbuf
   logic accept;
   logic wq_full;
   logic desc_push;
+  logic desc_write;
+  logic wq_write;
 
   // POINTERS
   logic [PTR_W-1:0] alloc_ptr;  // beats accepted
@@ -82,7 +86,7 @@ module hsr_dec_rxbuf
   logic head_load;  // a chunk enters an empty buffer
   logic [BEAT_CNT_W-1:0] wr_beats;
   logic signed [PTR_W-1:0] held;  // beats accepted and not released
-  logic [PTR_W-1:0] wq_count;
+  logic [WQ_IDX_W:0] wq_count;  // beats accepted and not written, alloc_ptr - write_ptr
   logic signed [PTR_W-1:0] arrived;
   logic signed [PTR_W-1:0] next_arrived;
   logic [BEAT_CNT_W-1:0] head_beats;
@@ -117,14 +121,31 @@ module hsr_dec_rxbuf
   // does not fill while the buffer has room. Its term in the ready only guards the data.
   assign held = signed'(alloc_ptr - release_ptr);
   assign buffer_full = (held >= signed'(PTR_W'(DEPTH_BEATS)));
-  assign wq_count = alloc_ptr - write_ptr;
-  assign wq_full = (wq_count >= PTR_W'(WQ_DEPTH));
+  assign wq_full = wq_count[WQ_IDX_W];
   assign wr_ready = !buffer_full && !wq_full && !(wr_chunk_first && desc_full);
   assign accept = wr_valid && wr_ready && !flush;
   assign desc_push = accept && wr_chunk_first;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_count <= '0;
+    end else if (flush) begin
+      wq_count <= '0;
+    end else begin
+      wq_count <= wq_count + (WQ_IDX_W + 1)'(accept) - (WQ_IDX_W + 1)'(write_first) -
+          (WQ_IDX_W + 1)'(write_second);
+    end
+  end
+
+  // The queue slot and the descriptor behind the last one are free whenever the queue and the
+  // descriptors are not full, so the data is written without waiting for the ready. A beat that
+  // is not accepted is written again in the next cycle. This keeps the wide enables off the
+  // ready, which comes late from the link.
+  assign wq_write   = wr_valid && !wq_full;
+  assign desc_write = wr_valid && wr_chunk_first && !desc_full && !flush;
+
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (wq_write) begin
       wq_data[alloc_ptr[WQ_IDX_W-1:0]] <= wr_data;
     end
   end
@@ -184,7 +205,7 @@ module hsr_dec_rxbuf
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (wr_valid) begin
       pad_index_s1 <= wr_chunk_first ? desc_wr_index : desc_wr_index - 1'b1;
       pad_start_s1 <= wr_beat_start;
       pad_bits_s1  <= wr_beat_valid;
@@ -242,7 +263,7 @@ module hsr_dec_rxbuf
   assign pad_last_new = pad_start_s2 | LINE_BITS_W'(pad_one_last);
 
   always_ff @(posedge clk) begin
-    if (desc_push) begin
+    if (desc_write) begin
       desc_entry[desc_wr_index] <= desc_new;
     end
     if (pad_write) begin
@@ -251,8 +272,27 @@ module hsr_dec_rxbuf
     end
   end
 
+  // HEAD DESCRIPTOR
+  // The head entry is kept in flops as a copy of the entry that desc_rd_index will point at,
+  // with this cycle's writes to it forwarded, so the front and the rate model read it without
+  // the descriptor multiplexer.
+  always_comb begin
+    head_index_next = flush ? '0 : desc_rd_index + DESC_IDX_W'(chunk_done);
+    head_next = desc_entry[head_index_next];
+    if (desc_write && (desc_wr_index == head_index_next)) begin
+      head_next = desc_new;
+    end
+    if (pad_write && (pad_index_s2 == head_index_next)) begin
+      head_next.pad_any  = 1'b1;
+      head_next.pad_last = pad_last_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    desc_head <= head_next;
+  end
+
   assign desc_full = (desc_count == (DESC_IDX_W + 1)'(DESC_DEPTH));
-  assign desc_head = desc_entry[desc_rd_index];
   assign next_base = desc_entry[desc_rd_index+1'b1].base;
   assign next_line_bits = desc_entry[desc_rd_index+1'b1].line_bits;
   assign next_valid = (desc_count >= (DESC_IDX_W + 1)'(2));
@@ -428,7 +468,7 @@ module hsr_dec_rxbuf
   assign read_addr = read_ptr[ADDR_W-1:0];
   assign bank_read = beat_fetch ? {read_addr[0], !read_addr[0]} : 2'b00;
   assign write_first = (wq_count != '0) && !bank_read[write_ptr[0]] && !flush;
-  assign write_second = write_first && (wq_count >= PTR_W'(2)) && !beat_fetch;
+  assign write_second = write_first && (wq_count >= (WQ_IDX_W + 1)'(2)) && !beat_fetch;
 
   // NEXT CHUNK PREFETCH
   // The first beat of the chunk behind the head is read ahead into a register, in a cycle

@@ -27,6 +27,13 @@ module hsr_dec_rxbuf_chk
     input logic        [            9:0] head_base,
     input logic        [            7:0] head_beats,
     input logic                          chunk_complete,
+    input logic                          flush,
+    input logic                          wq_count_match,
+    input logic signed [            9:0] read_lag,
+    input logic                          prefetch_issue,
+    input logic                          prefetch_at_next,
+    input logic signed [            9:0] prefetch_lag,
+    input logic                          head_match,
     input logic        [            1:0] desc_rd_index,
     input logic                          pad_valid_s1,
     input logic        [            1:0] pad_index_s1,
@@ -97,6 +104,24 @@ module hsr_dec_rxbuf_chk
   held_a :
   assert property (@(posedge clk) disable iff (!rst_n) held <= 10'sd256);
 
+  wq_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_count_match);
+
+  // A RAM read, of the head or ahead for the next chunk, finds a beat that was written and not
+  // yet written over.
+  read_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fetch |-> read_lag > 10'sd0 && read_lag <= 10'sd256);
+
+  prefetch_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prefetch_issue && !flush |-> prefetch_at_next && prefetch_lag > 10'sd0 &&
+                                   prefetch_lag <= 10'sd256);
+
+  // The head descriptor in flops is the entry that the read index points at.
+  head_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_valid |-> head_match);
+
   // PADDING SEARCH
   // The last one bit of a chunk is recorded before the chunk counts as complete.
   pad_before_complete_a :
@@ -107,34 +132,41 @@ module hsr_dec_rxbuf_chk
 endmodule
 
 bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .wr_valid       (wr_valid),
-    .wr_ready       (wr_ready),
-    .wr_data        (wr_data),
-    .wr_chunk_first (wr_chunk_first),
-    .beat_req       (beat_req),
-    .beat_fetch     (beat_fetch),
-    .beat_avail     (beat_avail),
-    .next_beat_avail(next_beat_avail),
-    .chunk_done     (chunk_done),
-    .chunk_valid    (chunk_valid),
-    .held           (held),
-    .buffer_full    (buffer_full),
-    .desc_full      (desc_full),
-    .desc_push      (desc_push),
-    .desc_count     (desc_count),
-    .wq_full        (wq_full),
-    .bank_read      (bank_read),
-    .bank_write     (bank_write),
-    .bank_prefetch  (bank_prefetch),
-    .head_end       (head_end),
-    .head_base      (desc_head.base),
-    .head_beats     (head_beats),
-    .chunk_complete (chunk_complete),
-    .desc_rd_index  (desc_rd_index),
-    .pad_valid_s1   (pad_valid_s1),
-    .pad_index_s1   (pad_index_s1),
-    .pad_valid_s2   (pad_valid_s2),
-    .pad_index_s2   (pad_index_s2)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wr_valid        (wr_valid),
+    .wr_ready        (wr_ready),
+    .wr_data         (wr_data),
+    .wr_chunk_first  (wr_chunk_first),
+    .beat_req        (beat_req),
+    .beat_fetch      (beat_fetch),
+    .beat_avail      (beat_avail),
+    .next_beat_avail (next_beat_avail),
+    .chunk_done      (chunk_done),
+    .chunk_valid     (chunk_valid),
+    .held            (held),
+    .buffer_full     (buffer_full),
+    .desc_full       (desc_full),
+    .desc_push       (desc_push),
+    .desc_count      (desc_count),
+    .wq_full         (wq_full),
+    .bank_read       (bank_read),
+    .bank_write      (bank_write),
+    .bank_prefetch   (bank_prefetch),
+    .head_end        (head_end),
+    .head_base       (desc_head.base),
+    .head_beats      (head_beats),
+    .chunk_complete  (chunk_complete),
+    .flush           (flush),
+    .wq_count_match  (10'(wq_count) == alloc_ptr - write_ptr),
+    .read_lag        (signed'(write_ptr - read_ptr)),
+    .prefetch_issue  (prefetch_issue),
+    .prefetch_at_next({prefetch_addr, prefetch_bank} == next_base[7:0]),
+    .prefetch_lag    (signed'(write_ptr - next_base)),
+    .head_match      (desc_head == desc_entry[desc_rd_index]),
+    .desc_rd_index   (desc_rd_index),
+    .pad_valid_s1    (pad_valid_s1),
+    .pad_index_s1    (pad_index_s1),
+    .pad_valid_s2    (pad_valid_s2),
+    .pad_index_s2    (pad_index_s2)
 );
