@@ -174,6 +174,7 @@ module hsr_dec_front
 
   // COMMIT CONDITIONS
   logic words_past_end;
+  logic [7:0] words_past_end_at;
   logic words_ready;
   logic record_free;
   logic commit_next;
@@ -224,7 +225,12 @@ module hsr_dec_front
   // CONTROL
   assign words_total = 3'(word_need[0]) + 3'(word_need[1]) + 3'(word_need[2]);
   assign word_bits_next = word_bits + LINE_BITS_W'(words_total) * LINE_BITS_W'(MUX_WORD_W);
-  assign words_past_end = (17'(word_bits) + 17'(words_total) * 17'(MUX_WORD_W)) > 17'(line_bits);
+  // The end test is formed for every word count, and the count only picks one, through an
+  // AND-OR so that synthesis does not share the comparators back into the count's path.
+  for (genvar count = 0; count < 8; count++) begin : g_past_end
+    assign words_past_end_at[count] = (17'(word_bits) + 17'(count * MUX_WORD_W)) > 17'(line_bits);
+  end
+  assign words_past_end = |(words_past_end_at & (8'd1 << words_total));
   assign words_ready = (words_avail >= 5'(words_total));
   assign record_free = !record_pending || !fifo_full;
 
