@@ -5,7 +5,8 @@ SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 1500
 
-FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance ich.history ich.order ich.lag fifo enc_ratebuf.bmc
+FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance ich.history ich.order ich.lag fifo enc_ratebuf.bmc \
+  dec_rxbuf.bmc
 
 formal_sby = formal/hsr_$(firstword $(subst ., ,$(1))).sby
 formal_task = $(word 2,$(subst ., ,$(1)))

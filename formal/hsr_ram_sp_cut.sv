@@ -1,7 +1,8 @@
 // Single-port RAM with its array cut away, for proofs whose properties do not depend on the data.
 module hsr_ram_sp #(
     parameter int unsigned DEPTH = 256,
-    parameter int unsigned WIDTH = 256
+    parameter int unsigned WIDTH = 256,
+    parameter int unsigned MACRO_SHAPE = 0
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
