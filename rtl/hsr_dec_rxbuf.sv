@@ -66,7 +66,10 @@ module hsr_dec_rxbuf
   logic [DESC_IDX_W-1:0] desc_rd_index;
   logic [DESC_IDX_W:0] desc_count;
   chunk_desc_t desc_entry[DESC_DEPTH];
-  chunk_desc_t desc_head;
+  chunk_desc_t desc_head;  // flop copy of desc_entry[desc_rd_index]
+  chunk_desc_t desc_new;
+  chunk_desc_t head_next;
+  logic [DESC_IDX_W-1:0] head_index_next;
   logic [PTR_W-1:0] next_base;
   logic [LINE_BITS_W-1:0] next_line_bits;
   logic desc_full;
@@ -74,6 +77,8 @@ module hsr_dec_rxbuf
   logic accept;
   logic wq_full;
   logic desc_push;
+  logic desc_write;
+  logic wq_write;
 
   // POINTERS
   logic [PTR_W-1:0] alloc_ptr;  // beats accepted
@@ -84,7 +89,7 @@ module hsr_dec_rxbuf
   logic head_load;  // a chunk enters an empty buffer
   logic [BEAT_CNT_W-1:0] wr_beats;
   logic signed [PTR_W-1:0] held;  // beats accepted and not released
-  logic [PTR_W-1:0] wq_count;
+  logic [WQ_IDX_W:0] wq_count;  // beats accepted and not written, alloc_ptr - write_ptr
   logic signed [PTR_W-1:0] arrived;
   logic signed [PTR_W-1:0] next_arrived;
   logic [BEAT_CNT_W-1:0] head_beats;
@@ -119,14 +124,31 @@ module hsr_dec_rxbuf
   // does not fill while the buffer has room. Its term in the ready only guards the data.
   assign held = signed'(alloc_ptr - release_ptr);
   assign buffer_full = (held >= signed'(PTR_W'(DEPTH_BEATS)));
-  assign wq_count = alloc_ptr - write_ptr;
-  assign wq_full = (wq_count >= PTR_W'(WQ_DEPTH));
+  assign wq_full = wq_count[WQ_IDX_W];
   assign wr_ready = !buffer_full && !wq_full && !(wr_chunk_first && desc_full);
   assign accept = wr_valid && wr_ready && !flush;
   assign desc_push = accept && wr_chunk_first;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_count <= '0;
+    end else if (flush) begin
+      wq_count <= '0;
+    end else begin
+      wq_count <= wq_count + (WQ_IDX_W + 1)'(accept) - (WQ_IDX_W + 1)'(write_first) -
+          (WQ_IDX_W + 1)'(write_second);
+    end
+  end
+
+  // The queue slot and the descriptor behind the last one are free whenever the queue and the
+  // descriptors are not full, so the data is written without waiting for the ready. A beat that
+  // is not accepted is written again in the next cycle. This keeps the wide enables off the
+  // ready, which comes late from the link.
+  assign wq_write   = wr_valid && !wq_full;
+  assign desc_write = wr_valid && wr_chunk_first && !desc_full && !flush;
+
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (wq_write) begin
       wq_data[alloc_ptr[WQ_IDX_W-1:0]] <= wr_data;
     end
   end
@@ -134,19 +156,33 @@ module hsr_dec_rxbuf
   // LAST ONE BIT
   // The position of the last one bit below B(L) is kept with each chunk as its beats are
   // accepted, so the front can check the padding behind its last word without reading it. The
-  // search runs a cycle after the accept, from a copy of the beat, and still ends before the beat
-  // counts as arrived.
-  logic [ BEAT_CNT_W-1:0] wr_beat_count;  // beats of the chunk in reception, accepted so far
-  logic [ BEAT_CNT_W-1:0] wr_beat_index;
-  logic [LINE_BITS_W-1:0] wr_beat_start;
-  logic [            8:0] wr_beat_valid;  // bits of the beat below B(L)
-  logic                   pad_valid;
-  logic [ DESC_IDX_W-1:0] pad_index;
-  logic [LINE_BITS_W-1:0] pad_start;
-  logic [            8:0] pad_bits;
-  logic [CHUNK_BUS_W-1:0] pad_data;
-  logic                   pad_one_any;
-  logic [            7:0] pad_one_last;
+  // search takes the two cycles after the accept: each byte lane is masked to its bits below B(L)
+  // and reduced to a flag and the last bit within the lane, then the last lane with a one bit is
+  // picked. The result is written with the edge that makes the beat count as arrived at the
+  // earliest, and the front reads it only once the chunk is complete, a cycle later.
+  localparam int unsigned LANES = CHUNK_BUS_W / 8;
+
+  logic [ BEAT_CNT_W-1:0]      wr_beat_count;  // beats of the chunk in reception, accepted so far
+  logic [ BEAT_CNT_W-1:0]      wr_beat_index;
+  logic [LINE_BITS_W-1:0]      wr_beat_start;
+  logic [            8:0]      wr_beat_valid;  // bits of the beat below B(L)
+  logic                        pad_valid_s1;
+  logic [ DESC_IDX_W-1:0]      pad_index_s1;
+  logic [LINE_BITS_W-1:0]      pad_start_s1;
+  logic [            8:0]      pad_bits_s1;
+  logic [CHUNK_BUS_W-1:0]      pad_data_s1;
+  logic [      LANES-1:0][7:0] pad_lane_bits;  // in chunk order
+  logic [      LANES-1:0]      pad_lane_any;
+  logic [      LANES-1:0][2:0] pad_lane_last;
+  logic                        pad_valid_s2;
+  logic [ DESC_IDX_W-1:0]      pad_index_s2;
+  logic [LINE_BITS_W-1:0]      pad_start_s2;
+  logic [      LANES-1:0]      pad_lane_any_s2;
+  logic [      LANES-1:0][2:0] pad_lane_last_s2;
+  logic                        pad_one_any;
+  logic                        pad_write;
+  logic [LINE_BITS_W-1:0]      pad_last_new;
+  logic [            7:0]      pad_one_last;
 
   assign wr_beat_index = wr_chunk_first ? '0 : wr_beat_count;
   assign wr_beat_start = LINE_BITS_W'(wr_beat_index) << 8;
@@ -156,12 +192,15 @@ module hsr_dec_rxbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_beat_count <= '0;
-      pad_valid     <= 1'b0;
+      pad_valid_s1  <= 1'b0;
+      pad_valid_s2  <= 1'b0;
     end else if (flush) begin
       wr_beat_count <= '0;
-      pad_valid     <= 1'b0;
+      pad_valid_s1  <= 1'b0;
+      pad_valid_s2  <= 1'b0;
     end else begin
-      pad_valid <= accept;
+      pad_valid_s1 <= accept;
+      pad_valid_s2 <= pad_valid_s1;
       if (accept) begin
         wr_beat_count <= wr_beat_index + 1'b1;
       end
@@ -169,29 +208,52 @@ module hsr_dec_rxbuf
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      pad_index <= wr_chunk_first ? desc_wr_index : desc_wr_index - 1'b1;
-      pad_start <= wr_beat_start;
-      pad_bits  <= wr_beat_valid;
-      pad_data  <= wr_data;
+    if (wr_valid) begin
+      pad_index_s1 <= wr_chunk_first ? desc_wr_index : desc_wr_index - 1'b1;
+      pad_start_s1 <= wr_beat_start;
+      pad_bits_s1  <= wr_beat_valid;
+      pad_data_s1  <= wr_data;
     end
   end
 
-  // Chunk bit i of the beat sits at bit 7 - (i mod 8) of byte lane i / 8.
+  // Lane masks
+  // Chunk bit 8 * lane + i of the beat sits at bit 7 - i of byte lane lane.
   always_comb begin
-    pad_one_any  = 1'b0;
-    pad_one_last = '0;
-    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
-      if (pad_data[8*(bit_index/8)+7-(bit_index%8)] && (9'(bit_index) < pad_bits)) begin
-        pad_one_any  = 1'b1;
-        pad_one_last = 8'(bit_index);
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int i = 0; i < 8; i++) begin
+        pad_lane_bits[lane][i] = pad_data_s1[8*lane+7-i] && (9'(8 * lane + i) < pad_bits_s1);
+      end
+      pad_lane_any[lane]  = |pad_lane_bits[lane];
+      pad_lane_last[lane] = '0;
+      for (int i = 0; i < 8; i++) begin
+        if (pad_lane_bits[lane][i]) begin
+          pad_lane_last[lane] = 3'(i);
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (desc_push) begin
-      desc_entry[desc_wr_index] <= '{
+    if (pad_valid_s1) begin
+      pad_index_s2     <= pad_index_s1;
+      pad_start_s2     <= pad_start_s1;
+      pad_lane_any_s2  <= pad_lane_any;
+      pad_lane_last_s2 <= pad_lane_last;
+    end
+  end
+
+  // Last lane with a one bit
+  always_comb begin
+    pad_one_any  = |pad_lane_any_s2;
+    pad_one_last = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (pad_lane_any_s2[lane]) begin
+        pad_one_last = {5'(lane), pad_lane_last_s2[lane]};
+      end
+    end
+  end
+
+  assign desc_new = '{
           base: alloc_ptr,
           line_bits: wr_line_bits,
           row_first: wr_row_first,
@@ -201,10 +263,16 @@ module hsr_dec_rxbuf
           pad_last: '0,
           damaged: 1'b0
       };
+  assign pad_write = pad_valid_s2 && pad_one_any;
+  assign pad_last_new = pad_start_s2 | LINE_BITS_W'(pad_one_last);
+
+  always_ff @(posedge clk) begin
+    if (desc_write) begin
+      desc_entry[desc_wr_index] <= desc_new;
     end
-    if (pad_valid && pad_one_any) begin
-      desc_entry[pad_index].pad_any  <= 1'b1;
-      desc_entry[pad_index].pad_last <= pad_start | LINE_BITS_W'(pad_one_last);
+    if (pad_write) begin
+      desc_entry[pad_index_s2].pad_any  <= 1'b1;
+      desc_entry[pad_index_s2].pad_last <= pad_last_new;
     end
     // The flag comes a cycle after its beat, when the beat's chunk is the newest descriptor. It
     // is stored a cycle before the chunk can count as complete, which the front's last commit
@@ -214,8 +282,27 @@ module hsr_dec_rxbuf
     end
   end
 
+  // HEAD DESCRIPTOR
+  // The head entry is kept in flops as a copy of the entry that desc_rd_index will point at,
+  // with this cycle's writes to it forwarded, so the front and the rate model read it without
+  // the descriptor multiplexer.
+  always_comb begin
+    head_index_next = flush ? '0 : desc_rd_index + DESC_IDX_W'(chunk_done);
+    head_next = desc_entry[head_index_next];
+    if (desc_write && (desc_wr_index == head_index_next)) begin
+      head_next = desc_new;
+    end
+    if (pad_write && (pad_index_s2 == head_index_next)) begin
+      head_next.pad_any  = 1'b1;
+      head_next.pad_last = pad_last_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    desc_head <= head_next;
+  end
+
   assign desc_full = (desc_count == (DESC_IDX_W + 1)'(DESC_DEPTH));
-  assign desc_head = desc_entry[desc_rd_index];
   assign next_base = desc_entry[desc_rd_index+1'b1].base;
   assign next_line_bits = desc_entry[desc_rd_index+1'b1].line_bits;
   assign next_valid = (desc_count >= (DESC_IDX_W + 1)'(2));
@@ -392,7 +479,7 @@ module hsr_dec_rxbuf
   assign read_addr = read_ptr[ADDR_W-1:0];
   assign bank_read = beat_fetch ? {read_addr[0], !read_addr[0]} : 2'b00;
   assign write_first = (wq_count != '0) && !bank_read[write_ptr[0]] && !flush;
-  assign write_second = write_first && (wq_count >= PTR_W'(2)) && !beat_fetch;
+  assign write_second = write_first && (wq_count >= (WQ_IDX_W + 1)'(2)) && !beat_fetch;
 
   // NEXT CHUNK PREFETCH
   // The first beat of the chunk behind the head is read ahead into a register, in a cycle
