@@ -69,6 +69,16 @@ def shuf(lines, count, seed):
     return result.stdout.splitlines()
 
 
+def anchored(row, root):
+    """True while the row's line still reads its old text."""
+    path = root / row[3]
+    if not path.exists():
+        return False
+    lines = path.read_text().splitlines()
+    index = int(row[4]) - 1
+    return index < len(lines) and lines[index].split("//", 1)[0].strip() == row[5]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
@@ -76,20 +86,46 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", required=True)
     parser.add_argument("--test", required=True)
+    parser.add_argument("--kind", choices=("control", "data"),
+                        help="draw only this kind; without it half the rows are control")
+    parser.add_argument("--skip", help="regular expression; lines that match it are not drawn")
+    parser.add_argument("--retire", nargs="*", default=[],
+                        help="stale rows of the unit that leave the table with this draw")
     parser.add_argument("--root", default=str(ROOT), help="tree to draw from, holding rtl/")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
     files = [root / f for f in args.files]
     rows = candidates(files)
+    if args.skip:
+        rows = [r for r in rows if not re.search(args.skip, r[3])]
     if not TABLE.exists():
         TABLE.write_text(HEADER)
-    existing = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")][1:]
-    taken = {(r.split("\t")[3], r.split("\t")[4]) for r in existing}
-    next_id = 1 + max([int(r.split("\t")[0][1:]) for r in existing] or [0])
+    lines = TABLE.read_text().splitlines()
+    comments = [line for line in lines if line.startswith("#")]
+    existing = [line for line in lines if not line.startswith("#")][1:]
+    every_id = [int(r.split("\t")[0][1:]) for r in existing]
+    every_id += [int(m) for m in re.findall(r"^# retired M(\d+)", "\n".join(comments), re.M)]
+    next_id = 1 + max(every_id or [0])
 
+    # A retired row must belong to the unit and have lost its line.
+    retired = []
+    for ident in args.retire:
+        row = next((r.split("\t") for r in existing if r.split("\t")[0] == ident), None)
+        if row is None or row[1] != args.unit:
+            sys.exit(f"draw: {ident} is not a row of unit {args.unit}")
+        if anchored(row, root):
+            sys.exit(f"draw: {ident} still reads its line {row[3]}:{row[4]}, so it stays")
+        retired.append(row)
+    existing = [r for r in existing if r.split("\t")[0] not in args.retire]
+    taken = {(r.split("\t")[3], r.split("\t")[4]) for r in existing}
+
+    if args.kind:
+        shares = ((args.kind, args.count),)
+    else:
+        shares = (("control", (args.count + 1) // 2), ("data", args.count // 2))
     added = []
-    for kind, share in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+    for kind, share in shares:
         pool = [f"{r[1].relative_to(root)}:{r[2]}" for r in rows
                 if r[0] == kind and (str(r[1].relative_to(root)), str(r[2])) not in taken]
         if len(pool) < share:
@@ -103,8 +139,14 @@ def main():
             added.append(f"M{next_id:02d}\t{args.unit}\t{kind}\t{rel}\t{number}\t{old}\t{new}\t"
                          f"{args.test}\tnot run\n")
             next_id += 1
-    with TABLE.open("a") as table:
-        table.writelines(added)
+
+    command = " ".join(sys.argv[1:])
+    comments.append(f"# draw {command}")
+    for row in retired:
+        comments.append(f"# retired {row[0]} ({row[1]} {row[2]}, {row[3]}:{row[4]} `{row[5]}`): line gone, "
+                        f"replaced by {', '.join(a.split(chr(9))[0] for a in added)}")
+    TABLE.write_text("".join(c + "\n" for c in comments) + HEADER +
+                     "".join(r + "\n" for r in existing) + "".join(added))
     sys.stdout.writelines(added)
 
 
