@@ -100,12 +100,18 @@ test: test-unit
 coverage:
 	$(MAKE) -C dv coverage
 
-# Rows proved equivalent are proved again by their miters; the others must be killed by their test.
+# Each mutant builds and runs only its own test, two compile jobs at a time, so make's -j sets how
+# many run together. Rows proved equivalent are proved again by their own proofs.
+MAKE_JOBS := $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS)))
+MUTANT_JOBS ?= $(or $(MAKE_JOBS),2)
+MUTANT_FLAGS ?=
 mutants:
-	@status=0; \
-	python3 dv/mutants/run.py --jobs 2 --build $(abspath $(BUILD_DIR))/mutants || status=1; \
+	@status=0; start=$$(date +%s); \
+	python3 dv/mutants/run.py --jobs $$(( ($(MUTANT_JOBS) + 1) / 2 )) --build $(abspath $(BUILD_DIR))/mutants \
+	  $(MUTANT_FLAGS) || status=1; \
 	python3 dv/mutants/equiv.py $$(awk -F'\t' '$$9 ~ /^equivalent/ {print $$1}' dv/mutants/mutants.tsv) \
 	  --build $(abspath $(BUILD_DIR))/mutants/equiv || status=1; \
+	echo "mutants: $$(( $$(date +%s) - start )) s with $(MUTANT_JOBS) jobs on $$(nproc) cores"; \
 	exit $$status
 
 test-unit:

@@ -39,6 +39,8 @@ VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 
 VFLAGS := --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
           --build-jobs 2 -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line --coverage-user)
+# Optimization of the verilated model's C++; the mutant runs build with less to save compile time
+MODEL_OPT ?= OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
 PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 MACROS := $(wildcard $(RTL)/macro_models.f)
 
@@ -86,7 +88,7 @@ $(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS) $(WRAP_$(2))
 	  -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
 	  -F $(RTL)/hsr_$(2).f) $(WRAP_$(2)) \
 	  $(if $(filter coverage,$(VARIANT)),$(RTL)/hsr_$(2)_cov.sv)
-	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j 2 Vhsr_$(2)__ALL.a libverilated.a OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j 2 Vhsr_$(2)__ALL.a libverilated.a $(MODEL_OPT)
 endef
 
 # $(1) config

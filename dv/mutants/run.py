@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
 import argparse
+import os
+import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
@@ -10,97 +13,230 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 TABLE = HERE / "mutants.tsv"
 
+# Verilator's own compile failure, and a C++ error in the generated model
+BUILD_ERROR = re.compile(r"^%Error: Exiting due to|^\S+\.(cpp|h):\d+:\d+: error:|MUTANT-BUILD-ERROR", re.M)
 
-def apply(row, copy):
+
+def read_table():
+    lines = TABLE.read_text().splitlines()
+    comments = [line for line in lines if line.startswith("#")]
+    text = [line for line in lines if not line.startswith("#")]
+    header = text[0].split("\t")
+    rows = [dict(zip(header, line.split("\t"))) for line in text[1:]]
+    return comments, header, rows
+
+
+def write_table(comments, header, rows):
+    TABLE.write_text("".join(c + "\n" for c in comments) + "\t".join(header) + "\n" +
+                     "".join("\t".join(r[h] for h in header) + "\n" for r in rows))
+
+
+def code_of(line):
+    return line.split("//", 1)[0].strip()
+
+
+def anchor(row, base):
+    """Line number that holds the row's old text, and how it was found."""
+    path = base / Path(row["file"]).relative_to("rtl")
+    if not path.exists():
+        return None, "file gone"
+    lines = path.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index < len(lines) and code_of(lines[index]) == row["old"]:
+        return index + 1, "in place"
+    found = [n for n, line in enumerate(lines, start=1) if code_of(line) == row["old"]]
+    if len(found) == 1:
+        return found[0], "moved"
+    if found:
+        return None, f"line rewritten, text on {len(found)} other lines ({', '.join(map(str, found))})"
+    return None, "line rewritten, text found nowhere in the file"
+
+
+def apply(row, copy, number):
     target = copy / Path(row["file"]).relative_to("rtl")
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
-        return "line gone"
-    original = lines[index]
-    code, sep, comment = original.partition("//")
-    if row["old"] not in code:
-        return "line gone"
-    lines[index] = code.replace(row["old"], row["new"], 1) + sep + comment
+    code, sep, comment = lines[number - 1].partition("//")
+    lines[number - 1] = code.replace(row["old"], row["new"], 1) + sep + comment
     target.write_text("".join(lines))
-    return None
 
 
-def builds(row, copy, workdir):
-    """Lint every top whose file list holds the mutated file; a lint error means no build."""
+def lint_errors(row, copy, workdir):
+    """Lint every top whose file list holds the mutated file; errors mean the mutant does not build."""
     name = Path(row["file"]).name
     for top in ("hsr_enc", "hsr_dec"):
-        listed = (copy / f"{top}.f").read_text().split()
-        if name not in listed:
+        if name not in (copy / f"{top}.f").read_text().split():
             continue
         result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                                  "--Mdir", str(workdir / "lint"), "-F", str(copy / "macro_models.f"),
                                  "-F", str(copy / f"{top}.f"), "--top-module", top],
                                 capture_output=True, text=True)
         if result.returncode != 0:
-            return False
-    return True
+            first = next((line for line in result.stderr.splitlines() if line.startswith("%Error")), "")
+            return f"{top}: {first[:160]}"
+    return None
 
 
-def run_one(row, build, timeout, base):
-    copy = build / row["id"] / "rtl"
+def run_test(command, copy, workdir, timeout, env):
+    """Run a row's test on a tree; returns (outcome, detail)."""
+    command = command.replace("{rtl}", str(copy)).replace("{build}", str(workdir))
+    log = workdir / "log.txt"
+    try:
+        result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True,
+                                timeout=timeout, env=env)
+    except subprocess.TimeoutExpired as expired:
+        # A wall-clock time-out is never a kill; only the benches' cycle watchdogs are.
+        out = (expired.stdout or b"").decode(errors="replace") + (expired.stderr or b"").decode(errors="replace")
+        log.write_text(out)
+        return "time-out", f"no result after {timeout} s"
+    text = result.stdout + result.stderr
+    log.write_text(text)
+    if BUILD_ERROR.search(text):
+        return "no build", BUILD_ERROR.search(text).group(0)
+    if result.returncode == 0:
+        return "pass", ""
+    return "fail", first_failure(text, result.returncode)
+
+
+def first_failure(text, code):
+    for pattern in (r"^killed by .*", r"^RESULT FAIL.*", r"^%Error.*", r"^FAIL.*", r"^ERROR.*",
+                    r"^.*[Mm]ismatch.*", r"^.*timeout.*"):
+        match = re.search(pattern, text, re.M)
+        if match:
+            return match.group(0).strip()[:200]
+    return f"exit status {code}"
+
+
+def fresh_copy(base, workdir):
+    copy = workdir / "rtl"
     if copy.exists():
         shutil.rmtree(copy)
     shutil.copytree(base, copy)
-    gone = apply(row, copy)
-    if gone:
-        return gone
-    if not builds(row, copy, build / row["id"]):
-        return "no build"
-    command = row["test"].replace("{rtl}", str(copy)).replace("{build}", str(build / row["id"]))
-    try:
-        result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
-        # A wall-clock time-out or a build error is never a kill; the cycle watchdog is.
-        return "time-out (no kill)"
-    log = build / row["id"] / "log.txt"
-    log.write_text(result.stdout + result.stderr)
-    if "MUTANT-BUILD-ERROR" in result.stdout + result.stderr:
-        return "no build"
-    return "killed" if result.returncode != 0 else "survived"
+    return copy
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="only rows of these units")
-    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--base", default=str(ROOT / "rtl"), help="rtl/ tree the mutants apply to")
     parser.add_argument("--ids", nargs="*", help="only these rows")
-    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test, seconds")
+    parser.add_argument("--base", default=str(ROOT / "rtl"), help="rtl/ tree the mutants apply to")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants at a time, two compile jobs each")
+    parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
+    parser.add_argument("--reanchor", action="store_true", help="write the line numbers of moved rows")
     args = parser.parse_args()
 
-    lines = TABLE.read_text().splitlines()
-    comments = [line for line in lines if line.startswith("#")]
-    text = [line for line in lines if not line.startswith("#")]
-    header = text[0].split("\t")
-    rows = [dict(zip(header, line.split("\t"))) for line in text[1:]]
-    build = Path(args.build)
+    comments, header, rows = read_table()
+    base = Path(args.base).resolve()
+    build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-
     chosen = [r for r in rows if (not args.units or r["unit"] in args.units)
-              and (not args.ids or r["id"] in args.ids)
-              and not r["result"].startswith(("waived", "equivalent"))]
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, r, build, args.timeout, Path(args.base)): r for r in chosen}
-        for future in as_completed(futures):
-            row = futures[future]
-            row["result"] = future.result()
-            print(f"{row['id']}  {row['unit']:<10} {row['result']:<20} {row['file']}:{row['line']}",
-                  flush=True)
-    failures = sum(r["result"] != "killed" for r in chosen)
+              and (not args.ids or r["id"] in args.ids)]
+    if not chosen:
+        sys.exit("mutants: no row selected")
 
-    TABLE.write_text("".join(c + "\n" for c in comments) + "\t".join(header) + "\n" +
-                     "".join("\t".join(r[h] for h in header) + "\n" for r in rows))
-    killed = sum(r["result"] == "killed" for r in chosen)
-    print(f"{killed} passed, {len(chosen) - killed} failed")
-    sys.exit(1 if failures else 0)
+    # ANCHORS
+    # Every selected row is checked, waived and proved rows too, so that a merge that rewrites
+    # a drawn line fails here instead of leaving a row that tests nothing.
+    stale = 0
+    lines = {}
+    for row in chosen:
+        number, how = anchor(row, base)
+        if number is None:
+            stale += 1
+            print(f"STALE      {row['id']}  {row['file']}:{row['line']} no longer reads `{row['old']}` ({how}); "
+                  f"the row must be redrawn with draw.py --retire {row['id']}", flush=True)
+        elif how == "moved":
+            print(f"MOVED      {row['id']}  {row['file']}:{row['line']} is now line {number}; "
+                  f"run.py --reanchor writes the new number", flush=True)
+        lines[row["id"]] = number
+        if number is not None and args.reanchor:
+            row["line"] = str(number)
+
+    running = [r for r in chosen if lines[r["id"]] is not None
+               and not r["result"].startswith(("waived", "equivalent"))]
+    for row in chosen:
+        if row["result"].startswith(("waived", "equivalent")):
+            print(f"{row['result'].split(':')[0].upper():<11}{row['id']}  not run here: "
+                  f"{row['result'].split(':', 1)[-1].strip()[:120]}", flush=True)
+
+    # SHARED OBJECTS
+    # The top bench's C++ objects do not depend on the RTL, so they are built once and copied.
+    env = dict(os.environ)
+    if any("toplevel.sh" in r["test"] for r in running):
+        common = build / "common"
+        objects = ["hsr_model.o", "hsr_model_errors.o", "images.o", "cases.o", "stream_errors.o", "rate_cases.o"]
+        result = subprocess.run(["make", "-C", str(ROOT / "dv"), f"BUILD={common}", "-j2"] +
+                                [str(common / "common" / o) for o in objects], capture_output=True, text=True)
+        if result.returncode != 0:
+            print(result.stdout + result.stderr)
+            sys.exit("mutants: the bench's shared objects do not build")
+        env["HSR_MUTANT_COMMON"] = str(common / "common")
+
+    # BASELINE
+    # Each test must pass on the unmutated tree first, or its kills would mean nothing.
+    def baseline(command, index):
+        workdir = build / "baseline" / str(index)
+        workdir.mkdir(parents=True, exist_ok=True)
+        return run_test(command, fresh_copy(base, workdir), workdir, args.timeout, env)
+
+    # MUTANTS
+    def mutate(row):
+        workdir = build / row["id"]
+        if workdir.exists():
+            shutil.rmtree(workdir)
+        workdir.mkdir(parents=True)
+        copy = fresh_copy(base, workdir)
+        apply(row, copy, lines[row["id"]])
+        error = lint_errors(row, copy, workdir)
+        if error:
+            return "no build", error
+        return run_test(row["test"], copy, workdir, args.timeout, env)
+
+    # The baselines share the pool with the mutants; a mutant's outcome counts only once its
+    # test has passed on the unmutated tree.
+    commands = sorted({r["test"] for r in running})
+    broken = set()
+    outcomes = {}
+    start = time.time()
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(baseline, c, i): ("baseline", c) for i, c in enumerate(commands)}
+        futures.update({pool.submit(mutate, r): ("mutant", r) for r in running})
+        for future in as_completed(futures):
+            what, item = futures[future]
+            outcome, detail = future.result()
+            if what == "baseline":
+                if outcome != "pass":
+                    broken.add(item)
+                print(f"BASELINE   {'pass' if outcome == 'pass' else 'FAIL'} {item}"
+                      f"{'' if outcome == 'pass' else ': ' + outcome + ' ' + detail}", flush=True)
+                continue
+            outcomes[item["id"]] = (outcome, detail)
+            word = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+            print(f"{word.upper():<11}{item['id']}  {item['unit']:<10} {item['file']}:{lines[item['id']]}  {detail}",
+                  flush=True)
+    for row in running:
+        if row["test"] in broken:
+            outcomes.pop(row["id"], None)
+            print(f"UNTESTED   {row['id']}: its test fails on the unmutated tree", flush=True)
+
+    killed = sum(o == "fail" for o, _ in outcomes.values())
+    failed = len(running) - killed + stale
+    print(f"mutants: {killed} killed, {len(outcomes) - killed} not killed, {stale} stale, "
+          f"{len(chosen) - len(running) - stale} waived or proved elsewhere, {time.time() - start:.0f} s")
+
+    if args.record or args.reanchor:
+        for row in running:
+            if row["id"] not in outcomes:
+                continue
+            outcome, detail = outcomes[row["id"]]
+            detail = " ".join(detail.split())
+            if args.record:
+                row["result"] = {"fail": f"killed ({detail})", "pass": "survived"}.get(outcome,
+                                                                                     f"{outcome} ({detail})")
+        write_table(comments, header, rows)
+    print(f"{killed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":

@@ -1,19 +1,45 @@
 #!/usr/bin/env bash
-# Runs a short top-level selection against a mutated copy of rtl/: toplevel.sh RTL_COPY BUILD_DIR
+# Runs top-level tests against a mutated copy of rtl/: toplevel.sh RTL_COPY BUILD_DIR BLOCK TEST...
+# BLOCK is enc or dec, or both for a test that needs the two blocks in RTL.
 set -u
 rtl=$1
 build=$2
-tests="basic_rgb8 first_line_group backpressure bp_text ich_ui three_frames rgb12_240 ycbcr10_200 rate_129_narrow rate_fraction_3 flat_18bpp noise_8bpp refused_then_three short_frames_backpressure update_hold product_line reset_first_cycle"
-make -C "$(dirname "$0")/.." build CONFIGS=small RTL="$rtl" BUILD="$build/tb" > "$build/build.log" 2>&1 || {
+block=$3
+shift 3
+if [ $# -eq 0 ]; then
+  echo "toplevel.sh: no test named" >&2
+  exit 2
+fi
+
+# BUILD
+# Only the mutated block is verilated; the bench's model-based stand-in takes the other side.
+# The model's C++ is compiled without optimization because each mutant runs only short tests.
+case $block in
+  enc | dec) blocks=$block out=verilator-$block-only ;;
+  both) blocks="enc dec" out=verilator ;;
+  *) echo "toplevel.sh: block $block is not enc, dec or both" >&2; exit 2 ;;
+esac
+mkdir -p "$build/tb"
+if [ -n "${HSR_MUTANT_COMMON:-}" ] && [ ! -d "$build/tb/common" ]; then
+  cp -rp "$HSR_MUTANT_COMMON" "$build/tb/common"
+fi
+make -C "$(dirname "$0")/.." build CONFIGS=small BLOCKS="$blocks" RTL="$rtl" BUILD="$build/tb" \
+  MODEL_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > "$build/build.log" 2>&1 || {
   echo "MUTANT-BUILD-ERROR"
+  grep -m3 '%Error\|error:' "$build/build.log"
   exit 2
 }
-for test in $tests; do
+
+# TESTS
+# Each test ends on its own: on the cycle watchdog of the bench, an assertion or its result.
+for test in "$@"; do
   mkdir -p "$build/run/$test"
-  "$build/tb/verilator/small/hsr_tb" --suite test --test "$test" --workdir "$build/run/$test" \
-    +verilator+rand+reset+2 +verilator+seed+7 > "$build/run/$test/log" 2>&1 || {
-    echo "killed by $test: $(grep -m1 '^RESULT' "$build/run/$test/log")"
+  "$build/tb/$out/small/hsr_tb" --suite test --test "$test" --workdir "$build/run/$test" \
+    +verilator+rand+reset+2 +verilator+seed+7 > "$build/run/$test/log" 2>&1
+  status=$?
+  if [ $status -ne 0 ] || ! grep -q '^RESULT PASS' "$build/run/$test/log"; then
+    echo "killed by $test: $(grep -m1 '^RESULT\|^%Error' "$build/run/$test/log" || echo "exit status $status")"
     exit 1
-  }
+  fi
 done
-echo "survived: $tests"
+echo "survived: $*"

@@ -62,6 +62,17 @@ run: $(BUILD)/linebuf/Vtb_linebuf $(BUILD)/Vtb_enc_core $(BUILD)/large/Vtb_enc_c
 	@set -e; for seed in $(SEEDS); do $(BUILD)/Vtb_enc_core +seed=$$seed +max_width=1280; done
 	@set -e; for seed in $(SEEDS); do $(BUILD)/large/Vtb_enc_core +seed=$$seed +max_width=960; done
 
+# Each bench alone, for a run that needs only one of them
+.PHONY: run-linebuf run-rate run-core
+run-linebuf: $(BUILD)/linebuf/Vtb_linebuf
+	@set -e; for seed in $(SEEDS); do $(BUILD)/linebuf/Vtb_linebuf +seed=$$seed +max_width=960; done
+
+run-rate: $(BUILD)/rate/Vtb_rate_ctrl
+	@set -e; for seed in $(SEEDS); do $(BUILD)/rate/Vtb_rate_ctrl +seed=$$seed; done
+
+run-core: $(BUILD)/Vtb_enc_core
+	@set -e; for seed in $(SEEDS); do $(BUILD)/Vtb_enc_core +seed=$$seed +max_width=1280; done
+
 # One seed of the core test with a waveform, written into the build folder.
 SEED ?= 1
 trace: $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp tb_config.h
