@@ -60,22 +60,6 @@ def apply(row, copy, number):
     target.write_text("".join(lines))
 
 
-def lint_errors(row, copy, workdir):
-    """Lint every top whose file list holds the mutated file; errors mean the mutant does not build."""
-    name = Path(row["file"]).name
-    for top in ("hsr_enc", "hsr_dec"):
-        if name not in (copy / f"{top}.f").read_text().split():
-            continue
-        result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                                 "--Mdir", str(workdir / "lint"), "-F", str(copy / "macro_models.f"),
-                                 "-F", str(copy / f"{top}.f"), "--top-module", top],
-                                capture_output=True, text=True)
-        if result.returncode != 0:
-            first = next((line for line in result.stderr.splitlines() if line.startswith("%Error")), "")
-            return f"{top}: {first[:160]}"
-    return None
-
-
 def run_test(command, copy, workdir, timeout, env):
     """Run a row's test on a tree; returns (outcome, detail)."""
     command = command.replace("{rtl}", str(copy)).replace("{build}", str(workdir))
@@ -188,9 +172,6 @@ def main():
         workdir.mkdir(parents=True)
         copy = fresh_copy(base, workdir)
         apply(row, copy, lines[row["id"]])
-        error = lint_errors(row, copy, workdir)
-        if error:
-            return "no build", error
         return run_test(row["test"], copy, workdir, args.timeout, env)
 
     # The baselines share the pool with the mutants; a mutant's outcome counts only once its

@@ -13,7 +13,8 @@ fi
 
 # BUILD
 # Only the mutated block is verilated; the bench's model-based stand-in takes the other side.
-# The model's C++ is compiled without optimization because each mutant runs only short tests.
+# The model and the bench's main file are compiled without optimization, because each mutant
+# runs only short tests.
 case $block in
   enc | dec) blocks=$block out=verilator-$block-only ;;
   both) blocks="enc dec" out=verilator ;;
@@ -24,7 +25,7 @@ if [ -n "${HSR_MUTANT_COMMON:-}" ] && [ ! -d "$build/tb/common" ]; then
   cp -rp "$HSR_MUTANT_COMMON" "$build/tb/common"
 fi
 make -C "$(dirname "$0")/.." build CONFIGS=small BLOCKS="$blocks" RTL="$rtl" BUILD="$build/tb" \
-  MODEL_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > "$build/build.log" 2>&1 || {
+  MODEL_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" CXXFLAGS="-O0 -std=c++17 -Wall -Wno-unused-parameter" > "$build/build.log" 2>&1 || {
   echo "MUTANT-BUILD-ERROR"
   grep -m3 '%Error\|error:' "$build/build.log"
   exit 2
