@@ -618,3 +618,73 @@ that fails prints its first difference as a case: build, configuration, seed,
 and the first differing chunk word (frame, line, slice, beat, byte lane,
 expected, got) or sample (frame, line, slice, position, expected, got). Its
 full log is in ``build/tb/<front end>/results/<suite>/<build>/<test>/log``.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs.
+Each row is a one-line fault that is applied only to a copy of ``rtl/`` and run
+against the test that the row names. A row is done when that test fails on the
+copy, when the mutant is proved equivalent to the original, or when it is
+waived with a reason. At most two rows may be waived.
+
+=======  ==============================================================
+column   holds
+=======  ==============================================================
+id       ``M01`` upwards, never reused
+unit     the part of the design whose share of the table holds the row
+kind     ``control`` or ``data``, as the draw classed the line
+file     the mutated file
+line     its line number (``run.py --reanchor`` brings it up to date)
+old      the line's code as drawn, without its comment
+new      the same code with one operator changed
+test     the command that must fail, with ``{rtl}`` for the copy and
+         ``{build}`` for the row's build folder
+result   the last recorded outcome, or the proof or the waiver
+=======  ==============================================================
+
+Rows are drawn by ``dv/mutants/draw.py``. It takes a unit's files, picks lines
+with ``shuf`` from a seeded random source, half of them control lines, and
+applies one operator from a fixed list, chosen by the line number. Each draw is
+kept as a ``# draw`` comment above the table. A row leaves the table only when
+its mutant does not build or its line is gone. It then stays as a ``# retired``
+comment that names the rows drawn in its place, in the same unit and of the
+same kind. The eight rows whose lines were rewritten in the last landing left
+this way (M07, M14 to M17 and M24 to M26) and M31 to M38 replaced them. The new
+rows keep off the lines that other work was changing at the time: the decoder
+front rows are in the word queue and the substream decoder, not in the receive
+buffer or the error paths, and the encoder core rows are in the lookahead and
+the loop, not in the colour-history match or the decision.
+
+``make mutants`` runs ``dv/mutants/run.py`` and then the proofs:
+
+* Every row's line is checked first. A row whose old text now stands once on
+  another line of its file runs there and is reported as moved. A row whose
+  text is gone, or stands on several other lines, is stale and fails the
+  target, because it no longer tests anything.
+* Each test command runs once on an unmodified copy and must pass. Otherwise
+  its rows count as untested and fail.
+* A mutant that does not lint, compile or link fails the target, because every
+  row left in the table is expected to build.
+* A unit-bench row builds only the bench it names (``run-rate``,
+  ``run-linebuf`` and ``run-core`` build one bench of ``dv/unit/enc_core``
+  each). A top-level row runs ``dv/mutants/toplevel.sh``, which builds the
+  small configuration of the top testbench with only the block that holds the
+  mutated file, the model-based stand-in on the other side, and compiles the
+  verilated model without optimization. A test that needs both blocks in RTL
+  (``reset_first_cycle``) builds both.
+* A mutant is killed when its test fails: a difference from the model, a
+  checker assertion or a bench's cycle watchdog. The wall-clock limit of 30
+  minutes per test is only a guard, and reaching it fails the target.
+* A row marked ``equivalent`` is proved again by ``dv/mutants/equiv.py`` from
+  ``dv/mutants/equiv/<id>.eqy`` (gold against gate, with the unmutated
+  submodules read as black boxes) or ``<id>.sby`` (a miter of both copies).
+
+Make's ``-j`` sets how many mutants run at once, one for every two jobs.
+``MUTANT_FLAGS=--record`` writes the outcomes into the table.
+
+Each row's last outcome is in the table's ``result`` column. ``make -j8
+mutants`` on 8 cores took 2,376 s for 20 rows, their 6 baselines and the two
+proofs, while other builds kept the machine at a load of about 23. A top-level
+row then took 12 to 17 minutes, most of it in the build, and a unit-bench row
+3 to 8 minutes. A full run and a run at ``-j2`` were not measured.
