@@ -41,9 +41,10 @@ VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 VFLAGS := --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
           --build-jobs $(BUILD_JOBS) -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line --coverage-user)
 PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
-# The coverage build compiles its model at lower levels, because the large build's coverage
-# model is about four times the small one's C++.
-MODEL_OPT := $(if $(filter coverage,$(VARIANT)),OPT_FAST=-O1 OPT_SLOW=-O0,OPT_FAST=-O2 OPT_SLOW=-O1) OPT_GLOBAL=-O2
+# Optimization of the verilated model's C++. The coverage build compiles its model at lower
+# levels, because the large build's coverage model is about four times the small one's C++,
+# and the mutant runs lower it to save compile time.
+MODEL_OPT ?= $(if $(filter coverage,$(VARIANT)),OPT_FAST=-O1 OPT_SLOW=-O0,OPT_FAST=-O2 OPT_SLOW=-O1) OPT_GLOBAL=-O2
 MACROS := $(wildcard $(RTL)/macro_models.f)
 
 TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
