@@ -49,6 +49,8 @@ SYNTH_PATHS_hsr_enc ?= \
   enc_rc_bound:g_slice[*].u_core.u_rate_ctrl.bound_*:* \
   enc_rc_limit:g_slice[*].u_core.u_rate_ctrl.limit_*:* \
   enc_decide:g_slice[*].u_core.u_decide.*:* \
+  enc_ich_match:g_slice[*].u_core.u_ich_match.*:* \
+  enc_ich_pick:g_slice[*].u_core.u_ich_match.pick_*:* \
   enc_lookahead:g_slice[*].u_core.u_lookahead.*:* \
   enc_muxmodel:g_slice[*].u_muxmodel.*:* \
   enc_mux_pop:g_slice[*].g_sub[*].u_balance.*:g_slice[*].u_muxmodel.* \
