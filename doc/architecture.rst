@@ -77,9 +77,23 @@ one cycle with ``QP(n)`` and its coarse flag, and its three pixels then pass
 the prediction loop in the next three cycles while group ``n + 1`` is being
 decided. Work that needs neither the left neighbour nor ``QP(n)`` is done
 ahead in the lookahead: flatness, the BP ranking and the cost estimates use
-source pixels and the previous QP, and the ICH match is reduced to the best
-entry's error per pixel before ``QP(n)`` arrives, so only the threshold
-compare and the final select wait for it.
+source pixels and the previous QP. The ICH match gives every pixel and entry
+its distortion and the lowest QP at which the entry qualifies before ``QP(n)``
+arrives, so ICH feasibility costs the decision one compare per entry and an
+OR over the entries of each pixel.
+
+The ICH entries themselves are picked in the cycle after the decision, by a
+32-way minimum of the distortion over the entries that qualify at the
+registered ``QP(n)``. No group starts its match in a decision cycle, so the
+match registers still hold the decided group then. Pixels 1 and 2 reach the
+loop with the picked entries in time. Pixel 0 passes the loop in the pick
+cycle, so its reconstruction is a placeholder that only pixel 1 could read,
+and pixel 1 is an ICH pixel too. Every later reader of it (the previous line,
+the BP history and the colour history) takes the picked entry instead. For
+this the loop pushes to the colour history one cycle after a pixel leaves
+it, as it already writes the previous line, and a pixel that leaves the loop
+in the cycle of a slice row's clear is not pushed. The pushes of group ``n - 2`` still
+reach the history's queue before group ``n`` releases them.
 
 The prediction loop closes on the left neighbour in one cycle for 12-bit
 samples (13-bit chroma). The three median outcomes and their residuals are

@@ -29,6 +29,7 @@ hsr_ich.sv
 hsr_ich_chk.sv
 hsr_enc_lookahead.sv
 hsr_enc_ich_match.sv
+hsr_enc_ich_match_chk.sv
 hsr_enc_decide.sv
 hsr_enc_loop.sv
 hsr_enc_sizes.sv

@@ -22,7 +22,9 @@ module hsr_enc_core
   logic           head_valid;
   enc_src_group_t head;
   logic           next_valid;
-  enc_src_group_t next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  enc_src_group_t next;  // its flatness only
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           head_pop;
   logic           lb_rd_line_start;
   logic           lb_rd_next;
@@ -50,12 +52,12 @@ module hsr_enc_core
   // COLOUR HISTORY MATCH
   logic                                          match_ready;
   logic                                          match_found;
-  logic      [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] match_index;
-  hsr_cpix_t [GROUP_PIXELS-1:0]                  match_pix;
+  logic      [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ich_pick_index;
+  hsr_cpix_t [GROUP_PIXELS-1:0]                  ich_pick_pix;
   logic                                          decide_row_start;
   logic                                          ich_push_en;
   hsr_cpix_t                                     ich_push_pix;
-  logic                                          ich_push_last;
+  logic                                          ich_loop_last;
   logic      [        QP_W-1:0]                  rc_decide_qp;
   logic                                          rc_decide_en;
 
@@ -66,18 +68,16 @@ module hsr_enc_core
       .stall           (stall),
       .head_valid      (head_valid),
       .head            (head),
-      .next_valid      (next_valid),
-      .next            (next),
       .decide_fire     (rc_decide_en),
       .decide_row_start(decide_row_start),
       .decide_qp       (rc_decide_qp),
       .match_ready     (match_ready),
       .match_found     (match_found),
-      .match_index     (match_index),
-      .match_pix       (match_pix),
+      .pick_index      (ich_pick_index),
+      .pick_pix        (ich_pick_pix),
       .push_en         (ich_push_en),
       .push_pix        (ich_push_pix),
-      .push_last       (ich_push_last)
+      .loop_last       (ich_loop_last)
   );
 
   // DECISION AND RATE MODEL
@@ -115,8 +115,6 @@ module hsr_enc_core
       .rc_decide_coarse(rc_decide_coarse),
       .match_ready     (match_ready),
       .match_found     (match_found),
-      .match_index     (match_index),
-      .match_pix       (match_pix),
       .decide_row_start(decide_row_start),
       .loop_free       (loop_free),
       .group_valid     (group_valid),
@@ -157,12 +155,14 @@ module hsr_enc_core
       .group_valid     (group_valid),
       .group           (group),
       .loop_free       (loop_free),
+      .ich_pick_index  (ich_pick_index),
+      .ich_pick_pix    (ich_pick_pix),
       .lb_wr_line_start(lb_wr_line_start),
       .lb_wr_en        (lb_wr_en),
       .lb_wr_pix       (lb_wr_pix),
       .ich_push_en     (ich_push_en),
       .ich_push_pix    (ich_push_pix),
-      .ich_push_last   (ich_push_last),
+      .ich_loop_last   (ich_loop_last),
       .out_valid       (loop_valid),
       .out_slot        (loop_slot),
       .out_error       (loop_error),

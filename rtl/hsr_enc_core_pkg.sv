@@ -36,8 +36,7 @@ package hsr_enc_core_pkg;
     logic                                     flat_next;
     logic                                     row_first;
     logic [BP_OFFSET_W-1:0]                   bp_offset;
-    hsr_cpix_t [GROUP_PIXELS-1:0]             ich_pix;
-    logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ich_index;
+    logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ich_index;  // set by the loop from the pick
   } enc_group_t;
 
   function automatic logic [SAMPLE_W-1:0] cpix_comp(input hsr_cpix_t pix, input int unsigned k);

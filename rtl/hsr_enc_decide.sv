@@ -25,8 +25,6 @@ module hsr_enc_decide
     // colour history match of the head
     input logic match_ready,
     input logic match_found,
-    input logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] match_index,
-    input hsr_cpix_t [GROUP_PIXELS-1:0] match_pix,
     output logic decide_row_start,
     // loop
     input logic loop_free,  // the loop takes pixel 0 of a group next cycle
@@ -314,8 +312,6 @@ module hsr_enc_decide
     group.flat_next = ~head.line_last & ~rc_decide_coarse & next_flat;
     group.row_first = head.row_first;
     group.bp_offset = head.bp_offset;
-    group.ich_index = match_index;
-    group.ich_pix   = match_pix;
     for (int k = 0; k < NUM_COMP; k++) begin
       group.bits[k] = bank_bits[head.parity][k];
       group.shift[k] = rc_decide_coarse ? SHIFT_W'(group.bits[k] - 1'b1) :

@@ -10,40 +10,42 @@ module hsr_enc_ich_match
     // groups waiting for the decision
     input logic head_valid,
     input enc_src_group_t head,
-    input logic next_valid,
-    input enc_src_group_t next,
     // decision
     input logic decide_fire,
     input logic decide_row_start,  // decided group opens a slice row
     input logic [QP_W-1:0] decide_qp,
     output logic match_ready,  // the head has been matched
     output logic match_found,  // every pixel has an entry at decide_qp
-    output logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] match_index,
-    output hsr_cpix_t [GROUP_PIXELS-1:0] match_pix,
+    // entries picked at decide_qp, registered in the cycle after the decision
+    output logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] pick_index,
+    output hsr_cpix_t [GROUP_PIXELS-1:0] pick_pix,
     // reconstructed pixels from the loop, in order
     input logic push_en,
     input hsr_cpix_t push_pix,
-    input logic push_last  // third pixel of a group
+    input logic loop_last  // third pixel of a group leaves the loop
 );
 
-  localparam int unsigned PAIRS = ICH_ENTRIES * (ICH_ENTRIES - 1) / 2;
   localparam int unsigned DIFF_W = CHROMA_W;
-  localparam int unsigned MATCH_SAD_W = DIFF_W + 2;
+  // A qualifying entry differs by at most 2^11 in luma and 2^12 in each chroma component, so
+  // its distortion fits 14 bits. Other entries lose on the flag of the key, whatever their sum.
+  localparam int unsigned MATCH_SAD_W = 14;
+  localparam int unsigned KEY_W = MATCH_SAD_W + 1;
   localparam int unsigned CODE_W = $clog2(DIFF_W + 2);
-  localparam int unsigned CODES = DIFF_W + 2;
   localparam int unsigned MIN_QP_W = QP_W + 1;
+  localparam int unsigned PAIRS = ICH_ENTRIES / 2;
   localparam int unsigned LAG_W = 3;
 
   typedef logic signed [LAG_W-1:0] lag_t;
+  typedef logic [DIFF_W:0] ladder_t;  // bit 0 for x > 0, bit p + 1 for x > 2^p
 
-  // Index of the pair (i, j), i < j, in the triangle of comparisons.
-  function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
-    return i * ICH_ENTRIES - (i * (i + 1)) / 2 + (j - i - 1);
-  endfunction
+  typedef struct packed {
+    logic [KEY_W-1:0]       key;    // not qualified, then the distortion
+    logic [ICH_INDEX_W-1:0] index;
+    hsr_cpix_t              pix;
+  } pick_t;
 
   // Thermometer of a difference x = |a - b| against the powers of two, bit p set when x > 2^p,
-  // from w = x - 1 when a > b and w = x otherwise. Its count is the ceiling of log2(x), and one
-  // more bit for x > 0 makes the code of the difference.
+  // from w = x - 1 when a > b and w = x otherwise.
   function automatic logic [DIFF_W-1:0] above_powers(input logic [DIFF_W-1:0] w,
                                                      input logic greater);
     logic [DIFF_W-1:0] upper_any;  // w[DIFF_W-1:p] not zero
@@ -63,25 +65,36 @@ module hsr_enc_ich_match
     return above;
   endfunction
 
-  function automatic logic [CODE_W-1:0] count_ones(input logic [DIFF_W:0] bits);
-    logic [CODE_W-1:0] total;
-    total = '0;
-    for (int p = 0; p <= DIFF_W; p++) total = total + CODE_W'(bits[p]);
-    return total;
+  // The ladder is a thermometer, so its count is the place of its top bit plus one. This count,
+  // the code of the difference, is the ceiling of log2(x) plus one for x > 0.
+  function automatic logic [CODE_W-1:0] ladder_code(input ladder_t ladder);
+    logic [CODE_W-1:0] code;
+    code = '0;
+    for (int p = 0; p <= DIFF_W; p++) begin
+      if (ladder[p] && (p == DIFF_W || !ladder[p+1])) code = code | CODE_W'(p + 1);
+    end
+    return code;
   endfunction
 
-  // Lowest QP that admits a difference code in component k: the code c > 0 needs the shift
-  // c - 1 + ICH_SHIFT, which is QP / 2 for luma and (QP + 1) / 2 for chroma, clamped at the
-  // width less one. A code past the clamp is never admitted and gets the all-ones value.
-  function automatic logic [MIN_QP_W-1:0] code_min_qp(input int unsigned code,
-                                                      input logic [1:0] ich_shift,
-                                                      input logic [3:0] bits, input int unsigned k);
-    logic [MIN_QP_W-1:0] shift;
-    if (code == 0) return '0;
-    shift = MIN_QP_W'(code - 1) + MIN_QP_W'(ich_shift);
-    if (shift > MIN_QP_W'(bits - 1'b1)) return '1;
-    if (shift == '0) return '0;
-    return (k == 0) ? {shift[MIN_QP_W-2:0], 1'b0} : {shift[MIN_QP_W-2:0], 1'b0} - 1'b1;
+  // Lowest QP at which an entry qualifies, before the clamp of the shifts. A code c > 0 needs
+  // the shift c - 1 + ICH_SHIFT, which the luma reaches at QP 2s and the chroma at QP 2s - 1, so
+  // the larger code decides and the chroma takes one less when its code is strictly the larger.
+  // An invalid entry gets the all-ones value, which no QP reaches.
+  function automatic logic [MIN_QP_W-1:0] entry_min_qp(
+      input ladder_t luma, input ladder_t chroma, input logic [1:0] ich_shift, input logic valid);
+    logic [CODE_W-1:0] code;
+    logic [CODE_W:0] shift;
+    logic chroma_larger;
+    if (!valid) return '1;
+    code = ladder_code(luma | chroma);
+    chroma_larger = ((chroma & ~luma) != '0);
+    shift = (CODE_W + 1)'(code) - 1'b1 + (CODE_W + 1)'(ich_shift);
+    if (code == '0 || shift == '0) return '0;
+    return {shift, 1'b0} - MIN_QP_W'(chroma_larger);
+  endfunction
+
+  function automatic pick_t pick_better(input pick_t low, input pick_t high);
+    return (low.key <= high.key) ? low : high;
   endfunction
 
   // HISTORY
@@ -104,39 +117,41 @@ module hsr_enc_ich_match
   );
 
   // GROUP START
-  // A group starts once the group before it is decided and group n-2 is in the history's queue.
-  // The first groups of a slice row cannot use the history, so they are decided without waiting
-  // for their start, which may then lag behind.
+  // A group starts once the group before it is decided and group n-2 has left the loop. The
+  // first groups of a slice row cannot use the history, so they are decided without waiting
+  // for their start, which may then lag behind. No group starts in a decision cycle, because
+  // the pick of the decided group reads the entries of stage 0 in the next cycle.
   lag_t                       start_lag;  // groups started minus groups decided
   lag_t                       start_lag_after;
-  logic           [LAG_W-1:0] start_unpushed;  // decided groups not yet pushed
+  logic           [LAG_W-1:0] start_unpushed;  // decided groups still in the loop
   logic           [      1:0] start_seen;  // groups started in the slice row, saturating
   logic           [      1:0] start_busy;  // history updates still running
   logic                       start_release;
   logic                       start_source_ok;
   logic                       start_release_ok;
-  logic                       start_source_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   enc_src_group_t             start_source;  // pixels, markers and bank only
+  hsr_cfg_t                   start_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign start_source = head;
+  assign start_cfg = cfg_bank[start_source.parity];
+
   assign start_lag_after = start_lag - lag_t'(decide_fire);
-  assign start_source = decide_fire ? next : head;
-  assign start_source_valid = decide_fire ? next_valid : head_valid;
   assign start_release = (start_seen == 2'd2);
 
   always_comb begin
     start_source_ok = 1'b0;
-    if (start_lag_after < 0) begin
+    if (start_lag < 0) begin
       start_source_ok = 1'b1;
-    end else if (start_lag_after == '0) begin
-      start_source_ok = start_source_valid & ~(start_source.line_first & start_source.row_first);
+    end else if (start_lag == '0) begin
+      start_source_ok = head_valid & ~(start_source.line_first & start_source.row_first);
     end
     start_release_ok = ~start_release | ((start_busy == '0) &
         ((start_lag + lag_t'(start_unpushed)) <= lag_t'(1)));
   end
 
-  assign ich_start = ~stall & ~ich_clear & start_source_ok & start_release_ok;
+  assign ich_start = ~stall & ~decide_fire & start_source_ok & start_release_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +161,7 @@ module hsr_enc_ich_match
       start_busy     <= '0;
     end else begin
       start_lag      <= start_lag_after + lag_t'(ich_start);
-      start_unpushed <= start_unpushed + LAG_W'(decide_fire) - LAG_W'(push_last);
+      start_unpushed <= start_unpushed + LAG_W'(decide_fire) - LAG_W'(loop_last);
       if (ich_clear) start_seen <= '0;
       else if (ich_start && !start_release) start_seen <= start_seen + 1'b1;
       if (ich_clear) start_busy <= '0;
@@ -157,91 +172,79 @@ module hsr_enc_ich_match
 
   // MATCH STAGE 0
   // The history is read in the start cycle only, because the updates of group n-2 begin right
-  // after. The start cycle only registers the pixels, so that its late enable and source select
-  // reach few flops, and the differences follow in the next cycle.
-  logic                                                      match_age_1;
-  logic                                                      match_age_2;
-  logic                                                      match_parity;
-  logic      [             1:0]                              match_ich_shift;
-  hsr_cpix_t [GROUP_PIXELS-1:0]                              match_source;
-  hsr_cpix_t [ ICH_ENTRIES-1:0]                              match_entry;
-  logic      [ ICH_ENTRIES-1:0]                              match_entry_valid;
-  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][CODE_W-1:0] match_code_luma;
-  logic      [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][CODE_W-1:0] match_code_chroma;
-
+  // after. The start cycle only registers the pixels, so that its late enable reaches few flops,
+  // and the differences follow in the next cycle.
+  //
+  // The shifts stop at the width less one. Holding QP(n) at a cap has the same effect on the
+  // lowest QPs, because a luma need is even and a chroma need odd. The cap is 2b - 1 for YCoCg
+  // and 2b - 2 for YCbCr, b being the luma width.
+  logic                         match_age_1;
+  logic                         match_age_2;
+  logic      [             1:0] match_ich_shift;
+  logic      [    MIN_QP_W-1:0] match_qp_cap;
+  hsr_cpix_t [GROUP_PIXELS-1:0] match_source;
+  hsr_cpix_t [ ICH_ENTRIES-1:0] match_entry;
+  logic      [ ICH_ENTRIES-1:0] match_entry_valid;
   always_ff @(posedge clk) begin
     if (ich_start) begin
-      match_parity      <= start_source.parity;
-      match_ich_shift   <= cfg_bank[start_source.parity].ich_shift;
-      match_source      <= start_source.pix;
-      match_entry       <= entry_pix;
+      match_ich_shift <= start_cfg.ich_shift;
+      match_qp_cap <= (MIN_QP_W'(comp_bits(
+          start_cfg.depth, start_cfg.ycbcr, 0
+      )) << 1) - (start_cfg.ycbcr ? MIN_QP_W'(2) : MIN_QP_W'(1));
+      match_source <= start_source.pix;
+      match_entry <= entry_pix;
       match_entry_valid <= entry_valid;
     end
   end
 
   // MATCH STAGE 1
-  // Codes of the luma difference and of the larger chroma difference of every entry, and the
-  // order of every pair of entries by (sum, index), which the threshold does not change. The
+  // Per pixel and entry the L1 distortion and the lowest QP at which the entry qualifies. The
   // absolute difference is a + ~b, which is one short when a > b, so the carries go into the sum
-  // as the missing ones.
+  // as the missing ones. Stage 0 holds until the next start, so these registers load in every
+  // cycle and keep the values of the matched group until then.
   logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad;
-  logic [GROUP_PIXELS-1:0][PAIRS-1:0] match_first_le;  // entry i at least as good as entry j > i
-  logic [CODES-1:0][MIN_QP_W-1:0] match_min_qp_luma;
-  logic [CODES-1:0][MIN_QP_W-1:0] match_min_qp_chroma;
-  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][CODE_W-1:0] match_code_luma_next;
-  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][CODE_W-1:0] match_code_chroma_next;
-  /* verilator lint_off UNUSEDSIGNAL */
-  hsr_cfg_t match_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign match_cfg = cfg_bank[match_parity];
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MIN_QP_W-1:0] match_min_qp;
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad_next;
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MIN_QP_W-1:0] match_min_qp_next;
+  logic [GROUP_PIXELS-1:0][PAIRS-1:0] match_pair_le;  // entry 2p at most entry 2p + 1
+  logic [GROUP_PIXELS-1:0][PAIRS-1:0] match_pair_le_next;
 
   always_comb begin
     for (int i = 0; i < GROUP_PIXELS; i++) begin
       for (int j = 0; j < ICH_ENTRIES; j++) begin
-        logic [NUM_COMP-1:0][DIFF_W-1:0] short_diff;  // |a - b| less the carry
-        logic [NUM_COMP-1:0]             greater;
-        logic [NUM_COMP-1:0][  DIFF_W:0] above;  // nonzero in bit 0
+        logic    [NUM_COMP-1:0][DIFF_W-1:0] short_diff;  // |a - b| less the carry
+        logic    [NUM_COMP-1:0]             greater;
+        ladder_t [NUM_COMP-1:0]             ladder;
         for (int k = 0; k < NUM_COMP; k++) begin
           logic [DIFF_W:0] sum;
           sum = {1'b0, cpix_comp(match_source[i], k)} + {1'b0, ~cpix_comp(match_entry[j], k)};
           greater[k] = sum[DIFF_W];
           short_diff[k] = greater[k] ? sum[DIFF_W-1:0] : ~sum[DIFF_W-1:0];
-          above[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};
+          ladder[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};
         end
-        match_sad[i][j] = MATCH_SAD_W'(short_diff[0]) + MATCH_SAD_W'(short_diff[1]) +
+        match_sad_next[i][j] = MATCH_SAD_W'(short_diff[0]) + MATCH_SAD_W'(short_diff[1]) +
             MATCH_SAD_W'(short_diff[2]) + MATCH_SAD_W'(greater[0]) + MATCH_SAD_W'(greater[1]) +
             MATCH_SAD_W'(greater[2]);
-        match_code_luma_next[i][j] = count_ones(above[0]);
-        match_code_chroma_next[i][j] = count_ones(above[1] | above[2]);
+        match_min_qp_next[i][j] =
+            entry_min_qp(ladder[0], ladder[1] | ladder[2], match_ich_shift, match_entry_valid[j]);
       end
     end
   end
 
-  // The tables follow the bank and ICH_SHIFT of the match and load in every cycle.
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CODES; c++) begin
-      match_min_qp_luma[c] <= code_min_qp(
-          c, match_ich_shift, comp_bits(match_cfg.depth, match_cfg.ycbcr, 0), 0
-      );
-      match_min_qp_chroma[c] <= code_min_qp(
-          c, match_ich_shift, comp_bits(match_cfg.depth, match_cfg.ycbcr, 1), 1
-      );
+  // The first round of the pick compares neighbouring entries here, where the distortion has
+  // time to spare, so that the pick cycle starts from the orders.
+  always_comb begin
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      for (int p = 0; p < PAIRS; p++) begin
+        match_pair_le_next[i][p] = (match_sad_next[i][2*p] <= match_sad_next[i][2*p+1]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (match_age_1) begin
-      match_code_luma   <= match_code_luma_next;
-      match_code_chroma <= match_code_chroma_next;
-      for (int i = 0; i < GROUP_PIXELS; i++) begin
-        for (int a = 0; a < ICH_ENTRIES; a++) begin
-          for (int b = a + 1; b < ICH_ENTRIES; b++) begin
-            match_first_le[i][pair_index(a, b)] <= (match_sad[i][a] <= match_sad[i][b]);
-          end
-        end
-      end
-    end
+    match_sad     <= match_sad_next;
+    match_min_qp  <= match_min_qp_next;
+    match_pair_le <= match_pair_le_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -263,47 +266,78 @@ module hsr_enc_ich_match
   // Only the started group that is not yet decided can be the head.
   assign match_ready = match_age_2 & (start_lag == lag_t'(1));
 
-  // THRESHOLD IN THE DECISION CYCLE
-  // An entry qualifies when QP(n) admits both of its codes. The best qualifying entry is the one
-  // that no other qualifying entry precedes in the stored order.
-  logic [CODES-1:0] decide_admit_luma;
-  logic [CODES-1:0] decide_admit_chroma;
+  // FEASIBILITY IN THE DECISION CYCLE
+  // An entry qualifies when QP(n), held at the cap, reaches its lowest QP, and a pixel has an
+  // entry when any of them qualifies. The compares start from flops, and QP(n) comes early
+  // enough in the cycle for one compare and the OR of 32.
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0] decide_qualify;
+  logic [MIN_QP_W-1:0] decide_qp_capped;
 
-  always_comb begin
-    for (int c = 0; c < CODES; c++) begin
-      decide_admit_luma[c]   = (MIN_QP_W'(decide_qp) >= match_min_qp_luma[c]);
-      decide_admit_chroma[c] = (MIN_QP_W'(decide_qp) >= match_min_qp_chroma[c]);
-    end
-  end
+  assign decide_qp_capped = (MIN_QP_W'(decide_qp) > match_qp_cap) ? match_qp_cap :
+      MIN_QP_W'(decide_qp);
 
   always_comb begin
     match_found = 1'b1;
     for (int i = 0; i < GROUP_PIXELS; i++) begin
-      logic [ICH_ENTRIES-1:0] qualify;
-      logic [ICH_ENTRIES-1:0] best;
       for (int j = 0; j < ICH_ENTRIES; j++) begin
-        qualify[j] = match_entry_valid[j] & decide_admit_luma[match_code_luma[i][j]] &
-            decide_admit_chroma[match_code_chroma[i][j]];
+        decide_qualify[i][j] = (match_min_qp[i][j] <= decide_qp_capped);
       end
-      for (int j = 0; j < ICH_ENTRIES; j++) begin
-        best[j] = qualify[j];
-        for (int other = 0; other < ICH_ENTRIES; other++) begin
-          if (other < j && qualify[other] && match_first_le[i][pair_index(other, j)])
-            best[j] = 1'b0;
-          if (other > j && qualify[other] && !match_first_le[i][pair_index(j, other)]) begin
-            best[j] = 1'b0;
-          end
-        end
+      if (decide_qualify[i] == '0) match_found = 1'b0;
+    end
+  end
+
+  // PICK AFTER THE DECISION
+  // The entries that qualify at QP(n) are registered with the decision, and a 32-way minimum
+  // of (not qualified, distortion) with the lowest index on a tie picks each pixel's entry in
+  // the next cycle. Stage 1 and stage 0 still hold the decided group then, because no group
+  // starts in a decision cycle. The loop takes pixel 0's entry a cycle late (see hsr_enc_loop).
+  logic                                      pick_load;
+  logic  [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0] pick_qualify;
+  pick_t [GROUP_PIXELS-1:0]                  pick_best;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_load <= 1'b0;
+    end else begin
+      pick_load <= decide_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_fire) begin
+      pick_qualify <= decide_qualify;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      pick_t [PAIRS-1:0] round;
+      for (int p = 0; p < PAIRS; p++) begin
+        logic low_first;
+        logic low_qualify;
+        logic high_qualify;
+        low_qualify = pick_qualify[i][2*p];
+        high_qualify = pick_qualify[i][2*p+1];
+        low_first = (low_qualify & ~high_qualify) |
+            ((low_qualify == high_qualify) & match_pair_le[i][p]);
+        round[p].key = low_first ? {~low_qualify, match_sad[i][2*p]} :
+            {~high_qualify, match_sad[i][2*p+1]};
+        round[p].index = ICH_INDEX_W'(low_first ? 2 * p : 2 * p + 1);
+        round[p].pix = low_first ? match_entry[2*p] : match_entry[2*p+1];
       end
-      match_index[i] = '0;
-      match_pix[i]   = '0;
-      for (int j = 0; j < ICH_ENTRIES; j++) begin
-        if (best[j]) begin
-          match_index[i] = match_index[i] | ICH_INDEX_W'(j);
-          match_pix[i]   = match_pix[i] | match_entry[j];
-        end
+      for (int width = PAIRS / 2; width >= 1; width = width / 2) begin
+        for (int p = 0; p < width; p++) round[p] = pick_better(round[2*p], round[2*p+1]);
       end
-      if (qualify == '0) match_found = 1'b0;
+      pick_best[i] = round[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_load) begin
+      for (int i = 0; i < GROUP_PIXELS; i++) begin
+        pick_index[i] <= pick_best[i].index;
+        pick_pix[i]   <= pick_best[i].pix;
+      end
     end
   end
 

@@ -10,14 +10,17 @@ module hsr_enc_loop
     input logic group_valid,
     input enc_group_t group,
     output logic loop_free,
+    // colour history entries of the decided group, registered in the cycle after the decision
+    input logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ich_pick_index,
+    input hsr_cpix_t [GROUP_PIXELS-1:0] ich_pick_pix,
     // previous line, written here and read by the lookahead
     output logic lb_wr_line_start,
     output logic lb_wr_en,
     output hsr_cpix_t lb_wr_pix,
-    // colour history, every pixel of every group
+    // colour history, every pixel of every group, a cycle after it leaves the loop
     output logic ich_push_en,
     output hsr_cpix_t ich_push_pix,
-    output logic ich_push_last,
+    output logic ich_loop_last,  // third pixel of a group leaves the loop
     // quantized residuals, one pixel a cycle
     output logic out_valid,
     output logic [PIXEL_CNT_W-1:0] out_slot,
@@ -491,7 +494,7 @@ module hsr_enc_loop
       else if (pix_map_s0[k]) rec_sel = sample_t'(result_abc.rec);
       else if (pix_hist_s0[k]) rec_sel = sample_t'(result_hist.rec);
       else if (pix_ich_s0[k]) begin
-        rec_sel = comp_of(slot_pixel(loop_group.ich_pix, pix_slot_s0), k);
+        rec_sel = comp_of(slot_pixel(ich_pick_pix, pix_slot_s0), k);
       end
 
       // Every prediction has its own error and leading one, so the late MAP select only picks.
@@ -519,31 +522,48 @@ module hsr_enc_loop
     end
   end
 
-  // The previous line is written a cycle late from rec_left, which keeps the write off the loop.
-  // Its reads come a line later.
+  // LATE COLOUR HISTORY PIXEL
+  // The entry of pixel 0 of an ICH group is picked in the cycle in which that pixel passes the
+  // loop, so rec_left then holds a placeholder. Pixel 1 does not predict from it, and every later
+  // reader of that value (previous line, history push, BP history) takes the picked entry in
+  // its place.
+  logic      rec_left_late;  // rec_left is pixel 0 of an ICH group
+  hsr_cpix_t rec_left_final;
+  hsr_cpix_t rec_left_hist_final;
+  logic      row_clear;  // the decided group opens a slice row and empties the history
+
+  assign rec_left_final      = rec_left_late ? ich_pick_pix[0] : rec_left;
+  assign rec_left_hist_final = rec_left_late ? ich_pick_pix[0] : rec_left_hist;
+  assign row_clear           = group_valid & group.src.line_first & group.row_first;
+
+  // The previous line and the history are written a cycle late from rec_left, which keeps the
+  // writes off the loop. A pixel that leaves the loop as the history is cleared is not pushed,
+  // because the clear would have dropped it in that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_wr_line_start <= 1'b0;
       lb_wr_en         <= 1'b0;
+      ich_push_en      <= 1'b0;
     end else begin
       lb_wr_line_start <= ~stall & group_valid & group.src.line_first;
       lb_wr_en         <= ~stall & pix_valid_s0 & pix_real_s0;
+      ich_push_en      <= ~stall & pix_valid_s0 & ~row_clear;
     end
   end
 
-  assign lb_wr_pix     = rec_left;
-  assign ich_push_en   = ~stall & pix_valid_s0;
-  assign ich_push_pix  = rec_out;
-  assign ich_push_last = ich_push_en & (pix_slot_s0 == PIXEL_CNT_W'(2));
+  assign lb_wr_pix     = rec_left_final;
+  assign ich_push_pix  = rec_left_final;
+  assign ich_loop_last = ~stall & pix_valid_s0 & (pix_slot_s0 == PIXEL_CNT_W'(2));
 
   // Pixel 0 of a line leaves the history as it was, and pixel 1 fills every entry with rec(0).
   always_ff @(posedge clk) begin
     if (!stall && pix_valid_s0) begin
       rec_left      <= rec_out;
       rec_left_hist <= rec_out;
+      rec_left_late <= pix_ich_s0[0] & (pix_slot_s0 == '0);
       rec_hist_fill <= pix_x0_s0;
       for (int i = 0; i < HIST_DEPTH; i++) begin
-        if (rec_hist_fill || i == 0) rec_hist[i] <= rec_left_hist;
+        if (rec_hist_fill || i == 0) rec_hist[i] <= rec_left_hist_final;
         else rec_hist[i] <= rec_hist[(i+HIST_DEPTH-1)%HIST_DEPTH];
       end
     end
@@ -564,6 +584,7 @@ module hsr_enc_loop
       out_error <= error_out;
       out_lead  <= lead_out;
       if (pix_slot_s0 == '0) out_group <= loop_group;
+      else if (pix_slot_s0 == PIXEL_CNT_W'(1)) out_group.ich_index <= ich_pick_index;
     end
   end
 

@@ -19,6 +19,7 @@ CORE_SRCS := \
   $(RTL)/hsr_ich_chk.sv \
   $(RTL)/hsr_enc_lookahead.sv \
   $(RTL)/hsr_enc_ich_match.sv \
+  $(RTL)/hsr_enc_ich_match_chk.sv \
   $(RTL)/hsr_enc_decide.sv \
   $(RTL)/hsr_enc_loop.sv \
   $(RTL)/hsr_enc_sizes.sv \
