@@ -93,8 +93,9 @@ elab: $(addprefix elab.,$(RUNS))
 # closing count.
 UNIT_BENCHES := enc_core:run enc_mux:run enc_input:run dec_front:test dec_abort:raster
 
-test: test-unit
-	$(MAKE) -C dv test
+test:
+	@status=0; $(MAKE) --no-print-directory test-unit || status=1; \
+	$(MAKE) --no-print-directory -C dv test || status=1; exit $$status
 
 # COVERAGE AND MUTANTS
 coverage:
@@ -114,8 +115,11 @@ mutants:
 	echo "mutants: $$(( $$(date +%s) - start )) s with $(MUTANT_JOBS) jobs on $$(nproc) cores"; \
 	exit $$status
 
+# The unit benches build one model at a time, each with the simulator's own two compile jobs:
+# under the caller's -j, two models of one bench built side by side lost their precompiled
+# headers.
 test-unit:
 	$(MAKE) -C dv/model test BUILD=$(abspath $(BUILD_DIR))/model
 	@for bench in $(UNIT_BENCHES); do \
-	  $(MAKE) -C dv/unit/$${bench%%:*} $${bench#*:} BUILD=$(abspath $(BUILD_DIR))/unit/$${bench%%:*} || exit 1; \
+	  $(MAKE) -j1 -C dv/unit/$${bench%%:*} $${bench#*:} BUILD=$(abspath $(BUILD_DIR))/unit/$${bench%%:*} || exit 1; \
 	done
