@@ -555,6 +555,7 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
   std::deque<Record> cut_records[kEngines];  // records of the cut frame
   int fraction[kEngines] = {0, 0};
   bool row_error[kEngines] = {false, false};
+  bool damaged_before[kEngines] = {false, false};  // last chunk had a wrong tlast
   int planned_errors = 0;
   const int size_cap = 2 + static_cast<int>(rng() % 13);
   int demux_faults = 0;
@@ -573,7 +574,13 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
     for (int line = 0; line < cfg.frame_height; line++) {
       int row_line = line % cfg.slice_height;
       for (int slice = 0; slice < cfg.slices; slice++) {
-        if (row_line == 0) row_error[slice] = false;
+        if (row_line == 0) {
+          row_error[slice] = false;
+          damaged_before[slice] = false;
+        }
+        // A wrong tlast fails the slice's next line of the row from its first group.
+        if (damaged_before[slice]) row_error[slice] = true;
+        damaged_before[slice] = false;
         int error_group = -1;
         ErrorKind kind = kNoError;
         bool refused = refuse_first && frame == 0;
@@ -599,6 +606,7 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
         }
         if (tlast_fault && !refused && frame == 0 && line == 1 && slice == 0) {
           chunk.bad_tlast = true;
+          damaged_before[slice] = true;
           demux_faults++;
         }
         std::vector<Beat> chunk_stream = chunk_beats(chunk, line == 0 && slice == 0);
