@@ -212,6 +212,8 @@ def main():
                 continue
             outcome, detail = outcomes[row["id"]]
             detail = " ".join(detail.split())
+            # the mutant's own copy of rtl/ is named as rtl/, so that no build folder enters the table
+            detail = re.sub(r"\S*/" + re.escape(row["id"]) + r"/rtl/", "rtl/", detail)
             if args.record:
                 row["result"] = {"fail": f"killed ({detail})", "pass": "survived"}.get(outcome,
                                                                                      f"{outcome} ({detail})")

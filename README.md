@@ -114,146 +114,150 @@ quality run was made before this landing's timing changes, which keep every
 output bit, as `make test` shows against the model.
 
 Synthesis of the large build at the ASAP7 slow corner (RVT, 2,083 ps), macros
-as black boxes of their Liberty timing, `make synth`. The slack is
+as black boxes of their Liberty timing, `make synth.hsr_enc.large` (425 s) and
+`make synth.hsr_dec.large` (200 s) on this landing's RTL. The slack is
 synthesis's estimate of the layout; the named paths are report slacks with
 ideal clocks.
 
 | block | cells | registers | area µm² | macros | slack (estimate) |
 |---|---|---|---|---|---|
-| `hsr_enc` | 1,558,762 | 184,949 | 270,858 | 104 | +35 ps (met) |
-| `hsr_dec` | 458,137 | 80,387 | 119,192 | 112 | -506 ps (missed) |
-| one encoder engine | 192,734 | | 33,524 | 13 | |
-| of it, the colour-history match | 98,496 | | 12,037 | 0 | |
-| one decoder engine | 55,207 | | 14,575 | 14 | |
+| `hsr_enc` | 1,223,967 | 180,669 | 232,848 | 104 | +22 ps (met) |
+| `hsr_dec` | 471,052 | 81,931 | 121,159 | 112 | -2 ps (missed) |
+| one encoder engine | 150,856 | | 28,776 | 13 | |
+| of it, the colour-history match | 58,798 | | 7,565 | 0 | |
 
 | named path | report slack |
 |---|---|
-| encoder loop (`hsr_enc_loop`, load stage) | -62 ps |
-| encoder colour-history match, first stage (worst reg2reg) | -202 ps |
-| encoder decision stage | +53 ps |
-| encoder lookahead | -10 ps |
-| encoder mux-word model / balance FIFO pops | +8 / -65 ps |
-| rate model, report to fullness (enc / dec) | +166 / -8 ps |
-| rate model, fullness to QP (enc / dec) | +121 / +128 ps |
-| rate model, threshold stage (enc / dec) | -21 / -49 ps |
-| decoder loop | -7 ps |
-| decoder prefix decode / stuffing | +45 / +218 ps |
-| decoder funnel and front | -205 ps |
-| decoder colour history | +49 ps |
-| decoder receive buffer, padding search (worst reg2reg) | -603 ps |
-| balance FIFO, rate buffer, receive buffer macro inputs | +343, +936, +74 ps |
-| chunk packer in / out, demux in / out | +464 / +630, +304 / -47 ps |
+| encoder loop (`hsr_enc_loop`) | +11 ps |
+| encoder colour-history pick, the cycle after the decision (worst reg2reg) | -174 ps |
+| encoder decision stage | +98 ps |
+| encoder lookahead | -28 ps |
+| encoder mux-word model / balance FIFO pops | +19 / +17 ps |
+| rate model, report to fullness (enc / dec) | +100 / +154 ps |
+| rate model, fullness to QP (enc / dec) | +48 / +161 ps |
+| rate model, threshold and bound stages (enc / dec) | -48 / -137 ps |
+| decoder loop | +67 ps |
+| decoder prefix decode / stuffing | +20 / +96 ps |
+| decoder funnel and front (worst reg2reg) | -252 ps |
+| decoder colour history | -10 ps |
+| decoder input, `s_axis_tvalid` to the receive buffer's head descriptor (in2reg) | -191 ps |
+| balance FIFO, rate buffer, receive buffer macro inputs | +414, +946, +274 ps |
+| chunk packer in / out, demux in / out | +465 / +597, +504 / +159 ps |
 
-Both runs were made on this landing's RTL (`make synth.hsr_enc.large`,
-564 s, and `make synth.hsr_dec.large`, 203 s). Synthesis relaxes the whole
-clock where one path misses by far, so the decoder's other figures read worse
-than they will once the padding search is mended.
+One decoder engine (the units of `make pnr`) is 64,438 cells and 15,830 µm².
 
 Layout, equivalence and gate level: `tools/README.rst` holds the tables of
-`make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`.
+`make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. All
+ten units of one encoder and one decoder engine route with every net routed,
+no router DRC violation and no negative setup or hold slack at either corner
+(`make -k -j3 pnr PNR_CORES=1 PNR_SYNTH_THREADS=1`, this landing's RTL).
 
-Formal proofs, `make formal` (times on this machine with other jobs running;
-CI allows 1,500 s a run):
+Formal proofs, `make formal` (times from the CI run of this landing on a
+machine with other jobs running; CI allows 1,500 s a run):
 
-| run | unit and property | engine | depth | result |
-|---|---|---|---|---|
-| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M` | abc pdr | unbounded | pass (331 s) |
-| `rate_ctrl.free` | the same with free groups possible | smtbmc | 14 | pass (76 s) |
-| `enc_balance` | `hsr_enc_balance`: no overflow or underflow, bits in order | smtbmc | 12 | pass (198 s) |
-| `ich.history` | `hsr_ich`: valid entries distinct | smtbmc | 12 | pass (40 s) |
-| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | 4 | pass (3 s) |
-| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (12 s) |
-| `fifo` | `hsr_fifo`: count, flags, order | smtbmc | 20 | pass (14 s) |
-| `enc_ratebuf.bmc` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line | smtbmc | 20 | pass (111 s) |
+FORMAL_TABLE
+
+Coverage, `make coverage` (Verilator line and branch coverage per block,
+every cover property of `rtl/hsr_enc_cov.sv` and `rtl/hsr_dec_cov.sv` hit,
+90% per block required). The small build runs the whole suite except
+`rate_129_3840`, the large build a selection of 45 tests
+(`COVERAGE_LARGE_TESTS` in `dv/Makefile`). Exclusions, each with its reason,
+are in `dv/coverage_exclusions.tsv` and cover only the cover modules, the
+checkers and the macro simulation models.
+
+COVERAGE_TABLE
 
 Mutants (deliberate test bugs applied to copies of `rtl/`), table
-`dv/mutants/mutants.tsv`, `make mutants`: 30 rows. 22 killed, M11 and M15
-proved equivalent (`dv/mutants/equiv.py`), M06 and M20 waived with their
-reasons, M16 and M27 surviving, M29 and M30 not run. Several killed rows were
-re-anchored to moved lines and not run again on this landing's RTL.
+`dv/mutants/mutants.tsv`, `make mutants`: MUTANT_TEXT
+
+CI (`bash .ci/run`) took CI_TIME.
 
 ## Known issues
 
-Each line is a missed target, a weakness or a check not yet made, with its
-reason.
+This is release 0.9 (`VERSION` reads `0x00000009`), not 1.0: the mutant runs
+are not in CI, the routed encoder core is not yet proved equal to its RTL, and
+timing at 480 MHz is missed on the report paths below. Each line is a missed
+target, a weakness or a check not yet made, with its reason.
 
-- Timing at 480 MHz is not met (`make synth`, large build). The encoder meets
-  the layout estimate with 35 ps to spare, but report paths still fail: the
-  colour-history match's first stage (-202 ps), the encoder loop's load stage
-  for pixel 0, whose constants come from the decided group's shift (-62 ps),
-  the balance FIFO pops of the mux-word model (-65 ps), the rate model's
-  threshold stage (-21 ps enc, -49 ps dec) and the lookahead (-10 ps). Each
-  of these had its second attempt in this landing. A registered form of the
-  rate model's configuration terms was taken back because it broke the
-  free-coding proof.
-- The decoder misses the layout estimate by 506 ps. Its worst path is new in
-  this landing: the padding search of the receive buffer (`pad_bits` to
-  `desc_entry`, -603 ps), which compares every bit of a beat with the beat's
-  valid count and then finds the last one bit in the same cycle. Masking the
-  beat when it is accepted leaves a plain priority encoder. The funnel and
-  front (-205 ps) also fail.
-- The colour-history match is 98,496 of the encoder engine's 192,734 cells.
-  Its restructuring saved 7%, not half. A 32-way minimum tree met the clock
-  at 38% less area but lost the one-group-in-three-cycles rate, because
-  QP(n) reaches the decision in its own cycle and the tree does not fit there.
-  A cheaper selection rule moved `ich_thrash` by 0.49 dB, above the 0.1 dB
-  allowed.
-- Layout (`make pnr`, `tools/README.rst`): 7 of the 10 engine units route
-  with every net routed and no DRC violation, and the equivalence checker
-  proves each of them equal to its RTL. `hsr_enc_core` misses setup at the
-  slow corner by 1.1 ps on a path from an input port, which the constraints'
-  minimum input delay against the ideal clock makes worse. The three units
-  with `fakeregfile_128x64` macros (`hsr_enc_balance`, `hsr_enc_infifo`,
-  `hsr_dec_outbuf`) end routing with M4 spacing faults beside the macros'
-  power pins. Several layouts were made on RTL from before this landing's last
-  merges, and `make pnr` was not run as one call.
-- Gate level (`make gate`): the small build's netlists passed `basic_rgb8` on
-  RTL from before the last merges. The reset check from unknown state failed
-  there on `tlast` and `tuser`, which are now qualified by `tvalid`;
-  `make gate-reset-rtl` passes on this landing's RTL, and the netlists were
-  not simulated again.
-- `err_tlast_early`, `err_tlast_missing`, `err_tkeep_extra` and
-  `err_tkeep_hole` are listed known failures in `make test` on both builds:
-  after a chunk whose `tlast` or `tkeep` disagrees with `B(L)`, the decoder
-  decodes the slice's next line instead of filling it, as `bitstream.rst`
-  (Slice errors) requires. The case of such a chunk in the last line of a
-  slice row is not settled in the specification, and no test reaches it.
-- Coverage was not measured on this landing and is not in CI. The cover
-  modules (`rtl/hsr_enc_cov.sv`, `rtl/hsr_dec_cov.sv`), the report script with
-  its 90% limits and the exclusion file exist; the coverage build did not
-  finish on the loaded machine.
-- Mutants are not in CI. Of the 30 rows, 16 are killed, M11 is proved
-  equivalent, M06 and M20 are waived, M27 survives (a clamp compare that looks
-  equivalent, unproved), M29 and M30 were not run, and eight rows (M07, M14
-  to M17, M24 to M26) are stale because this landing rewrote their lines. M15
-  was proved equivalent on the word queue before it changed. Several killed
-  rows were re-anchored and not run again.
-- Formal: the receive buffer's bound proof was written for the one-bank buffer
-  and was removed when the buffer became two banks; its checker keeps the
-  occupancy assertion. The rate buffer's proof is bounded at 20 cycles, the
-  balance FIFO and colour history at 12, the free rate model at 14. The rate
-  model is proved only at widths below the minimum slice width.
+- Timing at 480 MHz is not met (`make synth`, large build, this landing's
+  RTL). The encoder meets the layout estimate with 22 ps to spare and the
+  decoder misses it by 2 ps. Report paths that fail, each after its second
+  attempt:
+  - the encoder's colour-history pick (-174 ps), which carries the chosen
+    entry's 38-bit pixel through the 32-way tree. The index alone meets the
+    clock (+39 ps on the small build), so a copy of the entries read by the
+    registered index is the next step;
+  - the decoder's funnel and front (-252 ps), from the front's `drop_len_s1`,
+    which drives about 130 loads per bit, into the consume request;
+  - the rate model's threshold and bound stages (-48 ps enc, -137 ps dec).
+    A registered form of their configuration terms broke the free-coding
+    proof and was taken back;
+  - the encoder lookahead (-28 ps) and the decoder colour history (-10 ps).
+  The decoder's input path from `s_axis_tvalid` through the demux's accept to
+  the receive buffer's head descriptor (in2reg, -191 ps) is new in this
+  landing, where the head descriptor moved into flops and the damaged-chunk
+  flag was added; it has had no attempt. Registering the demux's beat before
+  the buffer write is the likely fix.
+- The colour-history match is 58,798 of the encoder engine's 150,856 cells
+  (`make synth.hsr_enc.large`), down from 98,496: 40% less, not the half that
+  was the target. The qualifying entry is now chosen in the cycle after the
+  decision by a masked 32-way minimum; the per-entry distortion and qualifying
+  QP of the first stage are most of what remains. Spreading that first stage
+  over the group's three cycles is the way left to half.
+- Equivalence (`make eq`): nine of the ten routed units are proved equal to
+  their RTL. For `hsr_enc_core` the proof EQ_CORE
+- Layout (`make pnr`): five units end with less hold slack at the fast corner
+  than the flow's 20 ps margin, all of it positive (lowest 15.9 ps,
+  `hsr_enc_ratebuf`). The macro offsets of the register-file units were found
+  by trial runs. The ports of each unit are timed from one of its own
+  register clock pins.
+- Gate level (`make gate`): the synthesized small-build encoder and decoder
+  pass `basic_rgb8` and leave reset from unknown state with every control
+  output known. The netlists were made from the RTL before this landing's
+  decoder and colour-history merges and were not simulated again. The large
+  build is not simulated at gate level.
+- Formal: FORMAL_ISSUES
+- Mutants are not in CI. CI with lint, elaboration, the tests, the proofs and
+  coverage took CI_SHORT on this machine, and a full mutant run MUTANT_TIME,
+  so together they exceed CI's limit. MUTANT_ISSUES
+- Coverage: the large build runs a 45-test selection, and `rate_129_3840`
+  runs without the coverage counters only. No test reaches 10 lines and 26
+  branches of the encoder and 20 lines and 22 branches of the decoder on the
+  small build (`build/tb/coverage/small.report.txt`), among them the front's
+  row error at a line's last group and the decoder's high-side clamps. Each
+  cover module sees only its own block's reset, so the "reset alone" points
+  rely on the tests' construction. BP offsets 3, 6 and 9 at the left edge are
+  never chosen by the encoder (each ties with a smaller offset); the decoder
+  is driven with them by `bp_left_edge_offsets`.
+- Stream errors: after a chunk whose `tlast` or `tkeep` disagrees with
+  `B(L)`, the damaged flag is stored one cycle before the chunk can count as
+  complete, and nothing checks that margin directly. No test combines a
+  damaged chunk with a frame abort, a slice height other than 2, or a damaged
+  line that also has a syntax error. The row-end tests
+  (`err_tlast_missing_row_end`, `err_tkeep_extra_row_end`) would also pass on
+  a decoder that never fills.
+- `FRAME_COUNT` wrapping is not tested. A W1C write meeting a new event on
+  `SLICE_ERR` itself cannot be seen at the ports; the meeting is tested on
+  `STATUS`.
 - Quality: white noise and the 33-colour thrash image code below 30 dB at the
   target points. Mandelbrot at 8 bpp clears 30 dB by 0.8 dB on the large
   build, and the tables were tuned on the suite's own images. At 8 bpp,
   slices from 288 to 480 pixels still code poorly (mandelbrot 16 to 22 dB,
   text 27.8 dB at 288), because each line must end about 565 bits below its
-  start.
+  start. The quality run was made before this landing; its changes keep every
+  chunk bit of a clean stream, as `make test` shows against the model.
 - The minimum slice width is 288 (`rate_control.rst`), raised from 192, where
   every group of a line was forced coarse at 8 bpp.
 - A short input line holds `s_axis_tready` low while the encoder completes it,
   up to 959 cycles on the large build. The encoder's `s_axis_tready` depends
   combinationally on `s_axis_tuser`.
-- `make -C dv reset-seeds` found the splitter checker's closed-port check
-  firing at the first edge on some random initial states. The check now
-  starts at the second edge of reset; the seeds were not run again after that
-  change.
-- `make elab` passes with five warnings on the encoder: tables of 15 entries
-  indexed by a 4-bit size in `hsr_enc_sizes` and two in
-  `hsr_enc_ich_match`. The sizes never reach 15.
-- `make -C dv/unit/dec_abort traffic` runs the reset tests with a stand-in for
-  the input side's abort, written before that side existed. It is not part of
-  `make test` and was not run on this landing's RTL.
-- `make -C dv test-long` was not run on this landing's RTL.
+- `make elab` passes with three warnings on the encoder: tables of 15 entries
+  indexed by a 4-bit size in `hsr_enc_sizes`. The sizes never reach 15.
+- `make -C dv/unit/dec_abort traffic` (4 of 4 pass on the small build) forces
+  the decoder's internal abort and the demux reset, so it overrides the real
+  input-side abort. It is not part of `make test`.
+- `make -C dv test-long` did not finish on this landing's RTL: `full_frame`
+  (2,560 lines) was still running after 15 minutes of CPU time when the run was
+  stopped.
 - The rate model computes group 0's drain as a full group when a line has a
   single group. No legal configuration has fewer than 96 groups.
