@@ -67,6 +67,7 @@ module hsr_dec_rxbuf
   logic [DESC_IDX_W:0] desc_count;
   chunk_desc_t desc_entry[DESC_DEPTH];
   chunk_desc_t desc_head;  // flop copy of desc_entry[desc_rd_index]
+  logic [DESC_IDX_W-1:0] damaged_index;  // newest descriptor
   chunk_desc_t desc_new;
   chunk_desc_t head_next;
   logic [DESC_IDX_W-1:0] head_index_next;
@@ -264,6 +265,7 @@ module hsr_dec_rxbuf
           damaged: 1'b0
       };
   assign pad_write = pad_valid_s2 && pad_one_any;
+  assign damaged_index = desc_wr_index - 1'b1;
   assign pad_last_new = pad_start_s2 | LINE_BITS_W'(pad_one_last);
 
   always_ff @(posedge clk) begin
@@ -278,7 +280,7 @@ module hsr_dec_rxbuf
     // is stored a cycle before the chunk can count as complete, which the front's last commit
     // waits for.
     if (wr_damaged) begin
-      desc_entry[desc_wr_index-1'b1].damaged <= 1'b1;
+      desc_entry[damaged_index].damaged <= 1'b1;
     end
   end
 
@@ -295,6 +297,9 @@ module hsr_dec_rxbuf
     if (pad_write && (pad_index_s2 == head_index_next)) begin
       head_next.pad_any  = 1'b1;
       head_next.pad_last = pad_last_new;
+    end
+    if (wr_damaged && (damaged_index == head_index_next)) begin
+      head_next.damaged = 1'b1;
     end
   end
 
