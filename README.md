@@ -54,8 +54,8 @@ three parameters at the top.
 ## Running
 
 The test command, which CI runs on a clean clone, is `bash .ci/run`. It
-installs what it needs and then runs `make lint`, `make elab`, `make test`
-and `make formal`.
+installs what it needs and then runs `make lint`, `make elab`, `make test`,
+`make formal` and `make coverage`, each with every core of the machine.
 
 | target | what it does |
 |---|---|
@@ -65,9 +65,10 @@ and `make formal`.
 | `make formal` | SymbiYosys proofs |
 | `make -C dv test-long` | full-height frames and long runs, not run by CI |
 | `make -C dv reset-seeds` | short tests for 16 random initial states on each build |
+| `make -C dv flip-seeds` | the bit-flip tests over 20 seeds |
 | `make -C dv quality` | PSNR report on the project's and ffmpeg's images |
 | `make coverage` | line, branch and cover-point coverage of the suite, both builds |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test, not in CI |
 | `make synth` | synthesis of both tops of the large build at 480 MHz |
 | `make pnr`, `make eq`, `make gate` | layout of the engine units, equivalence of the routed units, gate-level checks (`tools/README.rst`) |
 
@@ -86,18 +87,21 @@ requirements' figures.
 | 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, about three minutes) |
 
 The input-ready figure excludes the hold on each frame's first beat while its
-configuration bank is loaded. The latency and link figures were read from the
-`measure` lines of `make test` runs before the last merge of decoder timing
-changes in this landing (large build on the throughput tests' first run,
-small build on the integrated RTL without that merge). The same tests, with
-their pass criteria (ready, gapless output, line period, exact link), run in
-`make test` on every landing. `rate_129_3840` runs on the large build only in
-`make -C dv test-long`, which was not run on this landing's RTL.
+configuration bank is loaded. The small build's figures were read from the
+`measure` lines of `make -C dv test CONFIGS=small` on this landing's final
+RTL (137 tests passed, none failed). The large build's latency and link
+figures are from the previous landing's runs; its tests ran in this landing's
+CI run before the receive buffer's last fix, with the same pass criteria
+(ready, gapless output, line period, exact link). `make -C dv test-long`,
+where `rate_129_3840` also runs on the large build, did not finish on this
+landing's RTL. `make -C dv reset-seeds` passes 32 of 32 runs on each build,
+and `make -C dv flip-seeds` (13 bit-flip tests over 20 seeds) 260 of 260 on
+the small build.
 
 Quality, RGB-domain PSNR from ffmpeg's psnr filter on the nine images of the
 quality suite (the project's text, UI, PQ text, gradient, noise and colour
 thrash images, and ffmpeg's testsrc2, smptehdbars and mandelbrot), measured by
-`make -C dv quality` with the default tables of this landing:
+`make -C dv quality` with the default tables, which this landing keeps:
 
 | build | source | rate | median dB | min dB | target |
 |---|---|---|---|---|---|
@@ -110,8 +114,9 @@ Images below 30 dB at the target points: white noise (14.3 to 17.1 dB) and the
 33-colour thrash image (16.1 to 18.2 dB), whose content carries more
 information than 3:1 allows. Mandelbrot at 8 bpp codes at 30.8 dB (large) and
 33.2 dB (small). The report also prints PSNR against slice width at 8 bpp. The
-quality run was made before this landing's timing changes, which keep every
-output bit, as `make test` shows against the model.
+quality run was made in the previous landing. The changes since keep every
+chunk bit of a clean stream (the encoder's choice of colour-history entry is
+the same rule, picked a cycle later), as `make test` shows against the model.
 
 Synthesis of the large build at the ASAP7 slow corner (RVT, 2,083 ps), macros
 as black boxes of their Liberty timing, `make synth.hsr_enc.large` (425 s) and
@@ -144,7 +149,7 @@ ideal clocks.
 | balance FIFO, rate buffer, receive buffer macro inputs | +414, +946, +274 ps |
 | chunk packer in / out, demux in / out | +465 / +597, +504 / +159 ps |
 
-One decoder engine (the units of `make pnr`) is 64,438 cells and 15,830 µm².
+One decoder engine (the units of `make pnr`) is 64,437 cells and 15,836 µm².
 
 Layout, equivalence and gate level: `tools/README.rst` holds the tables of
 `make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. All
@@ -152,10 +157,28 @@ ten units of one encoder and one decoder engine route with every net routed,
 no router DRC violation and no negative setup or hold slack at either corner
 (`make -k -j3 pnr PNR_CORES=1 PNR_SYNTH_THREADS=1`, this landing's RTL).
 
-Formal proofs, `make formal` (times from the CI run of this landing on a
-machine with other jobs running; CI allows 1,500 s a run):
+Formal proofs, `make formal` (times from a CI run of this landing's RTL
+before its last receive-buffer fix, on a machine with other jobs running;
+CI allows 1,500 s a run):
 
-FORMAL_TABLE
+| run | unit and property | engine | depth | result |
+|---|---|---|---|---|
+| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M` | abc pdr | unbounded | pass (423 s) |
+| `rate_ctrl.free` | the same with free groups possible | smtbmc | 14 | pass (106 s) |
+| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (5 s) |
+| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc | 12 | pass (224 s) |
+| `ich.history` | `hsr_ich`: valid entries distinct, move to front | smtbmc | 12 | pass (58 s) |
+| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (4 s) |
+| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (16 s) |
+| `fifo.depth3`, `fifo.depth4` | `hsr_fifo`: count, flags, order | k-induction | unbounded | pass (1 s, 2 s) |
+| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (31 s) |
+| `dec_rxbuf.bmc` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | abc bmc3 | 14 | pass (40 s) |
+
+The receive buffer's proof assumes that every chunk is one slice line of
+`B(L)` bits in `ceil(B(L) / 256)` beats with `1 <= B(L) <= 23040`, the rate
+model's line budget; this ties the buffer's bound to the rate model. The rate
+buffer's proof assumes that a chunk stays open at least four cycles, which
+every slice line of the minimum width exceeds.
 
 Coverage, `make coverage` (Verilator line and branch coverage per block,
 every cover property of `rtl/hsr_enc_cov.sv` and `rtl/hsr_dec_cov.sv` hit,
@@ -165,12 +188,32 @@ every cover property of `rtl/hsr_enc_cov.sv` and `rtl/hsr_dec_cov.sv` hit,
 are in `dv/coverage_exclusions.tsv` and cover only the cover modules, the
 checkers and the macro simulation models.
 
-COVERAGE_TABLE
+| build | block | lines | branches |
+|---|---|---|---|
+| small (suite) | `hsr_enc` | 97.9% (599 of 612) | 96.9% (769 of 794) |
+| small (suite) | `hsr_dec` | 95.9% (518 of 540) | 96.6% (622 of 644) |
+| large (45 tests) | `hsr_enc` | 97.9% (596 of 609) | 96.8% (767 of 792) |
+| large (45 tests) | `hsr_dec` | 95.7% (511 of 534) | 96.7% (619 of 640) |
+
+These figures come from the CI run of this landing before the receive
+buffer's last fix, in which the four `tlast`/`tkeep` tests stopped early at
+the head-copy assertion; every cover property was hit. The coverage build took
+833 s and its run 365 s on eight cores with other jobs running.
 
 Mutants (deliberate test bugs applied to copies of `rtl/`), table
-`dv/mutants/mutants.tsv`, `make mutants`: MUTANT_TEXT
+`dv/mutants/mutants.tsv`, `make mutants`: 30 rows, every one
+run on this landing's RTL: 25 killed by the test their row names, M11, M27 and
+M30 proved equivalent (`dv/mutants/equiv.py`, run again by `make mutants`),
+and M06 and M20 waived with their reasons. `make mutants MUTANT_JOBS=4` took
+1,583 s on eight cores with other jobs running, and the five rows of the
+decoder front, whose bench needed the fix of this landing's last commits,
+103 s more.
 
-CI (`bash .ci/run`) took CI_TIME.
+CI (`bash .ci/run`) took about 75 minutes on this machine's eight cores with
+other jobs running, in the run of this landing before the receive buffer's
+last fix: lint 74 s, elab 3 s, test 2,691 s (of which the unit benches, built
+one after another, about 20 minutes), formal 424 s and coverage 1,224 s, above
+the half hour that CI aims at.
 
 ## Known issues
 
@@ -205,24 +248,43 @@ target, a weakness or a check not yet made, with its reason.
   QP of the first stage are most of what remains. Spreading that first stage
   over the group's three cycles is the way left to half.
 - Equivalence (`make eq`): nine of the ten routed units are proved equal to
-  their RTL. For `hsr_enc_core` the proof EQ_CORE
-- Layout (`make pnr`): five units end with less hold slack at the fast corner
-  than the flow's 20 ps margin, all of it positive (lowest 15.9 ps,
+  their RTL. For `hsr_enc_core` the proof ended undecided (exit 2,
+  a failure of `make eq`) after about 2,750 s on this landing's core, as it
+  did after 2,034 s on the core before the colour-history change. The checker
+  found no relation between the registers and asks for the reset to be named
+  (`rst_n=0`), which was not tried. The routed core is not proved equal to
+  its RTL.
+- Layout (`make pnr`): three units end with less hold slack at the fast
+  corner than the flow's 20 ps margin, all of it positive (lowest 15.9 ps,
   `hsr_enc_ratebuf`). The macro offsets of the register-file units were found
   by trial runs. The ports of each unit are timed from one of its own
   register clock pins.
 - Gate level (`make gate`): the synthesized small-build encoder and decoder
   pass `basic_rgb8` and leave reset from unknown state with every control
-  output known. The netlists were made from the RTL before this landing's
-  decoder and colour-history merges and were not simulated again. The large
-  build is not simulated at gate level.
-- Formal: FORMAL_ISSUES
-- Mutants are not in CI. CI with lint, elaboration, the tests, the proofs and
-  coverage took CI_SHORT on this machine, and a full mutant run MUTANT_TIME,
-  so together they exceed CI's limit. MUTANT_ISSUES
+  output known, on this landing's RTL before the receive buffer's last fix.
+  The large build is not simulated at gate level, and one test is all that
+  runs on the netlists.
+- Formal: the colour history's distinct-entries proof (`ich.history`) is bounded at
+  12 cycles: its induction step, with 32 entries of 38 bits, did not finish in
+  10 minutes with yices, boolector or abc pdr. The free rate model is bounded
+  at 14 cycles (abc pdr reached frame 32 of 651 latches in 10 minutes), the
+  balance FIFO's bit order at 12 and `ich.lag` at 12. The receive buffer's
+  proof is bounded at 14 cycles, because pdr and k-induction did not finish;
+  at that depth it does not reach a full buffer, and its bounded run does
+  not assert the head-descriptor copy, which only the checker checks in
+  simulation. The rate model is proved only at widths below the minimum
+  slice width.
+- Mutants are not in CI yet. CI without them took about 75 minutes on this
+  machine with other jobs running and a full mutant run about 28 minutes,
+  which would leave less than 20 minutes of CI's 120-minute limit, so they
+  were left out of this landing's CI. Mutant rows whose text repeats in a file
+  go stale on any line shift, and the run then fails until the row is
+  re-anchored. M28 is killed only by `bp_edge_offsets`; `bp_text` and
+  `bp_left_edge` pass with the far reference of block prediction wrongly
+  selected.
 - Coverage: the large build runs a 45-test selection, and `rate_129_3840`
-  runs without the coverage counters only. No test reaches 10 lines and 26
-  branches of the encoder and 20 lines and 22 branches of the decoder on the
+  runs without the coverage counters only. No test reaches 13 lines and 25
+  branches of the encoder and 22 lines and 22 branches of the decoder on the
   small build (`build/tb/coverage/small.report.txt`), among them the front's
   row error at a line's last group and the decoder's high-side clamps. Each
   cover module sees only its own block's reset, so the "reset alone" points
@@ -244,8 +306,7 @@ target, a weakness or a check not yet made, with its reason.
   build, and the tables were tuned on the suite's own images. At 8 bpp,
   slices from 288 to 480 pixels still code poorly (mandelbrot 16 to 22 dB,
   text 27.8 dB at 288), because each line must end about 565 bits below its
-  start. The quality run was made before this landing; its changes keep every
-  chunk bit of a clean stream, as `make test` shows against the model.
+  start.
 - The minimum slice width is 288 (`rate_control.rst`), raised from 192, where
   every group of a line was forced coarse at 8 bpp.
 - A short input line holds `s_axis_tready` low while the encoder completes it,
