@@ -82,21 +82,20 @@ requirements' figures.
 | input ready during active lines, product geometry, 8 to 18 bpp, noise, text and gradient | 1.0 | 1.0 | 1.0 | `make test` (`throughput_*`, `product_line`) |
 | decoder output pixels per clock, no gap inside a line | 8 | 2 | 8 / 2 | `make test` (`throughput_*`) |
 | decoder line period with zero horizontal blanking | equal to the source | equal to the source | equal | `make test` (`throughput_*_zero_blanking`, `zero_blanking`) |
-| latency, encoder input to decoder output (largest) | 1.879 lines | 1.797 lines | under 2 | `make test` (`throughput_*_product`) |
-| link buffer peak at the exact rate | 30,787 to 70,564 of 524,288 bits | 10,264 to 31,909 of 131,072 bits | no overflow or underflow | `make test` (`throughput_*`) |
+| latency, encoder input to decoder output, product timing (largest) | 1.879 lines | 1.677 lines | under 2 | `make test` (`throughput_*_product`) |
+| link buffer peak at the exact rate | 7,744 to 70,464 of 524,288 bits | 10,264 to 31,909 of 131,072 bits | no overflow or underflow | `make test` (`throughput_*`) |
 | 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, about three minutes) |
 
 The input-ready figure excludes the hold on each frame's first beat while its
-configuration bank is loaded. The small build's figures were read from the
-`measure` lines of `make -C dv test CONFIGS=small` on this landing's final
-RTL (137 tests passed, none failed). The large build's latency and link
-figures are from the previous landing's runs; its tests ran in this landing's
-CI run before the receive buffer's last fix, with the same pass criteria
-(ready, gapless output, line period, exact link). `make -C dv test-long`,
+configuration bank is loaded. The figures were read from the `measure` lines of
+`make -C dv test` on this landing's final RTL: the whole suite on the small
+build (137 tests passed, none failed), and on the large build the 77 stream
+error and throughput tests (all passed); the rest of the large suite ran in
+this landing's CI run before the receive buffer's last fix. `make -C dv test-long`,
 where `rate_129_3840` also runs on the large build, did not finish on this
-landing's RTL. `make -C dv reset-seeds` passes 32 of 32 runs on each build,
+landing's RTL. `make -C dv reset-seeds` passed 32 of 32 runs on each build,
 and `make -C dv flip-seeds` (13 bit-flip tests over 20 seeds) 260 of 260 on
-the small build.
+the small build, both on the RTL before this landing's decoder merges.
 
 Quality, RGB-domain PSNR from ffmpeg's psnr filter on the nine images of the
 quality suite (the project's text, UI, PQ text, gradient, noise and colour
@@ -222,6 +221,12 @@ are not in CI, the routed encoder core is not yet proved equal to its RTL, and
 timing at 480 MHz is missed on the report paths below. Each line is a missed
 target, a weakness or a check not yet made, with its reason.
 
+- Latency is under two line times only at product timing. With zero
+  horizontal blanking, where the line time is the 960 active cycles, the
+  large build's throughput tests reach 2.18 line times
+  (`throughput_288_text_zero_blanking`), and the small build's
+  `zero_blanking` test 3.40. The suite checks the two-line bound only at
+  product timing (`product_line`, `throughput_*_product`).
 - Timing at 480 MHz is not met (`make synth`, large build, this landing's
   RTL). The encoder meets the layout estimate with 22 ps to spare and the
   decoder misses it by 2 ps. Report paths that fail, each after its second
