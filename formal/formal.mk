@@ -1,12 +1,13 @@
 # FORMAL
-# One SymbiYosys run per proof and task. A run passes only when sby reports PASS, so a failed,
-# undecided or timed-out proof fails the target.
+# One SymbiYosys run per proof and task. A run passes only when sby exits 0 and reports a result
+# with return code 0, so a failed, undecided or timed-out proof fails the target. A task marked
+# "expect fail" (a witness that a state is reached) returns 0 only when it finds its trace.
 SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 1500
 
 FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance.occupancy enc_balance.order ich.history ich.order \
-  ich.lag fifo.depth3 fifo.depth4 enc_ratebuf dec_rxbuf.bmc
+  ich.lag fifo.depth3 fifo.depth4 enc_ratebuf dec_rxbuf.head dec_rxbuf.bound dec_rxbuf.full
 
 formal_sby = formal/hsr_$(firstword $(subst ., ,$(1))).sby
 formal_task = $(word 2,$(subst ., ,$(1)))
@@ -21,7 +22,7 @@ $(addprefix formal.,$(FORMAL_RUNS)): formal.%:
 	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* $(call formal_sby,$*) $(call formal_task,$*) \
 	  > $(FORMAL_DIR)/$*.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
-	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_DIR)/$*.log; then \
+	if [ $$status -eq 0 ] && grep -qE 'DONE \((PASS|FAIL), rc=0\)' $(FORMAL_DIR)/$*.log; then \
 	  echo "PASS  formal $* ($${seconds} s)"; \
 	else \
 	  grep -E 'summary|ERROR' $(FORMAL_DIR)/$*.log | tail -n 8; \

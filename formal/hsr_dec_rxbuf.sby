@@ -1,24 +1,32 @@
 # The bound holds under the demultiplexer's protocol: every chunk is one slice line of B(L) bits
 # in ceil(B(L) / 256) beats, with 1 <= B(L) <= 23040, the line budget of the rate model.
-# PDR on the whole conjunction did not converge within the run limit (frame 10 after 25 minutes),
-# and neither did k-induction's step with the layout invariants, so make formal runs the bounded
-# task. Each step of the bounded run takes about twice the time of the one before.
+# The buffer's depth (256 beats) and descriptor count (4) are local parameters of the unit, so
+# the proofs run at full size. The bound and head tasks are unbounded k-induction proofs. The
+# full task is a bounded run that must fail: its trace fills the buffer in 258 cycles under the
+# same assumptions, which shows that the bound proof does not hold vacuously.
 [tasks]
-prove
-bmc
+head
+bound
+full
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 14
+head: mode prove
+head: depth 2
+bound: mode prove
+bound: depth 2
+full: mode bmc
+full: depth 264
+full: expect fail
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+head: smtbmc yices
+bound: smtbmc bitwuzla
+full: abc bmc3
 
 [script]
-prove: read_slang hsr_pkg.sv hsr_ram_pkg.sv hsr_ram_sp_cut.sv hsr_dec_rxbuf.sv hsr_dec_rxbuf_fv.sv --top hsr_dec_rxbuf_fv
-bmc: read_slang hsr_pkg.sv hsr_ram_pkg.sv hsr_ram_sp_cut.sv hsr_dec_rxbuf.sv hsr_dec_rxbuf_fv.sv --top hsr_dec_rxbuf_fv -G LAYOUT=0
+head: read_slang hsr_pkg.sv hsr_ram_pkg.sv hsr_ram_sp_cut.sv hsr_dec_rxbuf.sv hsr_dec_rxbuf_fv.sv --top hsr_dec_rxbuf_fv -G HEAD=1
+bound: read_slang hsr_pkg.sv hsr_ram_pkg.sv hsr_ram_sp_cut.sv hsr_dec_rxbuf.sv hsr_dec_rxbuf_fv.sv --top hsr_dec_rxbuf_fv
+full: read_slang hsr_pkg.sv hsr_ram_pkg.sv hsr_ram_sp_cut.sv hsr_dec_rxbuf.sv hsr_dec_rxbuf_fv.sv --top hsr_dec_rxbuf_fv -G FULL=1
 prep -top hsr_dec_rxbuf_fv
 flatten
 memory_map

@@ -1,8 +1,9 @@
-// Proof harness of the decoder receive buffer: occupancy within the RAM and no read of a beat not written.
+// Proof harness of the decoder receive buffer: occupancy, reads of written beats only, head descriptor copy.
 module hsr_dec_rxbuf_fv
   import hsr_pkg::*;
 #(
-    parameter bit LAYOUT = 1  // assert the layout invariants that induction needs
+    parameter bit HEAD = 0,  // prove the head descriptor copy alone, with the padding search
+    parameter bit FULL = 0   // reach a full buffer
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -12,6 +13,7 @@ module hsr_dec_rxbuf_fv
     input logic                   wr_row_first,
     input logic                   wr_frame_first,
     input logic                   wr_damaged,
+    input logic [CHUNK_BUS_W-1:0] wr_data,
     input logic                   wr_parity,
     input logic                   chunk_done,
     input logic                   beat_req,
@@ -65,7 +67,7 @@ module hsr_dec_rxbuf_fv
       .flush            (flush),
       .wr_valid         (wr_valid),
       .wr_ready         (wr_ready),
-      .wr_data          ('0),
+      .wr_data          (HEAD ? wr_data : '0),
       .wr_chunk_first   (wr_chunk_first),
       .wr_line_bits     (wr_line_bits),
       .wr_row_first     (wr_row_first),
@@ -152,6 +154,7 @@ module hsr_dec_rxbuf_fv
     logic                   parity;
     logic                   pad_any;
     logic [LINE_BITS_W-1:0] pad_last;
+    logic                   damaged;
   } desc_t;
 
   desc_t             desc                                             [4];
@@ -169,7 +172,8 @@ module hsr_dec_rxbuf_fv
   assign count = u_dut.desc_count;
   assign head_index = u_dut.desc_rd_index;
 
-  // The padding fields are left out, because the padding search is cut away with the data.
+  // The bound proof cuts the data away, and with it the padding search, so it compares the
+  // fields that place the chunk. The head proof compares every field.
   function automatic logic same_chunk(input desc_t a, input desc_t b);
     return a.base == b.base && a.line_bits == b.line_bits && a.row_first == b.row_first &&
         a.frame_first == b.frame_first && a.parity == b.parity;
@@ -188,6 +192,7 @@ module hsr_dec_rxbuf_fv
   logic                    read_ok;
   logic                    prefetch_ok;
   logic                    head_ok;
+  logic                    place_ok;
   logic                    layout_ok;
 
   assign read_lag = signed'(u_dut.write_ptr - u_dut.read_ptr);
@@ -197,7 +202,21 @@ module hsr_dec_rxbuf_fv
   assign prefetch_ok = !u_dut.prefetch_issue || flush ||
       ({u_dut.prefetch_addr, u_dut.prefetch_bank} == u_dut.next_base[7:0] &&
        prefetch_lag > 0 && prefetch_lag <= signed'(PTR_W'(DEPTH_BEATS)));
-  assign head_ok = !chunk_valid || same_chunk(head, desc[head_index]);
+  assign head_ok = !chunk_valid || (head == desc[head_index]);
+  assign place_ok = !chunk_valid || same_chunk(head, desc[head_index]);
+
+  logic [      3:0] entry_queued;
+  logic [      3:0] entry_last;
+  logic [PTR_W-1:0] entry_end    [4];
+
+  for (genvar k = 0; k < 4; k++) begin : g_entry
+    logic [2:0] position;  // place in the queue, 0 for the head
+
+    assign position = {1'b0, 2'(k) - head_index};
+    assign entry_queued[k] = position < count;
+    assign entry_last[k] = (position + 3'd1 == count);
+    assign entry_end[k] = desc[k].base + beats_of(desc[k].line_bits);
+  end
 
   // Induction needs the layout of the chunks in the pointer space: the queued chunks lie back to
   // back from the head, the chunk in reception ends at stream_end, and an empty buffer has
@@ -214,24 +233,23 @@ module hsr_dec_rxbuf_fv
     if (count == '0) begin
       layout_ok &= (u_dut.release_ptr == stream_end);
     end else begin
-      layout_ok &= (u_dut.read_ptr == u_dut.release_ptr) && (u_dut.head_end == head.base + beats_of(
-          head.line_bits
-      )) && (signed'(u_dut.read_ptr - head.base) >= 0) &&
+      layout_ok &= (u_dut.read_ptr == u_dut.release_ptr) &&
+          (u_dut.head_end == head.base + beats_of(head.line_bits)) &&
+          (signed'(u_dut.read_ptr - head.base) >= 0) &&
           (signed'(u_dut.head_end - u_dut.read_ptr) >= 0);
-      if (beats_left != '0) begin
-        layout_ok &= (desc[head_index+count[1:0]-2'd1].line_bits == budget_q);
-      end
     end
+    // Each entry is checked at its own place in the queue, which keeps the entry multiplexers
+    // out of the induction step.
     for (int k = 0; k < 4; k++) begin
-      if (3'(k) < count) begin
-        layout_ok &= (desc[head_index+2'(k)].line_bits != '0) &&
-            (desc[head_index+2'(k)].line_bits <= LINE_BITS_W'(BUDGET_MAX));
-        if (3'(k + 1) < count) begin
-          layout_ok &= (desc[head_index+2'(k+1)].base ==
-                        desc[head_index+2'(k)].base + beats_of(desc[head_index+2'(k)].line_bits));
+      if (entry_queued[k]) begin
+        layout_ok &= (desc[k].line_bits != '0) && (desc[k].line_bits <= LINE_BITS_W'(BUDGET_MAX));
+        if (entry_last[k]) begin
+          layout_ok &= (stream_end == entry_end[k]);
+          if (beats_left != '0) begin
+            layout_ok &= (desc[k].line_bits == budget_q);
+          end
         end else begin
-          layout_ok &= (stream_end ==
-                        desc[head_index+2'(k)].base + beats_of(desc[head_index+2'(k)].line_bits));
+          layout_ok &= (desc[(k+1)%4].base == entry_end[k]);
         end
       end
     end
@@ -245,10 +263,28 @@ module hsr_dec_rxbuf_fv
     end
   end
 
-  // One assertion of the whole conjunction, so that the prover takes the layout as part of the
-  // property and need not find it for each property alone.
-  bound_a :
-  assert property (@(posedge clk) !rst_n || fv_first ||
-                   (held_ok && read_ok && prefetch_ok && head_ok && (layout_ok || !LAYOUT)));
+  // CHECKS
+  if (FULL) begin : g_full
+    // Expected to fail. The front stays idle and every chunk has the largest budget, so the trace
+    // shows that a full buffer is reached under the assumptions of the proof.
+    always_comb begin
+      if (!fv_first) begin
+        assume (wr_valid && !flush && !chunk_done && !beat_fetch);
+        assume (budget == LINE_BITS_W'(BUDGET_MAX));
+      end
+    end
+
+    not_full_a :
+    assert property (@(posedge clk) !rst_n || fv_first || !u_dut.buffer_full);
+  end else if (HEAD) begin : g_head
+    head_a :
+    assert property (@(posedge clk) !rst_n || fv_first || head_ok);
+  end else begin : g_bound
+    // One assertion of the whole conjunction, so that the prover takes the layout as part of the
+    // property and need not find it for each property alone.
+    bound_a :
+    assert property (@(posedge clk) !rst_n || fv_first ||
+                     (held_ok && read_ok && prefetch_ok && place_ok && layout_ok));
+  end
 
 endmodule
