@@ -35,6 +35,9 @@ module hsr_dec_rxbuf_chk
     input logic signed [            9:0] prefetch_lag,
     input logic                          head_match,
     input logic        [            1:0] desc_rd_index,
+    input logic        [            1:0] desc_wr_index,
+    input logic        [            9:0] read_ptr,
+    input logic        [            9:0] release_ptr,
     input logic                          pad_valid_s1,
     input logic        [            1:0] pad_index_s1,
     input logic                          pad_valid_s2,
@@ -122,6 +125,20 @@ module hsr_dec_rxbuf_chk
   head_copy_a :
   assert property (@(posedge clk) disable iff (!rst_n) chunk_valid |-> head_match);
 
+  // Layout facts that the buffer's proof carries through induction. The descriptors form a ring
+  // from the read index, and the head is read from where the front last released.
+  desc_ring_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_wr_index == desc_rd_index + desc_count[1:0]);
+
+  read_at_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_valid |-> read_ptr == release_ptr);
+
+  read_in_head_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunk_valid |-> signed'(read_ptr - head_base) >= 10'sd0 &&
+                      signed'(head_end - read_ptr) >= 10'sd0);
+
   // PADDING SEARCH
   // The last one bit of a chunk is recorded before the chunk counts as complete.
   pad_before_complete_a :
@@ -165,6 +182,9 @@ bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
     .prefetch_lag    (signed'(write_ptr - next_base)),
     .head_match      (desc_head == desc_entry[desc_rd_index]),
     .desc_rd_index   (desc_rd_index),
+    .desc_wr_index   (desc_wr_index),
+    .read_ptr        (read_ptr),
+    .release_ptr     (release_ptr),
     .pad_valid_s1    (pad_valid_s1),
     .pad_index_s1    (pad_index_s1),
     .pad_valid_s2    (pad_valid_s2),
