@@ -220,7 +220,8 @@ module hsr_dec_rxbuf_fv
 
   // Induction needs the layout of the chunks in the pointer space: the queued chunks lie back to
   // back from the head, the chunk in reception ends at stream_end, and an empty buffer has
-  // released up to it.
+  // released up to it. The facts that need no model of the demultiplexer are in the checker too:
+  // wq_count_a, desc_ring_a, read_at_release_a, head_end_a and read_in_head_a.
   always_comb begin
     layout_ok = (PTR_W'(u_dut.wq_count) == u_dut.alloc_ptr - u_dut.write_ptr) &&
         (u_dut.wq_count <= 3'd4) && (count <= 3'd4) &&
