@@ -6,8 +6,9 @@ SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 1500
 
-FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance.occupancy enc_balance.order ich.history ich.order \
-  ich.lag fifo.depth3 fifo.depth4 enc_ratebuf dec_rxbuf.head dec_rxbuf.bound dec_rxbuf.full
+FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance.occupancy enc_balance.order ich.history \
+  ich.history_small ich.order ich.lag fifo.depth3 fifo.depth4 enc_ratebuf dec_rxbuf.head dec_rxbuf.bound \
+  dec_rxbuf.full
 
 formal_sby = formal/hsr_$(firstword $(subst ., ,$(1))).sby
 formal_task = $(word 2,$(subst ., ,$(1)))

@@ -1,11 +1,17 @@
+# hsr_ich takes its sizes from hsr_pkg, so the reduced runs read a package of their own below:
+# 8 entries of 6-bit pixels instead of 32 of 38 bits, with the unit's own 8-pixel queue. At full
+# size, with the same invariants, the history's induction step had not finished after 6 minutes
+# with bitwuzla or 4 with yices, so the full-size run is bounded.
 [tasks]
 history
+history_small
 order
 lag
 
 [options]
 history: mode bmc
 history: depth 12
+history_small: mode prove
 order: mode prove
 order: depth 4
 lag: mode bmc
@@ -13,11 +19,13 @@ lag: depth 12
 
 [engines]
 history: smtbmc yices
+history_small: abc pdr
 order: smtbmc boolector
 lag: smtbmc yices
 
 [script]
 history: read_slang hsr_pkg.sv hsr_ich.sv hsr_ich_fv.sv --top hsr_ich_fv -G ORDER=0
+history_small: read_slang hsr_pkg_small.sv hsr_ich.sv hsr_ich_fv.sv --top hsr_ich_fv -G ORDER=0
 order: read_slang hsr_pkg.sv hsr_ich.sv hsr_ich_fv.sv --top hsr_ich_fv -G ORDER=1
 lag: read_slang hsr_pkg.sv hsr_ich.sv hsr_ich_fv.sv --top hsr_ich_fv -G LAG=1
 prep -top hsr_ich_fv
@@ -26,3 +34,18 @@ prep -top hsr_ich_fv
 rtl/hsr_pkg.sv
 rtl/hsr_ich.sv
 formal/hsr_ich_fv.sv
+
+[file hsr_pkg_small.sv]
+package hsr_pkg;
+  localparam int unsigned LUMA_W = 2;
+  localparam int unsigned CHROMA_W = 2;
+  localparam int unsigned CPIX_W = LUMA_W + 2 * CHROMA_W;
+  localparam int unsigned GROUP_PIXELS = 3;
+  localparam int unsigned ICH_ENTRIES = 8;
+
+  typedef struct packed {
+    logic [CHROMA_W-1:0] c2;
+    logic [CHROMA_W-1:0] c1;
+    logic [LUMA_W-1:0]   c0;
+  } hsr_cpix_t;
+endpackage

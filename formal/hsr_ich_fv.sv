@@ -16,6 +16,8 @@ module hsr_ich_fv
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned COUNT_W = 4;
 
+  logic [COUNT_W-1:0] pending;  // pixels pushed and not applied
+
   // RESET
   logic fv_first = 1'b1;
 
@@ -112,12 +114,48 @@ module hsr_ich_fv
 
     a_entry_match :
     assert property (@(posedge clk) !(rst_n && apply_en) || u_dut.entry_match == head_match);
+
+    // INDUCTION INVARIANTS
+    // The registered head reads the queue before this cycle's push, so it is stale only when the
+    // last push went to the slot that is now the head. That slot then holds the only pending
+    // pixel, which no release has yet claimed.
+    logic head_stale_q;
+
+    // Not reset, because the queue takes pushes during reset as well.
+    always_ff @(posedge clk) begin
+      head_stale_q <= push_en && (u_dut.queue_wr_ptr ==
+                                  (clear ? 3'd0 : u_dut.queue_rd_ptr + 3'(apply_en)));
+    end
+
+    a_match_always :
+    assert property (@(posedge clk) !rst_n || u_dut.entry_match == head_match);
+
+    a_match_onehot :
+    assert property (@(posedge clk)
+        !rst_n || (u_dut.entry_match & (u_dut.entry_match - 1'b1)) == '0);
+
+    a_head_current :
+    assert property (@(posedge clk)
+        !rst_n || head_stale_q || u_dut.queue_head == u_dut.queue_pix[u_dut.queue_rd_ptr]);
+
+    a_head_stale :
+    assert property (@(posedge clk)
+        !(rst_n && head_stale_q) || (u_dut.queue_count <= 4'd1 && u_dut.apply_left == '0));
+
+    a_pending_queue :
+    assert property (@(posedge clk)
+        !rst_n || (pending == u_dut.queue_count && pending <= COUNT_W'(QUEUE_DEPTH) &&
+                   u_dut.queue_wr_ptr == u_dut.queue_rd_ptr + 3'(pending)));
+
+    a_release_left :
+    assert property (@(posedge clk)
+        !rst_n || (u_dut.apply_left <= 2'(GROUP_PIXELS - 1) &&
+                   COUNT_W'(u_dut.apply_left) <= u_dut.queue_count));
   end
 
   // ENVIRONMENT
   // Groups start at least three cycles apart once the history is released, a group is complete
   // before its updates begin, and the pending queue is never overrun.
-  logic [COUNT_W-1:0] pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pending <= '0;
