@@ -13,6 +13,7 @@ module hsr_ich_chk
     input logic      [            1:0] apply_left,
     input logic      [            3:0] queue_count,
     input hsr_cpix_t [            7:0] queue_pix,
+    input logic      [            2:0] queue_wr_ptr,
     input logic      [            2:0] queue_rd_ptr,
     input hsr_cpix_t                   queue_head,
     input logic      [ICH_ENTRIES-1:0] entry_match,
@@ -71,6 +72,46 @@ module hsr_ich_chk
   assert property (@(posedge clk) disable iff (!rst_n) apply_en |-> entry_match == chk_match)
   else $error("hsr_ich: registered matches differ from the compares");
 
+  // The registered matches hold in every cycle, not only at an apply.
+  a_match_always :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_match == chk_match)
+  else $error("hsr_ich: registered matches differ from the compares outside an apply");
+
+  a_match_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_match))
+  else $error("hsr_ich: the head matches more than one entry");
+
+  // QUEUE INVARIANTS
+  // The registered head reads the queue before this cycle's push, so it is stale only when the
+  // last push went to the slot that is now the head. That slot then holds the only pending pixel,
+  // which no release has yet claimed. The flag is not reset, because the queue takes pushes
+  // during reset as well.
+  logic head_stale_q;
+
+  always_ff @(posedge clk) begin
+    head_stale_q <= push_en && (queue_wr_ptr == (clear ? 3'd0 : queue_rd_ptr + 3'(apply_en)));
+  end
+
+  a_head_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !head_stale_q |-> queue_head == queue_pix[queue_rd_ptr])
+  else $error("hsr_ich: registered queue head is stale");
+
+  a_head_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_stale_q |-> queue_count <= 4'd1 && apply_left == '0)
+  else $error("hsr_ich: a stale queue head has been released");
+
+  a_queue_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_count <= 4'd8 && queue_wr_ptr == queue_rd_ptr + 3'(queue_count))
+  else $error("hsr_ich: queue pointers and count disagree");
+
+  a_release_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   apply_left <= 2'(GROUP_PIXELS - 1) && 4'(apply_left) <= queue_count)
+  else $error("hsr_ich: more pixels released than pending");
+
   // A released group must be complete when the group two places later starts.
   a_release_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,6 +154,7 @@ bind hsr_ich hsr_ich_chk u_hsr_ich_chk (
     .apply_left   (apply_left),
     .queue_count  (queue_count),
     .queue_pix    (queue_pix),
+    .queue_wr_ptr (queue_wr_ptr),
     .queue_rd_ptr (queue_rd_ptr),
     .queue_head   (queue_head),
     .entry_match  (entry_match),
