@@ -32,7 +32,7 @@ module hsr_enc_sizes
   localparam int unsigned THIRD_MUL = 43;  // floor(u / 3) = (u x 43) >> 7 for u < 128
   localparam int unsigned THIRD_SHIFT = 7;
   localparam int unsigned MAG_W = RES_W - 1;
-  localparam int unsigned MAX_SIZE = 14;
+  localparam int unsigned SIZE_COUNT = 2 ** SIZE_W;  // tables indexed by a whole size field
 
   typedef logic signed [RES_W-1:0] res_t;
 
@@ -136,8 +136,8 @@ module hsr_enc_sizes
   // lengths of every size and of each j are registered with pixel 1, so the error before the
   // shift only selects.
   logic [      NUM_COMP-1:0][ELEM_LEN_W-1:0]                 header;
-  logic [      NUM_COMP-1:0][    MAX_SIZE:0][ELEM_LEN_W-1:0] content_size;  // by size
-  logic [      NUM_COMP-1:0][    MAX_SIZE:0][ELEM_LEN_W-1:0] content_size_q;
+  logic [      NUM_COMP-1:0][SIZE_COUNT-1:0][ELEM_LEN_W-1:0] content_size;  // by size
+  logic [      NUM_COMP-1:0][SIZE_COUNT-1:0][ELEM_LEN_W-1:0] content_size_q;
   logic [      NUM_COMP-1:0][ELEM_LEN_W-1:0]                 content_run;
   logic [      NUM_COMP-1:0][     MAG_W-1:0][ELEM_LEN_W-1:0] content_lead;
   logic [      NUM_COMP-1:0][ELEM_LEN_W-1:0]                 content_low;  // size 1
@@ -154,18 +154,18 @@ module hsr_enc_sizes
     for (int k = 0; k < NUM_COMP; k++) begin
       header[k] = '0;
       if (k == 0) header[k] = ELEM_LEN_W'((in_group.mode == MODE_BP) ? BP_HEADER : DPCM_HEADER);
-      for (int v = 0; v <= MAX_SIZE; v++) begin
+      for (int v = 0; v < SIZE_COUNT; v++) begin
         content_size[k][v] = content_of(SIZE_W'(v), pred_size[k], header[k]);
       end
     end
   end
 
   // Leading ones that beat each running size: j >= shift at size 0, else j >= size + shift - 1.
-  logic [NUM_COMP-1:0][MAX_SIZE:0][MAG_W-1:0] beats_by_run;
+  logic [NUM_COMP-1:0][SIZE_COUNT-1:0][MAG_W-1:0] beats_by_run;
 
   always_comb begin
     for (int k = 0; k < NUM_COMP; k++) begin
-      for (int v = 0; v <= MAX_SIZE; v++) begin
+      for (int v = 0; v < SIZE_COUNT; v++) begin
         for (int j = 0; j < MAG_W; j++) begin
           beats_by_run[k][v][j] = (v == 0) ? (j >= 32'(in_group.shift[k])) :
               (j + 1 >= v + 32'(in_group.shift[k]));
@@ -181,7 +181,7 @@ module hsr_enc_sizes
         content_low[k] <= content_size[k][1];
         for (int j = 0; j < MAG_W; j++) begin
           content_lead[k][j] <= (j >= 32'(in_group.shift[k])) ?
-              content_size[k][j-32'(in_group.shift[k])+2] : content_size[k][1];
+              content_size[k][SIZE_W'(j-32'(in_group.shift[k])+2)] : content_size[k][1];
         end
         lead_beats_run[k] <= beats_by_run[k][max_size(size_run[k], size_pix[k])];
         run_zero[k] <= (max_size(size_run[k], size_pix[k]) == '0);
