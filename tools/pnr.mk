@@ -108,6 +108,8 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
 # routed netlist and the synthesis stages are copied one folder below it.
 # EQ_NETLIST=synth checks the unit's synthesis netlist instead, without waiting for the layout.
 EQ_BUDGET_SECONDS ?= 3600
+EQ_RESET ?= rst_n
+EQ_RESET_CYCLES ?= 2
 EQ_NETLIST ?= route
 eq_netlist = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_DIR)/$(1)/synth/$(1).v,$(call pnr_results,$(1))/6_final.v)
 eq_needs = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_DIR)/$(1)/synth/$(1).v,$(call pnr_reports,$(1))/signoff.rpt)
@@ -140,6 +142,8 @@ eq.$(1): $(call eq_needs,$(1))
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  echo "reset: {$(EQ_RESET): 0}"; \
+	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
 	  echo "hints: ['in/st']"; \
 	  echo "budget_wall_s: $(EQ_BUDGET_SECONDS)"; \
 	  echo "threads: $(PNR_SYNTH_THREADS)"; \
