@@ -110,6 +110,9 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
 EQ_BUDGET_SECONDS ?= 3600
 EQ_RESET ?= rst_n
 EQ_RESET_CYCLES ?= 2
+# free: the netlist has to agree whatever an x of the RTL holds. dont_care: an x may be any value
+# that serves, as the checker's notes advise where the reference's findings name x.
+EQ_GOLDEN_X ?= free
 EQ_NETLIST ?= route
 eq_netlist = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_DIR)/$(1)/synth/$(1).v,$(call pnr_results,$(1))/6_final.v)
 eq_needs = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_DIR)/$(1)/synth/$(1).v,$(call pnr_reports,$(1))/signoff.rpt)
@@ -139,7 +142,7 @@ eq.$(1): $(call eq_needs,$(1))
 	  echo "verilog_design2_top: '$(1)'"; \
 	  echo "liberty_files: [$(subst $(space),$(comma) ,$(foreach library,$(EQ_LIBS),'$(library)'))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $(EQ_GOLDEN_X)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
 	  echo "reset: {$(EQ_RESET): 0}"; \
