@@ -38,8 +38,13 @@ MODEL := $(ROOT)/dv/model
 TB := $(ROOT)/dv/tb
 VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 
+# The model's C++ is compiled in OUTPUT_GROUPS files rather than one per build job, so that the
+# large encoder's 185 MB of C++ can use every job that make offers and a mutant recompiles only
+# the files its line reaches.
+OUTPUT_GROUPS ?= 24
 VFLAGS := --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-          --build-jobs $(BUILD_JOBS) -O3 $(if $(filter coverage,$(VARIANT)),--coverage-line --coverage-user)
+          --build-jobs $(BUILD_JOBS) --output-groups $(OUTPUT_GROUPS) -O3 \
+          $(if $(filter coverage,$(VARIANT)),--coverage-line --coverage-user)
 PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Optimization of the verilated model's C++. The coverage build compiles its model at lower
 # levels, because the large build's coverage model is about four times the small one's C++,
@@ -55,7 +60,7 @@ RTL_DEPENDS ?= $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/macro_models/*.sv)
 SOURCES_enc ?=
 SOURCES_dec ?=
 
-.PHONY: all build test test-long quality coverage selftest run-suite reset-seeds flip-seeds clean
+.PHONY: all build common test test-long quality coverage selftest run-suite reset-seeds flip-seeds clean
 .DELETE_ON_ERROR:
 
 all: build
@@ -78,6 +83,9 @@ $(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
 COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/hsr_model_errors.o $(BUILD)/common/images.o \
                   $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o $(BUILD)/common/rate_cases.o
 
+# built ahead when test and coverage run side by side, as both link these objects
+common: $(COMMON_OBJECTS)
+
 # VERILATED TOPS
 # $(1) config, $(2) block (enc or dec). WRAP_<block> names a wrapper with the block's ports
 # and TOP_<block> its module, for a unit bench that stands in for part of the block.
@@ -91,7 +99,8 @@ $(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS) $(WRAP_$(2))
 	  -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
 	  -F $(RTL)/hsr_$(2).f) $(WRAP_$(2)) \
 	  $(if $(filter coverage,$(VARIANT)),$(RTL)/hsr_$(2)_cov.sv)
-	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk -j $(BUILD_JOBS) Vhsr_$(2)__ALL.a libverilated.a $(MODEL_OPT)
+	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk $$(if $$(findstring jobserver,$$(MAKEFLAGS)),,-j $(BUILD_JOBS)) \
+	  Vhsr_$(2)__ALL.a libverilated.a $(MODEL_OPT)
 endef
 
 # $(1) config
@@ -197,9 +206,10 @@ run-suite:
 	   $$2 in first { print; next } { rest[++count] = $$0 } END { for (i = 1; i <= count; i++) print rest[i] }' \
 	  $(RESULTS)/list.bench > $(RESULTS)/list
 	@test -s $(RESULTS)/list || { echo "FAIL  no test of SUITE=$(SUITE) TESTS=$(TESTS) in the builds"; exit 1; }
-	@cut -d' ' -f1,2 $(RESULTS)/list | xargs -P $(JOBS) -n 2 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; \
+	@cut -d' ' -f1,2 $(RESULTS)/list | xargs -P $(JOBS) -n 2 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; start=$$(date +%s); \
 	  timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite $(SUITE) --test $$1 --workdir $(RESULTS)/$$0/$$1 \
-	    $(PLUSARGS) > $(RESULTS)/$$0/$$1/log 2>&1; echo $$? > $(RESULTS)/$$0/$$1/rc'
+	    $(PLUSARGS) > $(RESULTS)/$$0/$$1/log 2>&1; echo $$? > $(RESULTS)/$$0/$$1/rc; \
+	  echo $$(( $$(date +%s) - start )) > $(RESULTS)/$$0/$$1/seconds'
 	@pass=0; fail=0; known=0; \
 	while read config name flag; do \
 	  log=$(RESULTS)/$$config/$$name/log; rc=$$(cat $(RESULTS)/$$config/$$name/rc 2>/dev/null || echo none); \
@@ -214,6 +224,9 @@ run-suite:
 	    else echo "FAIL  $$config/$$name: $$reason"; fail=$$((fail+1)); fi; \
 	  fi; \
 	done < $(RESULTS)/list; \
+	echo "[$(TARGET)] longest runs: $$(while read config name flag; do \
+	  echo "$$(cat $(RESULTS)/$$config/$$name/seconds 2>/dev/null || echo 0) $$config/$$name"; \
+	done < $(RESULTS)/list | sort -rn | head -5 | awk '{ printf "%s%s %d s", (NR > 1 ? ", " : ""), $$2, $$1 }')"; \
 	echo "$$known known failures, not counted below"; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
