@@ -13,6 +13,19 @@ list_of = $(or $(LIST_$(1)),rtl/$(1).f)
 MACRO_LIST := rtl/macro_models.f
 MACRO_MODELS := $(addprefix rtl/,$(shell cat $(MACRO_LIST)))
 
+# COMPILER CACHE
+# When ccache is installed, every C++ compile of the simulation models goes through it, with the
+# cache in the build folder. The mutant runs gain most: each row rebuilds a model whose C++
+# differs from the unmutated one in a few files. Generated headers are always newer than the
+# compile that reads them, so their times are not checked, only their contents.
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE ?= 20G
+endif
+
 # OPEN TOOLS
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -115,11 +128,22 @@ mutants:
 	echo "mutants: $$(( $$(date +%s) - start )) s with $(MUTANT_JOBS) jobs on $$(nproc) cores"; \
 	exit $$status
 
-# The unit benches build one model at a time, each with the simulator's own two compile jobs:
-# under the caller's -j, two models of one bench built side by side lost their precompiled
-# headers.
+# The five benches run side by side, each in its own build folder and log. Inside a bench the
+# models are still built one at a time, each with the simulator's own two compile jobs: under the
+# caller's -j, two models of one bench built side by side lost their precompiled headers.
 test-unit:
 	$(MAKE) -C dv/model test BUILD=$(abspath $(BUILD_DIR))/model
-	@for bench in $(UNIT_BENCHES); do \
-	  $(MAKE) -j1 -C dv/unit/$${bench%%:*} $${bench#*:} BUILD=$(abspath $(BUILD_DIR))/unit/$${bench%%:*} || exit 1; \
-	done
+	@mkdir -p $(BUILD_DIR)/unit; \
+	for bench in $(UNIT_BENCHES); do \
+	  name=$${bench%%:*}; rm -f $(BUILD_DIR)/unit/$$name.rc; \
+	  { start=$$(date +%s); \
+	    $(MAKE) -j1 -C dv/unit/$$name $${bench#*:} BUILD=$(abspath $(BUILD_DIR))/unit/$$name \
+	      > $(BUILD_DIR)/unit/$$name.log 2>&1; \
+	    echo "$$? $$(( $$(date +%s) - start ))" > $(BUILD_DIR)/unit/$$name.rc; } & \
+	done; wait; \
+	status=0; for bench in $(UNIT_BENCHES); do \
+	  name=$${bench%%:*}; cat $(BUILD_DIR)/unit/$$name.log; \
+	  set -- $$(cat $(BUILD_DIR)/unit/$$name.rc 2>/dev/null || echo none 0); \
+	  if [ "$$1" = 0 ]; then echo "PASS  unit bench $$name ($$2 s)"; \
+	  else echo "FAIL  unit bench $$name (exit status $$1, $$2 s, log $(BUILD_DIR)/unit/$$name.log)"; status=1; fi; \
+	done; exit $$status
