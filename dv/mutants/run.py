@@ -182,7 +182,9 @@ def main():
     start = time.time()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(baseline, c, i): ("baseline", c) for i, c in enumerate(commands)}
-        futures.update({pool.submit(mutate, r): ("mutant", r) for r in running})
+        # top-level rows first, as they build the largest models and run the longest tests
+        ordered = sorted(running, key=lambda r: "toplevel.sh" not in r["test"])
+        futures.update({pool.submit(mutate, r): ("mutant", r) for r in ordered})
         for future in as_completed(futures):
             what, item = futures[future]
             outcome, detail = future.result()
