@@ -102,13 +102,18 @@ lint-format:
 elab: $(addprefix elab.,$(RUNS))
 
 # TESTBENCH
-# The unit benches and the model's self-test run first; the top-level suite prints the
-# closing count.
+# The unit benches with the model's self-test run beside the top-level build and suite. Their
+# logs are printed in that order once both have ended, so that the suite's closing count comes
+# last.
 UNIT_BENCHES := enc_core:run enc_mux:run enc_input:run dec_front:test dec_abort:raster
 
 test:
-	@status=0; $(MAKE) --no-print-directory test-unit || status=1; \
-	$(MAKE) --no-print-directory -C dv test || status=1; exit $$status
+	@mkdir -p $(BUILD_DIR); rm -f $(BUILD_DIR)/test-unit.rc; status=0; \
+	{ $(MAKE) --no-print-directory test-unit > $(BUILD_DIR)/test-unit.log 2>&1; \
+	  echo $$? > $(BUILD_DIR)/test-unit.rc; } & \
+	$(MAKE) --no-print-directory -C dv test > $(BUILD_DIR)/test-top.log 2>&1 || status=1; \
+	wait; cat $(BUILD_DIR)/test-unit.log $(BUILD_DIR)/test-top.log; \
+	[ "$$(cat $(BUILD_DIR)/test-unit.rc 2>/dev/null)" = 0 ] || status=1; exit $$status
 
 # COVERAGE AND MUTANTS
 coverage:
