@@ -4,7 +4,9 @@
 # "expect fail" (a witness that a state is reached) returns 0 only when it finds its trace.
 SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
-FORMAL_TIMEOUT ?= 1500
+# CI runs the proofs beside the simulation builds, where the longest (rate_ctrl.coarse, about
+# 420 s alone) took over 1,000 s, so the time-out leaves room for that.
+FORMAL_TIMEOUT ?= 2700
 
 FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance.occupancy enc_balance.order ich.history \
   ich.history_small ich.order ich.lag fifo.depth3 fifo.depth4 enc_ratebuf dec_rxbuf.head dec_rxbuf.bound \
