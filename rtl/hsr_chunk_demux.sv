@@ -83,7 +83,31 @@ module hsr_chunk_demux
   logic                        err_last;
   logic                        err_keep;
   logic                        frame_first_beat;
-  logic                        start_early;  // frame start before the frame's last chunk
+  logic                        start_early;  // abort, frame start before the frame's last chunk
+
+  // Beat on its way to the receive buffers, with everything the buffer writes for it
+  typedef struct packed {
+    logic [CHUNK_BUS_W-1:0] data;
+    logic [SLICE_IDX_W-1:0] slice;
+    logic                   chunk_first;
+    logic [LINE_BITS_W-1:0] line_bits;
+    logic                   row_first;
+    logic                   frame_first;
+    logic                   parity;
+    logic                   damaged;      // tlast or tkeep against B(L)
+  } beat_t;
+
+  logic start_in_frame;  // frame-start beat inside a frame, held
+  beat_t beat_next;
+  beat_t beat_s1;  // oldest beat of the input FIFO
+  logic beat_valid_s1;
+  logic target_ready_s1;  // buffer of beat_s1 has room
+  logic beat_take_s1;
+  logic input_full;
+  logic input_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] input_count;  // read by the checker
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg = cfg_bank[frame_parity];
 
@@ -148,33 +172,70 @@ module hsr_chunk_demux
   end
 
   // A frame start inside a frame is held, and the frame in progress is abandoned. A chunk cut
-  // by it is not flagged, because all of its frame is dropped.
-  assign start_early = (state == ST_RUN) && s_axis_tvalid && s_axis_tuser && !frame_first_beat;
+  // by it is not flagged, because all of its frame is dropped. The abort waits until every beat
+  // ahead of it has entered its receive buffer, so the flush drops them there and no buffer sees
+  // a beat withdrawn.
+  assign start_in_frame = (state == ST_RUN) && s_axis_tvalid && s_axis_tuser && !frame_first_beat;
+  assign start_early = start_in_frame && input_empty;
 
   always_comb begin
     case (state)
       ST_IDLE: s_axis_tready = running && !s_axis_tuser;
-      ST_RUN:  s_axis_tready = rx_ready[slice_index] && !start_early;
+      ST_RUN:  s_axis_tready = !input_full && !start_in_frame;
       ST_DROP: s_axis_tready = drop_first || !s_axis_tuser;
       default: s_axis_tready = 1'b0;
     endcase
   end
 
-  assign beat_accept = (state == ST_RUN) && s_axis_tvalid && rx_ready[slice_index] && !start_early;
+  assign beat_accept = (state == ST_RUN) && s_axis_tvalid && !input_full && !start_in_frame;
+
+  // INPUT FIFO
+  // Two entries with a registered full flag put flops between the link and the receive
+  // buffers in both directions. The buffers write from flops, and their ready reaches the port
+  // only through the full flag, a cycle later. Ready falls once the buffer of the oldest beat
+  // has refused it and a second beat has arrived, so the FIFO never slows a stream that the
+  // buffers take.
+  assign beat_next = '{
+          data: s_axis_tdata,
+          slice: slice_index,
+          chunk_first: (beat_count == '0),
+          line_bits: bits_line,
+          row_first: (row_line == '0),
+          frame_first: (frame_line == '0),
+          parity: frame_parity,
+          damaged: err_last || err_keep
+      };
+
+  hsr_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(2)
+  ) u_input_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (beat_accept),
+      .push_data(beat_next),
+      .full     (input_full),
+      .pop      (beat_take_s1),
+      .pop_data (beat_s1),
+      .empty    (input_empty),
+      .count    (input_count)
+  );
+
+  assign beat_valid_s1   = !input_empty;
+  assign target_ready_s1 = rx_ready[beat_s1.slice];
+  assign beat_take_s1    = beat_valid_s1 && target_ready_s1;
 
   always_comb begin
     rx_valid = '0;
-    if (state == ST_RUN) begin
-      rx_valid[slice_index] = s_axis_tvalid && !start_early;
-    end
+    rx_valid[beat_s1.slice] = beat_valid_s1;
   end
 
-  assign rx_data            = s_axis_tdata;
-  assign rx_chunk_first     = (beat_count == '0);
-  assign rx_line_bits       = bits_line;
-  assign rx_row_first       = (row_line == '0);
-  assign rx_frame_first     = (frame_line == '0);
-  assign rx_parity          = frame_parity;
+  assign rx_data            = beat_s1.data;
+  assign rx_chunk_first     = beat_s1.chunk_first;
+  assign rx_line_bits       = beat_s1.line_bits;
+  assign rx_row_first       = beat_s1.row_first;
+  assign rx_frame_first     = beat_s1.frame_first;
+  assign rx_parity          = beat_s1.parity;
 
   // CHUNK POSITION
   assign beat_last          = (beat_count == beats_line - 1'b1);
@@ -254,6 +315,8 @@ module hsr_chunk_demux
   assign sof_early = frame_abort;
 
   // FRAMING CHECKS
+  // A beat's error is raised in the cycle after its buffer takes it, when the beat's chunk is
+  // that buffer's newest descriptor.
   assign err_last  = (s_axis_tlast != beat_last);
   assign err_keep  = (s_axis_tkeep != (beat_last ? keep_last : '1));
 
@@ -264,8 +327,8 @@ module hsr_chunk_demux
       stray_beat  <= 1'b0;
     end else begin
       slice_err <= '0;
-      if (beat_accept && (err_last || err_keep)) begin
-        slice_err[slice_index] <= 1'b1;
+      if (beat_take_s1 && beat_s1.damaged) begin
+        slice_err[beat_s1.slice] <= 1'b1;
       end
       frame_abort <= start_early;
       stray_beat  <= (state == ST_IDLE) && running && s_axis_tvalid && !s_axis_tuser;

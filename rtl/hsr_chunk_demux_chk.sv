@@ -2,7 +2,8 @@
 module hsr_chunk_demux_chk
   import hsr_pkg::*;
 #(
-    parameter int unsigned NUM_SLICES = 8
+    parameter int unsigned NUM_SLICES = 8,
+    parameter int unsigned BEAT_W     = CHUNK_BUS_W
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -20,7 +21,13 @@ module hsr_chunk_demux_chk
     input logic                    running,
     input logic                    run_state,
     input logic                    start_held,
-    input logic                    target_ready
+    input logic                    beat_accept,
+    input logic                    frame_abort,
+    input logic                    beat_valid_s1,
+    input logic [      BEAT_W-1:0] beat_s1,
+    input logic                    target_ready_s1,
+    input logic                    input_full,
+    input logic [             1:0] input_count
 );
 
   // The reset is asynchronous in the design and only disables the properties here.
@@ -52,15 +59,55 @@ module hsr_chunk_demux_chk
 
   // Ready is low only in the first cycle after reset, while a frame-start beat waits for its
   // bank (the bank is loaded from the staging registers when the beat is accepted) or for the
-  // abort of a short frame, or while the receive buffer of the beat's slice is full, which its
-  // own checker bounds.
+  // abort of a short frame, or while the input FIFO is full, which needs a refusal by the
+  // receive buffer of its oldest beat, a full buffer by that buffer's own checker.
   in_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && !s_axis_tready |-> !running || start_held || (run_state && !target_ready));
+      s_axis_tvalid && !s_axis_tready |-> !running || start_held || (run_state && input_full));
 
-  rx_accept_a :
+  input_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n) input_full |-> $past(
+      beat_valid_s1 && !target_ready_s1
+  ));
+
+  rx_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (|rx_valid) == beat_valid_s1);
+
+  rx_take_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && s_axis_tready && (|rx_valid) |-> (|(rx_valid & rx_ready)));
+      beat_valid_s1 |-> target_ready_s1 == (|(rx_valid & rx_ready)));
+
+  // INPUT FIFO
+  in_accept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_accept |-> s_axis_tvalid && s_axis_tready && !input_full);
+
+  head_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_s1 && !target_ready_s1 |=> beat_valid_s1 && $stable(
+      beat_s1
+  ));
+
+  // The abort comes after every beat ahead of the early frame start has entered its buffer, so
+  // the flush drops them there and no beat is withdrawn from a buffer's write port.
+  abort_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_abort |-> !beat_valid_s1);
+
+  // Beats taken from the link less those handed to a buffer. It is never negative and is
+  // exactly the FIFO's count, so no beat is lost or sent twice.
+  logic signed [3:0] beats_in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_in_flight <= '0;
+    end else begin
+      beats_in_flight <= beats_in_flight + 4'(beat_accept) - 4'(beat_valid_s1 && target_ready_s1);
+    end
+  end
+
+  in_flight_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (beats_in_flight >= 0) && (beats_in_flight <= 2) && (beats_in_flight == 4'(input_count)));
 
   slice_err_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slice_err));
@@ -68,7 +115,8 @@ module hsr_chunk_demux_chk
 endmodule
 
 bind hsr_chunk_demux hsr_chunk_demux_chk #(
-    .NUM_SLICES(NUM_SLICES)
+    .NUM_SLICES(NUM_SLICES),
+    .BEAT_W    ($bits(beat_s1))
 ) u_hsr_chunk_demux_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -87,5 +135,11 @@ bind hsr_chunk_demux hsr_chunk_demux_chk #(
     .run_state(state == ST_RUN),
     .start_held   ((state == ST_REQUEST) || (state == ST_LOAD) ||
                    (s_axis_tuser && !(state == ST_RUN && frame_first_beat))),
-    .target_ready(rx_ready[slice_index])
+    .beat_accept(beat_accept),
+    .frame_abort(frame_abort),
+    .beat_valid_s1(beat_valid_s1),
+    .beat_s1(beat_s1),
+    .target_ready_s1(target_ready_s1),
+    .input_full(input_full),
+    .input_count(input_count)
 );
