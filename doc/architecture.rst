@@ -214,7 +214,8 @@ a cycle ahead, in flops. That commit waits until the whole chunk has
 arrived, because the padding check reads the position of the chunk's last one
 bit, which the receive buffer records as the beats are accepted. A wrong
 ``tlast`` or ``tkeep`` that the chunk demux finds on a beat is recorded with
-the chunk in the same way, a cycle after the beat. The last commit of such a
+the chunk in the same way, a cycle after the beat enters the receive buffer.
+The last commit of such a
 chunk puts the rest of the slice row in error, which the next slice row
 clears. The bits
 behind the last element in each funnel are checked in the report of the last
@@ -251,7 +252,9 @@ Frame abort
 
 A short frame (``interface.rst``, Stream errors) is abandoned through one
 internal pulse, ``frame_abort``, raised by the chunk demux in the cycle after
-it sees the early frame-start beat:
+it sees the early frame-start beat. If beats ahead of it still wait in the
+demux's input FIFO for room in their receive buffers, the pulse waits as well,
+so the flush finds them in the buffers:
 
 * the receive buffers drop every chunk of the old frame and the fronts and
   back ends return to their state at reset, each within two cycles;
@@ -326,9 +329,14 @@ Flow control
   while the link drains.
 * The chunk packer keeps strict order and starts chunk ``(L, s)`` only once
   it is complete in the rate buffer.
-* The decoder accepts a beat unless the target receive buffer is full (256
-  beats, or four chunks when the beat starts a chunk), the block is in reset
-  or in the first cycle after it, or a frame-start beat waits for its bank.
+* The chunk demux passes every beat through a two-entry input FIFO, so that
+  the receive buffers write from flops and their ready reaches
+  ``s_axis_tready`` only through the FIFO's registered full flag. The FIFO
+  fills only after the receive buffer of its oldest beat has refused it, when
+  that buffer is full (256 beats, or four chunks when the beat starts a
+  chunk). The decoder accepts a beat unless the FIFO is full, the block is in
+  reset or in the first cycle after it, or a frame-start beat waits for its
+  bank.
   The receive buffer keeps even and odd beats in two single-port banks. A read
   of the front takes its bank first, and queued beats are written to the free
   bank, two in a cycle without a read, so a read never holds off the input.
