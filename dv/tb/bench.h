@@ -1375,6 +1375,11 @@ class Bench {
     if (test_.check_targets && errors_.empty()) check_targets();
     if (test_.check_sustained && errors_.empty()) check_sustained();
     if (test_.check_throughput && errors_.empty()) check_throughput();
+    if (test_.check_latency && errors_.empty() &&
+        (measurements_.latency_lines == 0 || measurements_.latency_max >= 2.0))
+      fail("latency: " + std::to_string(measurements_.latency_max) + " line times of " +
+           std::to_string(frames_[0].timing.line_cycles) + " cycles from encoder input to decoder output, "
+           "target below 2");
     if (test_.check_link_drift) check_link_drift();
     if (test_.check_gapless && errors_.empty() &&
         (measurements_.output_lines == 0 || measurements_.output_rate_min < build_.pixels_per_beat))

@@ -117,6 +117,15 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
                                       make_config(8, false, 160, all, 288, 48, 48), "ui", 28);
   zero_blanking.check_sustained = true;
 
+  // The link starts with the first complete chunk, as the latency target counts it.
+  TestCase& zero_latency = suite.add("zero_blanking_latency",
+                                     "every slice at 288 pixels for 48 lines with no blanking, latency below two "
+                                     "line times",
+                                     make_config(8, false, 160, all, 288, 48, 48), "ui", 28);
+  zero_latency.link_offset = 0;
+  zero_latency.check_sustained = true;
+  zero_latency.check_latency = true;
+
   suite.add("rate_fraction_3",
             "a rate whose W x bpp_x16 is not a multiple of 16 on several slices",
             make_config(8, false, 131, all, suite.width(296), 5, 5), "ui", 7);

@@ -43,6 +43,7 @@ struct TestCase {
 
   bool measure = true;           // print the throughput and latency figures
   bool check_targets = false;    // full input ready, full output rate, latency below two lines
+  bool check_latency = false;    // latency below two line times of the source
   bool check_sustained = false;  // decoder output lines no further apart than source lines
   bool quality = false;          // print RGB PSNR, own and ffmpeg
   bool cover_full_region = false;  // the model must reach fullness region 15

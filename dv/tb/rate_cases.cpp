@@ -37,6 +37,7 @@ TestCase product_point(const hsr::Build& build, int bpp_x16, const std::string& 
   test.link_offset = 0;
   test.check_throughput = true;
   test.check_sustained = true;
+  test.check_latency = true;
   return test;
 }
 
