@@ -435,11 +435,36 @@ class Bench {
              left_edge_later);
       if (left_edge_first + left_edge_later == 0) fail("cover point missed: no BP group at a slice's left edge");
     }
+    if (test_.cover_far_bp) cover_far_bp();
     if (test_.cover_ich_line_start) {
       printf("cover ICH in the first two groups of a later line: %ld groups\n", ich_starts);
       if (ich_starts == 0) fail("cover point missed: no ICH group at a line start");
     }
     if (test_.cover_register_fields) cover_register_fields();
+  }
+
+  // BP offsets as the model's decoder reads them from the expected chunks, from group 3 on,
+  // where no offset reaches past the slice's left edge.
+  void cover_far_bp() {
+    long offsets[10] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (const FramePlan& frame : frames_) {
+      if (frame.refusal != 0) continue;
+      const hsr::DecodeResult traced = hsr::decode(frame.config, frame.expected.chunks, true);
+      for (const hsr::FieldBits& field : traced.fields) {
+        if (field.kind != hsr::kFieldBpOffset || field.group < 3) continue;
+        const hsr::Chunk& chunk = frame.expected.chunks[size_t(field.line) * frame.config.slices + field.slice];
+        int offset = 1;
+        for (size_t i = 0; i < field.bits.size(); ++i)
+          offset += (chunk.bytes[field.bits[i] >> 3] >> (7 - (field.bits[i] & 7)) & 1) << (field.bits.size() - 1 - i);
+        if (offset >= 1 && offset <= 9) ++offsets[offset];
+      }
+    }
+    std::string counts;
+    for (int offset = 1; offset <= 9; ++offset) counts += " " + std::to_string(offsets[offset]);
+    printf("cover BP groups from group 3 on, per offset 1 to 9:%s\n", counts.c_str());
+    for (int offset = 7; offset <= 9; ++offset)
+      if (offsets[offset] == 0)
+        fail("cover point missed: no BP group from group 3 on with offset " + std::to_string(offset));
   }
 
   // A field reaches the frame's bank only if the chunks depend on it, so each

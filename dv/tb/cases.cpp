@@ -309,6 +309,12 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
 
   hsr::Config offsets = make_config(8, false, 160, suite.slices(2), suite.width(320), 4, 24);
   offsets.bp_en = true;
+  hsr::Config far = make_config(8, false, 192, suite.slices(2), suite.width(320), 2, 4);
+  far.bp_en = true;
+  suite.add("bp_far_offsets", "runs of seven to nine colours that BP codes with offsets 7, 8 and 9 away from the "
+            "left edge", far, "bp_far", 87)
+      .cover_far_bp = true;
+
   suite.add("bp_edge_offsets", "line starts that BP codes best with each offset reaching past the left edge",
             offsets, "bp_edge", 86)
       .cover_left_edge_bp = true;

@@ -57,6 +57,7 @@ struct TestCase {
   bool cover_stuffing = false;        // stuffing in every frame
   bool cover_ich_line_start = false;  // ICH in the first two groups of a line that is not a row's first
   bool cover_left_edge_bp = false;    // BP in group 0, counted on first and later lines of a row
+  bool cover_far_bp = false;          // BP offsets 7, 8 and 9 each chosen from group 3 on
   bool cover_bank_hold = false;       // a frame start waited for its bank
   bool cover_register_fields = false;  // every rate, QP, flatness and ICH field written must change the chunks
   bool read_back_writes = false;       // the staging copy is read back after each frame's writes

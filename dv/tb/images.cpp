@@ -216,6 +216,26 @@ void make_bp_edge(Canvas& canvas, std::mt19937& random, int slice_width) {
     }
 }
 
+// Runs of seven, eight or nine random colours repeated along each slice line from x = 9 on, so
+// that BP codes a run best with the offset of its period and never reads past the left edge.
+// Each run starts with new colours, which only the run's own period predicts.
+void make_bp_far(Canvas& canvas, std::mt19937& random, int slice_width) {
+  make_gradient(canvas);
+  for (int left = 0; left < canvas.width(); left += slice_width)
+    for (int y = 0; y < canvas.height(); ++y) {
+      int turn = y + left / slice_width;
+      for (int x = 9; x < slice_width;) {
+        const int period = 7 + turn++ % 3;
+        const int length = std::min(slice_width - x, 4 * period + int(random() % uint32_t(3 * period)));
+        std::vector<Rgb> colours;
+        for (int i = 0; i < period; ++i)
+          colours.push_back(canvas.scale(int(random() % 256), int(random() % 256), int(random() % 256)));
+        for (int i = 0; i < length; ++i) canvas.set(left + x + i, y, colours[size_t(i % period)]);
+        x += length;
+      }
+    }
+}
+
 // A ramp whose slice lines end in twelve random colours: six in groups G - 4
 // and G - 3, then six new ones in the last two groups. The next line starts
 // with the first six and then the new ones. Group 0 of a line addresses the
@@ -352,6 +372,7 @@ hsr::Frame make_image(const ImageSpec& spec, int width, int height, int bit_dept
   else if (spec.kind == "front_loaded") make_front_loaded(canvas, random, slice);
   else if (spec.kind == "edge_text") make_edge_text(canvas, random, slice);
   else if (spec.kind == "bp_edge") make_bp_edge(canvas, random, slice);
+  else if (spec.kind == "bp_far") make_bp_far(canvas, random, slice);
   else if (spec.kind == "line_colours") make_line_colours(canvas, random, slice);
   else if (is_rendered(spec.kind)) render(canvas, spec.kind, bit_depth);
   else throw std::invalid_argument("unknown image kind " + spec.kind);
