@@ -304,7 +304,11 @@ class StreamBench {
     out.reference = reference.decoded;
     const int groups = (config.slice_width + 2) / 3;
     for (const hsr::SliceFault& fault : model.faults) {
-      const size_t arrived = size_t(fault.line) * config.slices + fault.slice;
+      // A damaged chunk is a slice error once its last beat has arrived, also when the frame is
+      // abandoned before the slice's next line, where the model places its failing group.
+      const bool from_damage = fault.group == 0 && fault.line % config.slice_height != 0 &&
+                               fault.reason == "tlast or tkeep against B(L)";
+      const size_t arrived = size_t(fault.line - (from_damage ? 1 : 0)) * config.slices + fault.slice;
       if (arrived >= frame.chunks.size()) continue;  // never arrived, abandoned with the frame
       out.slice_errors |= 1u << fault.slice;
       printf("model: slice error at line %d slice %d group %d: %s%s\n", fault.line, fault.slice, fault.group,
@@ -397,6 +401,7 @@ class StreamBench {
       if (!banks.empty()) apb.program(banks[0]);
       apb.write(kCtrl, 1, "ENABLE");
     });
+    if (plan_.event_beat >= 0) dec_apb_.write(kIrqEnable, kStatusSliceErrorBit, "IRQ_ENABLE of SLICE_ERROR");
   }
 
   template <class Action>
@@ -609,6 +614,14 @@ class StreamBench {
   }
 
   void advance_decoder_input() {
+    if (!plan_.dec_from_encoder && long(dec_next_) == plan_.event_beat) {
+      // moved at edge cycle_, bit set at the next edge, irq one edge later
+      event_beat_cycle_ = cycle_;
+      expect_irq(cycle_ + 2, false, false, "edge that sets SLICE_ERROR, one after the damaged chunk's last beat");
+      expect_irq(cycle_ + 3, false, true, "second edge after the damaged chunk's last beat");
+      const uint32_t bit = 1u << plan_.event_slice;
+      dec_apb_.expect(kSliceErr, bit, bit, "SLICE_ERR after the damaged chunk's last beat");
+    }
     const bool user = plan_.dec_from_encoder ? pipe_.front().user : plan_.dec_script[dec_next_].user;
     if (user) ++dec_started_;
     if (plan_.dec_from_encoder) pipe_.pop_front();
@@ -759,17 +772,19 @@ class StreamBench {
     for (long i = 0; i < quiet && errors_.empty(); ++i) step();
     if (!errors_.empty()) return;
 
-    auto closing = [&](auto& apb, uint32_t status, int frames, uint32_t refusal, uint32_t slice_err) {
+    auto closing = [&](auto& apb, uint32_t status, int frames, uint32_t refusal, uint32_t slice_err, uint32_t enable) {
       apb.expect(kStatus, status, 0x3f, "STATUS");
       apb.expect(kFrameCount, uint32_t(frames), ~0u, "FRAME_COUNT");
       apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL");
       apb.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR");
-      apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING with no enable");
+      apb.expect(kIrqPending, status & enable, 0x3f, enable ? "IRQ_PENDING with SLICE_ERROR enabled" : "IRQ_PENDING with no enable");
       apb.write(kIrqEnable, 0x3f, "IRQ_ENABLE");
       apb.expect(kIrqPending, status, 0x3f, "IRQ_PENDING");
     };
-    closing(enc_apb_, enc_status_ & ~cleared_status(plan_.enc_banks), enc_frames_, enc_refusal_, 0);
-    closing(dec_apb_, dec_status_ & ~cleared_status(plan_.dec_banks), dec_frames_, dec_refusal_, dec_slice_err_);
+    closing(enc_apb_, enc_status_ & ~cleared_status(plan_.enc_banks), enc_frames_, enc_refusal_, 0, 0);
+    closing(dec_apb_, dec_status_ & ~cleared_status(plan_.dec_banks), dec_frames_, dec_refusal_, dec_slice_err_,
+            plan_.event_beat >= 0 ? kStatusSliceErrorBit : 0);
+    if (plan_.event_beat >= 0 && event_beat_cycle_ < 0) fail("the damaged chunk's last beat never moved");
     run_until_idle();
     const bool enc_pending = (enc_status_ & ~cleared_status(plan_.enc_banks)) != 0;
     const bool dec_pending = (dec_status_ & ~cleared_status(plan_.dec_banks)) != 0;
@@ -847,6 +862,10 @@ class StreamBench {
 
   void check_irq() {
     const int levels = (enc_.irq ? 1 : 0) | (dec_.irq ? 2 : 0);
+    if (plan_.event_beat >= 0 && event_beat_cycle_ < 0 && dec_.irq && !early_irq_reported_) {
+      early_irq_reported_ = true;
+      fail("decoder irq high in cycle " + std::to_string(cycle_) + ", before the damaged chunk's last beat moved");
+    }
     if (!irq_checks_.empty()) irq_history_[cycle_] = levels;
     watch_irq(levels);
     for (const IrqCheck& check : irq_checks_)
@@ -1279,6 +1298,8 @@ class StreamBench {
   std::vector<std::string> errors_;
   std::string first_data_error_;
   long cycle_ = 0, first_error_cycle_ = -1, last_progress_ = 0;
+  long event_beat_cycle_ = -1;  // cycle at which the plan's event beat moved
+  bool early_irq_reported_ = false;
 
   // expectations
   std::vector<ChunkBeat> enc_expected_;

@@ -173,6 +173,39 @@ Flip random_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunk
   throw std::runtime_error("no random bit flip gave a slice error");
 }
 
+// A flip in the chunk of one line and slice whose first slice error, as the model finds it, is in
+// that line at group min_group or later.
+Flip line_flip(const hsr::Config& config, const std::vector<hsr::Chunk>& chunks, uint32_t seed, int slice, int line,
+               int min_group) {
+  std::mt19937 random(seed);
+  const int index = line * config.slices + slice;
+  for (int tries = 0; tries < 2000; ++tries) {
+    const uint32_t bit = random() % chunks[index].bits;
+    std::vector<hsr::Chunk> damaged = chunks;
+    flip(damaged[index], bit);
+    const hsr::DecodeResult result = hsr::decode(config, damaged);
+    for (const hsr::SliceFault& fault : result.faults)
+      if (fault.slice == slice && fault.line == line && fault.group >= min_group && !fault.lenient) {
+        Flip chosen;
+        chosen.chunk = index;
+        chosen.bits = {bit};
+        chosen.found = "bit " + std::to_string(bit) + " of the chunk of line " + std::to_string(line) + " slice " +
+                       std::to_string(slice) + ", model: " + fault.reason + " at group " + std::to_string(fault.group);
+        return chosen;
+      }
+  }
+  throw std::runtime_error("no bit flip in line " + std::to_string(line) + " gave a slice error from group " +
+                           std::to_string(min_group));
+}
+
+void drop_tlast(std::vector<hsr::StreamBeat>& beats, size_t first, int count) { beats[first + count - 1].last = false; }
+
+void extra_lane(std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
+  hsr::StreamBeat& beat = beats[first + count - 1];
+  if (beat.keep == 0xffffffffu) throw std::runtime_error("the last beat is full");
+  beat.keep = beat.keep << 1 | 1;
+}
+
 // SCENARIOS
 constexpr int kMeetErrorFrames = 8;
 
@@ -271,6 +304,55 @@ struct Scenario {
       edit(beats, first, hsr::chunk_beats(chunks[index].bits));
       plan.description = what + " on the chunk of line " + std::to_string(index / c.slices) + " slice " +
                          std::to_string(slice);
+      if ((index / c.slices + 1) % c.slice_height == 0) {
+        plan.event_beat = long(first) + hsr::chunk_beats(chunks[index].bits) - 1;
+        plan.event_slice = slice;
+      }
+    });
+  }
+
+  // COMBINED ERRORS
+  // A damaged chunk in line 0 of one slice, and frame 0 abandoned by the next frame start at the
+  // end of line 0, before the slice's next line fails, or inside the chunk of that line.
+  void damaged_then_abort(bool mid_chunk) {
+    const hsr::Config& c = config();
+    decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+      const int slice = int(test.seed % uint32_t(c.slices));
+      beats = hsr::stream_beats(chunks);
+      const std::vector<size_t> starts = chunk_starts(chunks);
+      const int damaged = slice, next = c.slices + slice;
+      if (mid_chunk) {
+        extra_lane(beats, starts[damaged], hsr::chunk_beats(chunks[damaged].bits));
+        if (hsr::chunk_beats(chunks[next].bits) < 2) throw std::runtime_error("the next line's chunk has one beat");
+        beats.resize(starts[next] + 1);
+        plan.description = "one byte lane too many on the chunk of line 0 slice " + std::to_string(slice) +
+                           ", frame 0 ends after the first beat of the slice's chunk in line 1";
+      } else {
+        drop_tlast(beats, starts[damaged], hsr::chunk_beats(chunks[damaged].bits));
+        beats.resize(starts[c.slices]);
+        plan.description = "no tlast on the chunk of line 0 slice " + std::to_string(slice) +
+                           ", frame 0 ends after line 0";
+      }
+    });
+    plan.frame_gap = gap();
+  }
+
+  // A chunk with a syntax error that also has a wrong tlast, or a damaged chunk followed by a
+  // syntax error later in the slice's next line. place: 0 both on line 0, 1 damage on line 0 and
+  // the syntax error on line 1 from group 1 on, 2 both on the slice row's last line.
+  void damaged_with_syntax(int place) {
+    const hsr::Config& c = config();
+    decoder_frames([&](std::vector<hsr::Chunk>& chunks, std::vector<hsr::StreamBeat>& beats) {
+      const int slice = int(test.seed % uint32_t(c.slices));
+      const int damaged_line = place == 2 ? c.slice_height - 1 : 0;
+      const int flip_line = place == 1 ? 1 : damaged_line;
+      const Flip chosen = line_flip(c, chunks, test.seed, slice, flip_line, place == 1 ? 1 : 0);
+      for (uint32_t bit : chosen.bits) flip(chunks[chosen.chunk], bit);
+      const int index = damaged_line * c.slices + slice;
+      beats = hsr::stream_beats(chunks);
+      drop_tlast(beats, chunk_starts(chunks)[index], hsr::chunk_beats(chunks[index].bits));
+      plan.description = "flip " + chosen.found + ", and no tlast on the chunk of line " +
+                         std::to_string(damaged_line) + " slice " + std::to_string(slice);
     });
   }
 
@@ -323,11 +405,17 @@ struct Scenario {
         beats[first + count - 1].last = false;
       }, name == "tlast_missing" ? 0 : c.frame_height - 1);
     } else if (name == "tkeep_extra") {
-      beat_edit("one byte lane too many in tkeep", [](std::vector<hsr::StreamBeat>& beats, size_t first, int count) {
-        hsr::StreamBeat& beat = beats[first + count - 1];
-        if (beat.keep == 0xffffffffu) throw std::runtime_error("the last beat is full");
-        beat.keep = beat.keep << 1 | 1;
-      });
+      beat_edit("one byte lane too many in tkeep", extra_lane);
+    } else if (name == "tlast_missing_abort") {
+      damaged_then_abort(false);
+    } else if (name == "tkeep_extra_abort_mid_chunk") {
+      damaged_then_abort(true);
+    } else if (name == "syntax_tlast_same_line") {
+      damaged_with_syntax(0);
+    } else if (name == "syntax_after_tlast") {
+      damaged_with_syntax(1);
+    } else if (name == "syntax_tlast_row_end") {
+      damaged_with_syntax(2);
     } else if (name == "tkeep_hole") {
       // The lane is the chunk's last byte and holds only padding, so the data means the same read or not.
       beat_edit("tkeep clear on the last byte lane of the chunk", [&](std::vector<hsr::StreamBeat>& beats, size_t first,
@@ -632,11 +720,13 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       .backpressure = true;
   add("err_tkeep_hole", "tkeep_hole", "a byte lane clear on a full beat: slice error", modes, "text", 623);
   add("err_tlast_missing_row_end", "tlast_missing_row_end",
-      "no tlast on the last beat of a chunk in a slice row's last line: slice error without fill, next row exact",
+      "no tlast on the last beat of a chunk in a slice row's last line: slice error without fill, SLICE_ERR and "
+      "the SLICE_ERROR interrupt exactly two edges after the chunk's last beat, next row exact",
       modes, "text", 624);
   add("err_tkeep_extra_row_end", "tkeep_extra_row_end",
-      "one byte lane too many on a chunk in a slice row's last line: slice error without fill, with stalls", modes,
-      "ui", 625)
+      "one byte lane too many on a chunk in a slice row's last line: slice error without fill, interrupt timing as "
+      "err_tlast_missing_row_end, with stalls",
+      modes, "ui", 625)
       .backpressure = true;
   add("err_tlast_early_last_line", "tlast_early_last_line",
       "tlast on the first beat of a chunk in the frame's last line: slice error without fill, count by B(L)", modes,
@@ -644,6 +734,33 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   add("err_tlast_missing_last_line", "tlast_missing_last_line",
       "no tlast on the last beat of a chunk in the frame's last line: slice error without fill, next frame exact",
       modes, "ui", 627);
+
+  // damaged chunks with a frame abort, other slice heights and syntax errors
+  add("err_tlast_missing_abort", "tlast_missing_abort",
+      "no tlast on a chunk of line 0, frame start right after line 0: SLICE_ERR for the chunk that arrived, "
+      "SHORT_FRAME, nothing of the damage carried into the next frame",
+      modes, "text", 690);
+  add("err_tkeep_extra_abort_mid_chunk", "tkeep_extra_abort_mid_chunk",
+      "one byte lane too many on a chunk of line 0, frame start inside the slice's chunk of line 1: SLICE_ERR, "
+      "SHORT_FRAME, whole lines out, next frame exact",
+      modes, "ui", 691);
+  add("err_tlast_missing_height_3", "tlast_missing",
+      "no tlast on a chunk of line 0 in three-line slice rows: fill over lines 1 and 2, next row exact",
+      make_config(8, 160, all, width, 3, 6, true), "text", 692);
+  add("err_tkeep_extra_height_1_row_end", "tkeep_extra_row_end",
+      "one byte lane too many in one-line slice rows: every line ends a row, slice error without fill, exact "
+      "SLICE_ERROR interrupt timing",
+      make_config(8, 160, all, width, 1, 4, true), "ui", 693);
+  add("err_syntax_tlast_same_line", "syntax_tlast_same_line",
+      "a syntax error and a missing tlast on the same chunk of line 0: fill from the syntax error's group",
+      modes, "ui", 694);
+  add("err_syntax_after_tlast", "syntax_after_tlast",
+      "no tlast on a chunk of line 0 and a syntax error later in the slice's line 1: fill from group 0 of line 1",
+      modes, "text", 695);
+  add("err_syntax_tlast_row_end", "syntax_tlast_row_end",
+      "a syntax error and a missing tlast on a chunk of a slice row's last line: fill from the syntax error's group "
+      "to the row's end, next row exact",
+      modes, "ui", 696);
 
   // chunk counts
   const hsr::Config count = make_config(8, 160, all, width, 2, 4, true);

@@ -26,6 +26,12 @@ struct StreamPlan {
   std::vector<hsr::StreamBeat> dec_stray;  // offered to the decoder ahead of the encoder's output
   long frame_gap = 0;             // idle cycles on the decoder input before a frame start
 
+  // A damaged chunk's last beat in dec_script, whose move is the SLICE_ERROR event of its slice.
+  // The decoder's SLICE_ERROR interrupt is enabled from the start and must rise exactly two edges
+  // after that beat moves.
+  long event_beat = -1;
+  int event_slice = 0;
+
   // Register writes ahead of each frame start, in place of the bank's own
   // configuration, when the bank is not what the staging copy holds.
   std::vector<std::vector<std::pair<uint32_t, uint32_t>>> frame_writes;
