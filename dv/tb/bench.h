@@ -234,6 +234,10 @@ struct Measurements {
   long bank_wait_cycles = 0;  // frame start offered while its bank still held frame f - 2
 };
 
+struct MidChunkStalls {
+  long encoder_ready = 0, link_valid = 0, decoder_ready = 0;
+};
+
 // TESTBENCH
 template <class Enc, class Dec>
 class Bench {
@@ -851,6 +855,7 @@ class Bench {
           enc_frame_ < source_frame_ - 1)
         ++measurements_.bank_wait_cycles;
     }
+    count_mid_chunk_stalls(chunk_fire, link_fire);
     if (chunk_fire) take_chunk_beat();
     if (pixel_fire) take_pixel_beat();
 
@@ -865,6 +870,15 @@ class Bench {
     schedule_writes();
     choose_ready();
     ++cycle_;
+  }
+
+  // Stalls after a chunk's first beat and before its last, on the encoder output and the link.
+  void count_mid_chunk_stalls(bool chunk_fire, bool link_fire) {
+    if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_) ++stalls_.encoder_ready;
+    if (link_in_chunk_ && !dec_.s_axis_tvalid) ++stalls_.link_valid;
+    if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready) ++stalls_.decoder_ready;
+    if (chunk_fire) enc_in_chunk_ = !enc_.m_axis_tlast;
+    if (link_fire) link_in_chunk_ = !dec_.s_axis_tlast;
   }
 
   // Output payloads must hold while stalled.
@@ -1411,6 +1425,14 @@ class Bench {
       fail("decoder output below " + std::to_string(build_.pixels_per_beat) + " pixels per clock within a line");
     if (test_.cover_bank_hold && errors_.empty() && measurements_.bank_wait_cycles == 0)
       fail("cover point missed: no frame start waited for its bank");
+    if (test_.backpressure && test_.reset_case == ResetCase::kNone) {
+      printf("cover stalls inside a chunk: encoder tready low %ld, link tvalid low %ld, decoder tready low %ld cycles\n",
+             stalls_.encoder_ready, stalls_.link_valid, stalls_.decoder_ready);
+      if (errors_.empty() && test_.encoder_ready_percent < 100 && stalls_.encoder_ready == 0)
+        fail("cover point missed: no encoder output stall inside a chunk");
+      if (errors_.empty() && test_.link_valid_percent < 100 && stalls_.link_valid == 0)
+        fail("cover point missed: no link stall inside a chunk");
+    }
     return errors_.empty();
   }
 
@@ -1607,6 +1629,8 @@ class Bench {
   long pixel_errors_ = 0;
   long quantization_clamped_ = 0, quantization_checked_ = 0;
   Measurements measurements_;
+  MidChunkStalls stalls_;
+  bool enc_in_chunk_ = false, link_in_chunk_ = false;
 };
 
 }  // namespace tb
