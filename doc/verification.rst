@@ -237,6 +237,9 @@ are checked on their own. The following tests set them.
 test                   checks
 =====================  =======================================================
 ``bp_text``            block prediction on text
+``bp_far_offsets``     runs of seven, eight and nine random colours from
+                       ``x = 9`` on; the model's chunks must hold BP groups
+                       with each of the offsets 7, 8 and 9 from group 3 on
 ``ich_ui``             colour history on UI panels
 ``ich_thrash``         33 or more alternating colours with BP and ICH on
 ``bp_ich_pq_text``     every mode on PQ HDR text
@@ -389,7 +392,38 @@ test                                  checks
 ``err_tlast_missing_row_end``,        a wrong ``tlast`` or ``tkeep`` on a
 ``err_tkeep_extra_row_end``           chunk of the first slice row's last
                                       line; slice error without fill, next
-                                      slice row exact, the second with stalls
+                                      slice row exact, the second with stalls;
+                                      the decoder's ``SLICE_ERROR`` interrupt
+                                      is enabled from the start and must be
+                                      low up to the second edge after the
+                                      chunk's last beat moves and high from
+                                      there, and ``SLICE_ERR`` is read back
+                                      right after that beat
+``err_tkeep_extra_height_1_row_end``  the same in one-line slice rows, where
+                                      every line ends a row
+``err_tlast_missing_height_3``        a missing ``tlast`` on line 0 of
+                                      three-line slice rows; fill over lines
+                                      1 and 2, next row exact
+``err_tlast_missing_abort``           a missing ``tlast`` on a chunk of line
+                                      0, and the next frame start right after
+                                      line 0, before the slice's next line
+                                      fails; ``SLICE_ERR`` set for the chunk
+                                      that arrived, ``SHORT_FRAME``, the next
+                                      frame exact
+``err_tkeep_extra_abort_mid_chunk``   an extra ``tkeep`` lane on line 0 and
+                                      the next frame start inside the slice's
+                                      chunk of line 1; as above
+``err_syntax_tlast_same_line``        a syntax error and a missing ``tlast``
+                                      on the same chunk of line 0; fill from
+                                      the syntax error's group
+``err_syntax_after_tlast``            a missing ``tlast`` on line 0 and a
+                                      syntax error from group 1 on in the
+                                      slice's line 1; fill from group 0 of
+                                      line 1
+``err_syntax_tlast_row_end``          a syntax error and a missing ``tlast``
+                                      on a chunk of a row's last line; fill
+                                      from the syntax error's group to the end
+                                      of the row, next row exact
 ``err_tlast_early_last_line``,        a wrong ``tlast`` on a chunk of the
 ``err_tlast_missing_last_line``       frame's last line; slice error without
                                       fill, the line decoded from the beats as
@@ -438,6 +472,12 @@ test                                  checks
                                       in the first open cycle, next frame exact
 ====================================  ========================================
 
+``FRAME_COUNT`` wrapping is not tested. The counter is 32 bits wide, resets to
+zero and cannot be written, so a wrap needs ``2^32`` frames. The shortest
+legal frame is one line of one 288-pixel slice, at least 288 cycles at one
+pixel per clock, so a wrap takes over ``1.2 x 10^12`` cycles, about six years at
+the few thousand cycles a second that the testbench reaches.
+
 The event of ``err_register_meet`` is placed from the frame's last beat. The
 block registers the event once before ``STATUS``, so we take the bit to be
 set at the edge after the one at which the beat moves and ``irq`` to rise one
@@ -459,6 +499,9 @@ test                                  checks
                                       bpp) on noise, text and a gradient, at
                                       product line timing
 ``throughput_*_zero_blanking``        the same with no blanking between lines
+``zero_blanking_latency``             ``zero_blanking`` with the link started
+                                      by the first complete chunk; latency
+                                      below two line times
 ``rate_129_3840``                     small build: one slice row of 3840
                                       lines of 328 pixels at 129/16 bpp with
                                       no blanking; every chunk ``B(L)`` long
@@ -543,7 +586,10 @@ Corner cases
   (``link_drift_cycles``). On the bus a chunk shows its length in bytes only,
   so the half bit itself is seen through the bit-exact chunks and pixels of
   the row.
-* Backpressure in the middle of a chunk, on both outputs.
+* Backpressure in the middle of a chunk, on both outputs. Every backpressure
+  test counts the cycles in which the encoder output's ``tready`` is low, and
+  those in which the link withholds ``tvalid``, between a chunk's first and
+  last beat, and fails if either count is zero where its stalls are on.
 * A register write in the middle of a frame that must act only from the next
   frame.
 * Widths that are not multiples of 3 or 16, the largest width and the
@@ -681,9 +727,11 @@ are not printed for the others. The targets are checked in ``product_line``:
   last beat of every line;
 * a latency below two line times.
 
-The throughput tests (``throughput_*``) check the first two targets, and also
+The throughput tests (``throughput_*``) check all three targets, and also
 that the link model carried every frame at the exact rate without underflow,
-overflow or overrun. They do not limit the latency.
+overflow or overrun. The line time of the latency is the source's line period,
+which with zero blanking is the active line alone. ``zero_blanking_latency``
+checks the latency on narrow slices with no blanking.
 
 Sustained throughput is checked in ``zero_blanking``, in the throughput tests
 (and ``zero_blanking_product`` in the long suite): the mean time between the
