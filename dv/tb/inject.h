@@ -617,10 +617,10 @@ class StreamBench {
     if (!plan_.dec_from_encoder && long(dec_next_) == plan_.event_beat) {
       // moved at edge cycle_, bit set at the next edge, irq one edge later
       event_beat_cycle_ = cycle_;
-      expect_irq(cycle_ + 2, false, false, "edge that sets SLICE_ERROR, one after the damaged chunk's last beat");
-      expect_irq(cycle_ + 3, false, true, "second edge after the damaged chunk's last beat");
+      expect_irq(cycle_ + 2, false, false, "edge that sets SLICE_ERROR, one after the damaged chunk's event beat");
+      expect_irq(cycle_ + 3, false, true, "second edge after the damaged chunk's event beat");
       const uint32_t bit = 1u << plan_.event_slice;
-      dec_apb_.expect(kSliceErr, bit, bit, "SLICE_ERR after the damaged chunk's last beat");
+      dec_apb_.expect(kSliceErr, bit, bit, "SLICE_ERR after the damaged chunk's event beat");
     }
     const bool user = plan_.dec_from_encoder ? pipe_.front().user : plan_.dec_script[dec_next_].user;
     if (user) ++dec_started_;
@@ -784,7 +784,7 @@ class StreamBench {
     closing(enc_apb_, enc_status_ & ~cleared_status(plan_.enc_banks), enc_frames_, enc_refusal_, 0, 0);
     closing(dec_apb_, dec_status_ & ~cleared_status(plan_.dec_banks), dec_frames_, dec_refusal_, dec_slice_err_,
             plan_.event_beat >= 0 ? kStatusSliceErrorBit : 0);
-    if (plan_.event_beat >= 0 && event_beat_cycle_ < 0) fail("the damaged chunk's last beat never moved");
+    if (plan_.event_beat >= 0 && event_beat_cycle_ < 0) fail("the damaged chunk's event beat never moved");
     run_until_idle();
     const bool enc_pending = (enc_status_ & ~cleared_status(plan_.enc_banks)) != 0;
     const bool dec_pending = (dec_status_ & ~cleared_status(plan_.dec_banks)) != 0;
@@ -864,7 +864,7 @@ class StreamBench {
     const int levels = (enc_.irq ? 1 : 0) | (dec_.irq ? 2 : 0);
     if (plan_.event_beat >= 0 && event_beat_cycle_ < 0 && dec_.irq && !early_irq_reported_) {
       early_irq_reported_ = true;
-      fail("decoder irq high in cycle " + std::to_string(cycle_) + ", before the damaged chunk's last beat moved");
+      fail("decoder irq high in cycle " + std::to_string(cycle_) + ", before the damaged chunk's event beat moved");
     }
     if (!irq_checks_.empty()) irq_history_[cycle_] = levels;
     watch_irq(levels);

@@ -301,11 +301,16 @@ struct Scenario {
       if (row_end && c.slice_height == c.frame_height) throw std::runtime_error("the frame has one slice row");
       const int index = (row_end ? c.slice_height - 1 : line) * c.slices + slice;
       const size_t first = chunk_starts(chunks)[index];
+      const std::vector<hsr::StreamBeat> clean = beats;
       edit(beats, first, hsr::chunk_beats(chunks[index].bits));
       plan.description = what + " on the chunk of line " + std::to_string(index / c.slices) + " slice " +
                          std::to_string(slice);
+      // The event comes from the first beat whose tlast or tkeep disagrees with B(L), which is
+      // the chunk's first beat for an early tlast.
       if ((index / c.slices + 1) % c.slice_height == 0) {
-        plan.event_beat = long(first) + hsr::chunk_beats(chunks[index].bits) - 1;
+        size_t beat = first;
+        while (beats[beat].last == clean[beat].last && beats[beat].keep == clean[beat].keep) ++beat;
+        plan.event_beat = long(beat);
         plan.event_slice = slice;
       }
     });

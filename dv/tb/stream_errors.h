@@ -26,9 +26,9 @@ struct StreamPlan {
   std::vector<hsr::StreamBeat> dec_stray;  // offered to the decoder ahead of the encoder's output
   long frame_gap = 0;             // idle cycles on the decoder input before a frame start
 
-  // A damaged chunk's last beat in dec_script, whose move is the SLICE_ERROR event of its slice.
-  // The decoder's SLICE_ERROR interrupt is enabled from the start and must rise exactly two edges
-  // after that beat moves.
+  // The first beat of a damaged chunk in dec_script whose tlast or tkeep disagrees with B(L),
+  // whose move is the SLICE_ERROR event of its slice. The decoder's SLICE_ERROR interrupt is
+  // enabled from the start and must rise exactly two edges after that beat moves.
   long event_beat = -1;
   int event_slice = 0;
 
