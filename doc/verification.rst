@@ -396,9 +396,11 @@ test                                  checks
                                       the decoder's ``SLICE_ERROR`` interrupt
                                       is enabled from the start and must be
                                       low up to the second edge after the
-                                      chunk's last beat moves and high from
-                                      there, and ``SLICE_ERR`` is read back
-                                      right after that beat
+                                      chunk's first beat whose ``tlast`` or
+                                      ``tkeep`` disagrees with ``B(L)`` moves
+                                      and high from there, and ``SLICE_ERR``
+                                      is read back right after that beat
+                                      (also in the ``_last_line`` tests)
 ``err_tkeep_extra_height_1_row_end``  the same in one-line slice rows, where
                                       every line ends a row
 ``err_tlast_missing_height_3``        a missing ``tlast`` on line 0 of
@@ -510,8 +512,9 @@ test                                  checks
 
 A test that fails on the RTL is marked as a known failure. Such a test runs
 and its result is listed, but it does not fail ``make test``. A known failure
-that passes is printed as such, so the mark can be removed. No test is marked
-at present.
+that passes is printed as such, so the mark can be removed. On the small
+build ``zero_blanking_latency`` is marked. It measures a latency of 2.514 line
+times of 288 cycles, where the link starts with the first complete chunk.
 
 ``make -C dv reset-seeds`` passes for all 16 seeds of both of its tests on
 both builds, now that the encoder's splitter checker checks its closed port

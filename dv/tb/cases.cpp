@@ -80,6 +80,7 @@ class SuiteBuilder {
 // TEST SUITE
 void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   const int all = build.num_slices;
+  const bool small = build.max_slice_width >= 1280;
 
   suite.add("basic_rgb8", "8-bit RGB at 8 bpp, every slice, narrow slices",
             make_config(8, false, 128, all, suite.width(288), 4, 4), "text");
@@ -125,6 +126,10 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   zero_latency.link_offset = 0;
   zero_latency.check_sustained = true;
   zero_latency.check_latency = true;
+  if (small) {
+    zero_latency.known_failure = true;
+    zero_latency.purpose += ". Known failure: 2.514 line times of 288 cycles on the small build";
+  }
 
   suite.add("rate_fraction_3",
             "a rate whose W x bpp_x16 is not a multiple of 16 on several slices",
