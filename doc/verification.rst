@@ -512,9 +512,10 @@ test                                  checks
 
 A test that fails on the RTL is marked as a known failure. Such a test runs
 and its result is listed, but it does not fail ``make test``. A known failure
-that passes is printed as such, so the mark can be removed. On the small
-build ``zero_blanking_latency`` is marked. It measures a latency of 2.514 line
-times of 288 cycles, where the link starts with the first complete chunk.
+that passes is printed as such, so the mark can be removed.
+``zero_blanking_latency`` is marked on both builds. Its latency is 2.514 line
+times of 288 cycles on the small build and 2.576 on the large build, with the
+link started by the first complete chunk.
 
 ``make -C dv reset-seeds`` passes for all 16 seeds of both of its tests on
 both builds, now that the encoder's splitter checker checks its closed port
