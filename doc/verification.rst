@@ -515,7 +515,10 @@ and its result is listed, but it does not fail ``make test``. A known failure
 that passes is printed as such, so the mark can be removed.
 ``zero_blanking_latency`` is marked on both builds. Its latency is 2.514 line
 times of 288 cycles on the small build and 2.576 on the large build, with the
-link started by the first complete chunk.
+link started by the first complete chunk. On the large build every
+``throughput_*_zero_blanking`` test is marked, at 2.136 to 2.179 line times of
+960 cycles. The small build's zero-blanking points stay below 1.80 line times
+of 1281 cycles.
 
 ``make -C dv reset-seeds`` passes for all 16 seeds of both of its tests on
 both builds, now that the encoder's splitter checker checks its closed port
