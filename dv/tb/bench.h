@@ -234,6 +234,10 @@ struct Measurements {
   long bank_wait_cycles = 0;  // frame start offered while its bank still held frame f - 2
 };
 
+struct MidChunkStalls {
+  long encoder_ready = 0, link_valid = 0, decoder_ready = 0;
+};
+
 // TESTBENCH
 template <class Enc, class Dec>
 class Bench {
@@ -435,11 +439,36 @@ class Bench {
              left_edge_later);
       if (left_edge_first + left_edge_later == 0) fail("cover point missed: no BP group at a slice's left edge");
     }
+    if (test_.cover_far_bp) cover_far_bp();
     if (test_.cover_ich_line_start) {
       printf("cover ICH in the first two groups of a later line: %ld groups\n", ich_starts);
       if (ich_starts == 0) fail("cover point missed: no ICH group at a line start");
     }
     if (test_.cover_register_fields) cover_register_fields();
+  }
+
+  // BP offsets as the model's decoder reads them from the expected chunks, from group 3 on,
+  // where no offset reaches past the slice's left edge.
+  void cover_far_bp() {
+    long offsets[10] = {0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (const FramePlan& frame : frames_) {
+      if (frame.refusal != 0) continue;
+      const hsr::DecodeResult traced = hsr::decode(frame.config, frame.expected.chunks, true);
+      for (const hsr::FieldBits& field : traced.fields) {
+        if (field.kind != hsr::kFieldBpOffset || field.group < 3) continue;
+        const hsr::Chunk& chunk = frame.expected.chunks[size_t(field.line) * frame.config.slices + field.slice];
+        int offset = 1;
+        for (size_t i = 0; i < field.bits.size(); ++i)
+          offset += (chunk.bytes[field.bits[i] >> 3] >> (7 - (field.bits[i] & 7)) & 1) << (field.bits.size() - 1 - i);
+        if (offset >= 1 && offset <= 9) ++offsets[offset];
+      }
+    }
+    std::string counts;
+    for (int offset = 1; offset <= 9; ++offset) counts += " " + std::to_string(offsets[offset]);
+    printf("cover BP groups from group 3 on, per offset 1 to 9:%s\n", counts.c_str());
+    for (int offset = 7; offset <= 9; ++offset)
+      if (offsets[offset] == 0)
+        fail("cover point missed: no BP group from group 3 on with offset " + std::to_string(offset));
   }
 
   // A field reaches the frame's bank only if the chunks depend on it, so each
@@ -826,6 +855,7 @@ class Bench {
           enc_frame_ < source_frame_ - 1)
         ++measurements_.bank_wait_cycles;
     }
+    count_mid_chunk_stalls(chunk_fire, link_fire);
     if (chunk_fire) take_chunk_beat();
     if (pixel_fire) take_pixel_beat();
 
@@ -840,6 +870,15 @@ class Bench {
     schedule_writes();
     choose_ready();
     ++cycle_;
+  }
+
+  // Stalls after a chunk's first beat and before its last, on the encoder output and the link.
+  void count_mid_chunk_stalls(bool chunk_fire, bool link_fire) {
+    if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_) ++stalls_.encoder_ready;
+    if (link_in_chunk_ && !dec_.s_axis_tvalid) ++stalls_.link_valid;
+    if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready) ++stalls_.decoder_ready;
+    if (chunk_fire) enc_in_chunk_ = !enc_.m_axis_tlast;
+    if (link_fire) link_in_chunk_ = !dec_.s_axis_tlast;
   }
 
   // Output payloads must hold while stalled.
@@ -1375,12 +1414,25 @@ class Bench {
     if (test_.check_targets && errors_.empty()) check_targets();
     if (test_.check_sustained && errors_.empty()) check_sustained();
     if (test_.check_throughput && errors_.empty()) check_throughput();
+    if (test_.check_latency && errors_.empty() &&
+        (measurements_.latency_lines == 0 || measurements_.latency_max >= 2.0))
+      fail("latency: " + std::to_string(measurements_.latency_max) + " line times of " +
+           std::to_string(frames_[0].timing.line_cycles) + " cycles from encoder input to decoder output, "
+           "target below 2");
     if (test_.check_link_drift) check_link_drift();
     if (test_.check_gapless && errors_.empty() &&
         (measurements_.output_lines == 0 || measurements_.output_rate_min < build_.pixels_per_beat))
       fail("decoder output below " + std::to_string(build_.pixels_per_beat) + " pixels per clock within a line");
     if (test_.cover_bank_hold && errors_.empty() && measurements_.bank_wait_cycles == 0)
       fail("cover point missed: no frame start waited for its bank");
+    if (test_.backpressure && test_.reset_case == ResetCase::kNone) {
+      printf("cover stalls inside a chunk: encoder tready low %ld, link tvalid low %ld, decoder tready low %ld cycles\n",
+             stalls_.encoder_ready, stalls_.link_valid, stalls_.decoder_ready);
+      if (errors_.empty() && test_.encoder_ready_percent < 100 && stalls_.encoder_ready == 0)
+        fail("cover point missed: no encoder output stall inside a chunk");
+      if (errors_.empty() && test_.link_valid_percent < 100 && stalls_.link_valid == 0)
+        fail("cover point missed: no link stall inside a chunk");
+    }
     return errors_.empty();
   }
 
@@ -1577,6 +1629,8 @@ class Bench {
   long pixel_errors_ = 0;
   long quantization_clamped_ = 0, quantization_checked_ = 0;
   Measurements measurements_;
+  MidChunkStalls stalls_;
+  bool enc_in_chunk_ = false, link_in_chunk_ = false;
 };
 
 }  // namespace tb

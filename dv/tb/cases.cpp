@@ -80,6 +80,7 @@ class SuiteBuilder {
 // TEST SUITE
 void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   const int all = build.num_slices;
+  const bool small = build.max_slice_width >= 1280;
 
   suite.add("basic_rgb8", "8-bit RGB at 8 bpp, every slice, narrow slices",
             make_config(8, false, 128, all, suite.width(288), 4, 4), "text");
@@ -116,6 +117,18 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
                                       "every slice at 288 pixels for 48 lines with no blanking",
                                       make_config(8, false, 160, all, 288, 48, 48), "ui", 28);
   zero_blanking.check_sustained = true;
+
+  // The link starts with the first complete chunk, as the latency target counts it.
+  TestCase& zero_latency = suite.add("zero_blanking_latency",
+                                     "every slice at 288 pixels for 48 lines with no blanking, latency below two "
+                                     "line times",
+                                     make_config(8, false, 160, all, 288, 48, 48), "ui", 28);
+  zero_latency.link_offset = 0;
+  zero_latency.check_sustained = true;
+  zero_latency.check_latency = true;
+  zero_latency.known_failure = true;
+  zero_latency.purpose += small ? ". Known failure: 2.514 line times of 288 cycles on the small build"
+                                : ". Known failure: 2.576 line times of 288 cycles on the large build";
 
   suite.add("rate_fraction_3",
             "a rate whose W x bpp_x16 is not a multiple of 16 on several slices",
@@ -300,6 +313,12 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
 
   hsr::Config offsets = make_config(8, false, 160, suite.slices(2), suite.width(320), 4, 24);
   offsets.bp_en = true;
+  hsr::Config far = make_config(8, false, 192, suite.slices(2), suite.width(320), 2, 4);
+  far.bp_en = true;
+  suite.add("bp_far_offsets", "runs of seven to nine colours that BP codes with offsets 7, 8 and 9 away from the "
+            "left edge", far, "bp_far", 87)
+      .cover_far_bp = true;
+
   suite.add("bp_edge_offsets", "line starts that BP codes best with each offset reaching past the left edge",
             offsets, "bp_edge", 86)
       .cover_left_edge_bp = true;

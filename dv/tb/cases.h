@@ -43,6 +43,7 @@ struct TestCase {
 
   bool measure = true;           // print the throughput and latency figures
   bool check_targets = false;    // full input ready, full output rate, latency below two lines
+  bool check_latency = false;    // latency below two line times of the source
   bool check_sustained = false;  // decoder output lines no further apart than source lines
   bool quality = false;          // print RGB PSNR, own and ffmpeg
   bool cover_full_region = false;  // the model must reach fullness region 15
@@ -56,6 +57,7 @@ struct TestCase {
   bool cover_stuffing = false;        // stuffing in every frame
   bool cover_ich_line_start = false;  // ICH in the first two groups of a line that is not a row's first
   bool cover_left_edge_bp = false;    // BP in group 0, counted on first and later lines of a row
+  bool cover_far_bp = false;          // BP offsets 7, 8 and 9 each chosen from group 3 on
   bool cover_bank_hold = false;       // a frame start waited for its bank
   bool cover_register_fields = false;  // every rate, QP, flatness and ICH field written must change the chunks
   bool read_back_writes = false;       // the staging copy is read back after each frame's writes
