@@ -403,8 +403,9 @@ A decoder that meets any of these in a slice flags a slice error:
   between the line's last word and ``B(L)``. The failing group is the line's
   last group;
 * a chunk whose ``tlast`` or ``tkeep`` disagrees with ``B(L)``. This is seen
-  only when the chunk's last beat arrives, so the failing group is the first
-  group of the slice's next line, and the damaged line itself is decoded from
+  at the first beat that disagrees, which may be the chunk's last beat and
+  may come after the line's decoding has started, so the failing group is the
+  first group of the slice's next line, and the damaged line itself is decoded from
   the beats as the chunk demux placed them. A damaged chunk in the last line
   of a slice row, the frame's last line included, has no next line in its row
   to fail. It is flagged without fill, and the next slice row decodes normally.
