@@ -55,7 +55,7 @@ RTL_DEPENDS ?= $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/macro_models/*.sv)
 SOURCES_enc ?=
 SOURCES_dec ?=
 
-.PHONY: all build test test-long quality coverage selftest run-suite reset-seeds flip-seeds clean
+.PHONY: all build test test-long quality coverage selftest run-suite reset-seeds flip-seeds soak clean
 .DELETE_ON_ERROR:
 
 all: build
@@ -250,6 +250,32 @@ flip-seeds: build
 	  dir=$(OUT)/results/flip-seeds/$$c/$$t/$$s; \
 	  if [ "$$(cat $$dir/rc 2>/dev/null)" = 0 ] && grep -q "^RESULT PASS" $$dir/log; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); echo "FAIL  $$c/$$t seed $$s: $$(grep -m1 '^RESULT' $$dir/log | cut -c1-300)"; fi; \
+	done; done; done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+# SOAK OVER FRESH SEEDS
+# Each run takes its seed as the case seed (--seed) and as the random-reset seed, so the images,
+# the stalls, the flipped bits and the start state all move with it. A build's earlier soak
+# results are removed, and every run keeps its wall time in its folder.
+SOAK_SEEDS ?= $(shell seq 5001 5004)
+SOAK_TESTS ?= random_00 random_01 random_02 random_03 random_04 random_05 random_06 random_07 \
+              bp_ich_random_00 bp_ich_random_01 backpressure backpressure_12b short_frames_backpressure
+SOAK_DIR = $(OUT)/results/soak
+soak: build
+	@for c in $(CONFIGS); do rm -rf $(SOAK_DIR)/$$c; done
+	@for c in $(CONFIGS); do for s in $(SOAK_SEEDS); do for t in $(SOAK_TESTS); do echo $$c $$t $$s; done; done; done | \
+	  xargs -P $(JOBS) -n 3 sh -c 'dir=$(SOAK_DIR)/$$0/$$1/$$2; mkdir -p $$dir; start=$$(date +%s); \
+	    timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite test --test $$1 --seed $$2 --workdir $$dir \
+	      +verilator+rand+reset+2 +verilator+seed+$$2 > $$dir/log 2>&1; echo $$? > $$dir/rc; \
+	    echo $$(( $$(date +%s) - start )) > $$dir/seconds'
+	@pass=0; fail=0; for c in $(CONFIGS); do for s in $(SOAK_SEEDS); do for t in $(SOAK_TESTS); do \
+	  dir=$(SOAK_DIR)/$$c/$$t/$$s; \
+	  if [ "$$(cat $$dir/rc 2>/dev/null)" = 0 ] && grep -q "^RESULT PASS" $$dir/log; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); \
+	    reason=$$(grep -m1 '^RESULT FAIL' $$dir/log | cut -c1-300); \
+	    [ -n "$$reason" ] || reason="no result line (exit status $$(cat $$dir/rc 2>/dev/null || echo none), 124 is a time-out)"; \
+	    echo "FAIL  $$c/$$t seed $$s: $$reason"; \
+	    echo "      rerun: $(OUT)/$$c/hsr_tb --suite test --test $$t --seed $$s +verilator+rand+reset+2 +verilator+seed+$$s"; \
+	  fi; \
 	done; done; done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 # SELF-CHECK OF THE BENCH
