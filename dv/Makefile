@@ -259,12 +259,13 @@ flip-seeds: build
 SOAK_SEEDS ?= $(shell seq 5001 5004)
 SOAK_TESTS ?= random_00 random_01 random_02 random_03 random_04 random_05 random_06 random_07 \
               bp_ich_random_00 bp_ich_random_01 backpressure backpressure_12b short_frames_backpressure
-SOAK_DIR = $(OUT)/results/soak
+SOAK_SUITE ?= test
+SOAK_DIR = $(OUT)/results/soak/$(SOAK_SUITE)
 soak: build
 	@for c in $(CONFIGS); do rm -rf $(SOAK_DIR)/$$c; done
 	@for c in $(CONFIGS); do for s in $(SOAK_SEEDS); do for t in $(SOAK_TESTS); do echo $$c $$t $$s; done; done; done | \
 	  xargs -P $(JOBS) -n 3 sh -c 'dir=$(SOAK_DIR)/$$0/$$1/$$2; mkdir -p $$dir; start=$$(date +%s); \
-	    timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite test --test $$1 --seed $$2 --workdir $$dir \
+	    timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite $(SOAK_SUITE) --test $$1 --seed $$2 --workdir $$dir \
 	      +verilator+rand+reset+2 +verilator+seed+$$2 > $$dir/log 2>&1; echo $$? > $$dir/rc; \
 	    echo $$(( $$(date +%s) - start )) > $$dir/seconds'
 	@pass=0; fail=0; for c in $(CONFIGS); do for s in $(SOAK_SEEDS); do for t in $(SOAK_TESTS); do \
@@ -274,7 +275,7 @@ soak: build
 	    reason=$$(grep -m1 '^RESULT FAIL' $$dir/log | cut -c1-300); \
 	    [ -n "$$reason" ] || reason="no result line (exit status $$(cat $$dir/rc 2>/dev/null || echo none), 124 is a time-out)"; \
 	    echo "FAIL  $$c/$$t seed $$s: $$reason"; \
-	    echo "      rerun: $(OUT)/$$c/hsr_tb --suite test --test $$t --seed $$s +verilator+rand+reset+2 +verilator+seed+$$s"; \
+	    echo "      rerun: $(OUT)/$$c/hsr_tb --suite $(SOAK_SUITE) --test $$t --seed $$s +verilator+rand+reset+2 +verilator+seed+$$s"; \
 	  fi; \
 	done; done; done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
