@@ -28,6 +28,7 @@ module hsr_chunk_demux
     output logic rx_row_first,  // chunk of line 0 of a slice row
     output logic rx_frame_first,  // chunk of the first line of a frame
     output logic rx_parity,  // bank of the frame
+    output logic [NUM_SLICES-1:0] rx_damaged,  // pulse, the newest chunk of the buffer is damaged
     // frame abort
     output logic frame_abort,  // pulse, the frame in progress is dropped
     input logic abort_done,  // every unit has dropped it
@@ -315,20 +316,26 @@ module hsr_chunk_demux
   assign sof_early = frame_abort;
 
   // FRAMING CHECKS
-  // A beat's error is raised in the cycle after its buffer takes it, when the beat's chunk is
-  // that buffer's newest descriptor.
+  // The event is raised in the cycle after the port accepts the beat, as for every status event.
+  // The buffer's damaged flag follows in the cycle after the buffer takes the beat, when the
+  // beat's chunk is that buffer's newest descriptor.
   assign err_last  = (s_axis_tlast != beat_last);
   assign err_keep  = (s_axis_tkeep != (beat_last ? keep_last : '1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_err   <= '0;
+      rx_damaged  <= '0;
       frame_abort <= 1'b0;
       stray_beat  <= 1'b0;
     end else begin
-      slice_err <= '0;
+      slice_err  <= '0;
+      rx_damaged <= '0;
+      if (beat_accept && (err_last || err_keep)) begin
+        slice_err[slice_index] <= 1'b1;
+      end
       if (beat_take_s1 && beat_s1.damaged) begin
-        slice_err[beat_s1.slice] <= 1'b1;
+        rx_damaged[beat_s1.slice] <= 1'b1;
       end
       frame_abort <= start_early;
       stray_beat  <= (state == ST_IDLE) && running && s_axis_tvalid && !s_axis_tuser;

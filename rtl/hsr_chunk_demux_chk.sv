@@ -18,6 +18,7 @@ module hsr_chunk_demux_chk
     input logic [  NUM_SLICES-1:0] rx_valid,
     input logic [  NUM_SLICES-1:0] rx_ready,
     input logic [  NUM_SLICES-1:0] slice_err,
+    input logic [  NUM_SLICES-1:0] rx_damaged,
     input logic                    running,
     input logic                    run_state,
     input logic                    start_held,
@@ -109,8 +110,25 @@ module hsr_chunk_demux_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (beats_in_flight >= 0) && (beats_in_flight <= 2) && (beats_in_flight == 4'(input_count)));
 
+  logic signed [3:0] damaged_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      damaged_pending <= '0;
+    end else begin
+      damaged_pending <= damaged_pending + 4'(|slice_err) - 4'(|rx_damaged);
+    end
+  end
+
   slice_err_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slice_err));
+
+  rx_damaged_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rx_damaged));
+
+  // Every damaged flag of a buffer follows the event of its beat, never precedes it
+  damaged_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (damaged_pending >= 0) && (damaged_pending <= 3));
 
 endmodule
 
@@ -131,6 +149,7 @@ bind hsr_chunk_demux hsr_chunk_demux_chk #(
     .rx_valid(rx_valid),
     .rx_ready(rx_ready),
     .slice_err(slice_err),
+    .rx_damaged(rx_damaged),
     .running(running),
     .run_state(state == ST_RUN),
     .start_held   ((state == ST_REQUEST) || (state == ST_LOAD) ||

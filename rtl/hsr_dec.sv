@@ -120,6 +120,7 @@ module hsr_dec
   logic                   rx_frame_first;
   logic                   rx_parity;
   logic [ NUM_SLICES-1:0] demux_slice_err;
+  logic [ NUM_SLICES-1:0] demux_rx_damaged;
   logic                   sof_early;
   logic                   stray_beat;
 
@@ -150,6 +151,7 @@ module hsr_dec
       .rx_row_first  (rx_row_first),
       .rx_frame_first(rx_frame_first),
       .rx_parity     (rx_parity),
+      .rx_damaged    (demux_rx_damaged),
       .frame_abort   (frame_abort),
       .abort_done    (abort_done),
       .slice_err     (demux_slice_err),
@@ -210,7 +212,7 @@ module hsr_dec
         .wr_row_first     (rx_row_first),
         .wr_frame_first   (rx_frame_first),
         .wr_parity        (rx_parity),
-        .wr_damaged       (demux_slice_err[s]),
+        .wr_damaged       (demux_rx_damaged[s]),
         .chunk_valid      (chunk_valid),
         .chunk_line_bits  (chunk_line_bits),
         .chunk_row_first  (chunk_row_first),
