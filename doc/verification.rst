@@ -777,6 +777,12 @@ command                                   does
                                           of 20 case seeds (``FLIP_SEEDS``),
                                           each seed moving the flipped bits,
                                           the slice, the stalls and the images
+``make -C dv soak``                       the random, bit-flip and stall
+                                          tests once for each of
+                                          ``SOAK_SEEDS``, each seed moving the
+                                          case and the random-reset start
+                                          state (``SOAK_SUITE=long`` for the
+                                          long suite's random tests)
 ``make -C dv test FRONTEND=simulator``    the same tests through the
                                           simulator's front end
 ``make -C dv test BLOCKS=dec``            the decoder RTL with a stand-in
