@@ -24,8 +24,9 @@ module hsr_ich_fv
   always_ff @(posedge clk) fv_first <= 1'b0;
 
   always_comb begin
-    if (fv_first) assume (!rst_n);
-    else assume (rst_n);
+    if (fv_first)
+      assume (!rst_n);
+      else assume (rst_n);
   end
 
   // UNIT
@@ -163,9 +164,17 @@ module hsr_ich_fv
     else pending <= pending + COUNT_W'(push_en) - COUNT_W'(apply_en);
   end
 
+  // A group may start in a clear that lasts one more cycle, as in the decoder's abort flush.
+  logic clear_group_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clear_group_q <= 1'b0;
+    else clear_group_q <= clear && group_start;
+  end
+
   always_comb begin
     if (!fv_first) begin
-      assume (!(clear && group_start));
+      assume (!clear_group_q || clear);
       assume (!u_dut.group_start_q || u_dut.apply_left == '0);
       assume (!u_dut.group_release || pending >= COUNT_W'(GROUP_PIXELS));
       assume (!(push_en && !apply_en) || pending < COUNT_W'(QUEUE_DEPTH));
@@ -204,7 +213,7 @@ module hsr_ich_fv
       for (int j = 1; j < ICH_ENTRIES; j++) begin
         found = found || (ref_valid[j-1] && ref_pix[j-1] == ref_head);
         if (!found) begin
-          ref_pix_next[j] = ref_pix[j-1];
+          ref_pix_next[j]   = ref_pix[j-1];
           ref_valid_next[j] = ref_valid[j-1];
         end
       end

@@ -123,9 +123,11 @@ module hsr_ich_chk
   assert property (@(posedge clk) disable iff (!rst_n) group_start_q |-> apply_left == '0)
   else $error("hsr_ich: groups started closer than three cycles apart");
 
-  a_no_clear_with_group :
-  assert property (@(posedge clk) disable iff (!rst_n) !(clear && group_start))
-  else $error("hsr_ich: clear and group start in one cycle");
+  // A group may start in a clear only when the clear lasts one more cycle, which drops the
+  // group's count (the decoder's abort flush).
+  a_clear_with_group :
+  assert property (@(posedge clk) disable iff (!rst_n) clear && group_start |=> clear)
+  else $error("hsr_ich: group start in a clear of one cycle");
 
   // MOVE TO FRONT
   // An applied pixel is entry 0 in the next cycle, and a clear empties the history.
