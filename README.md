@@ -55,7 +55,9 @@ three parameters at the top.
 
 The test command, which CI runs on a clean clone, is `bash .ci/run`. It
 installs what it needs and then runs `make lint`, `make elab`, `make test`,
-`make formal` and `make coverage`, each with every core of the machine.
+`make formal`, `make coverage` and `make mutants` in four lanes side by side
+(lint, elaboration and the proofs in one, the other three in one each). Each
+target keeps its own log under `build/ci`, its result and its time.
 
 | target | what it does |
 |---|---|
@@ -63,14 +65,17 @@ installs what it needs and then runs `make lint`, `make elab`, `make test`,
 | `make elab` | synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make test` | unit benches and top-level tests on fixed seeds, both builds |
 | `make formal` | SymbiYosys proofs |
-| `make -C dv test-long` | full-height frames and long runs, not run by CI |
-| `make -C dv reset-seeds` | short tests for 16 random initial states on each build |
-| `make -C dv flip-seeds` | the bit-flip tests over 20 seeds |
-| `make -C dv quality` | PSNR report on the project's and ffmpeg's images |
 | `make coverage` | line, branch and cover-point coverage of the suite, both builds |
-| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test, not in CI |
+| `make mutants` | every row of `dv/mutants/mutants.tsv` against its test |
+| `make -C dv test-long` | full-height frames and long runs, not run by CI |
+| `make -C dv reset-seeds` | reset and abort tests over random initial states on each build |
+| `make -C dv flip-seeds` | the bit-flip tests over 20 seeds |
+| `make -C dv soak` | the random, bit-flip and stall tests over `SOAK_SEEDS` |
+| `make -C dv quality` | PSNR report on the project's and ffmpeg's images |
 | `make synth` | synthesis of both tops of the large build at 480 MHz |
 | `make pnr`, `make eq`, `make gate` | layout of the engine units, equivalence of the routed units, gate-level checks (`tools/README.rst`) |
+
+The tools, their versions and the step each one runs are in `tools/README.rst`.
 
 ## Measured results
 
@@ -82,25 +87,38 @@ requirements' figures.
 | input ready during active lines, product geometry, 8 to 18 bpp, noise, text and gradient | 1.0 | 1.0 | 1.0 | `make test` (`throughput_*`, `product_line`) |
 | decoder output pixels per clock, no gap inside a line | 8 | 2 | 8 / 2 | `make test` (`throughput_*`) |
 | decoder line period with zero horizontal blanking | equal to the source | equal to the source | equal | `make test` (`throughput_*_zero_blanking`, `zero_blanking`) |
-| latency, encoder input to decoder output, product timing (largest) | 1.879 lines | 1.677 lines | under 2 | `make test` (`throughput_*_product`) |
+| latency, encoder input to decoder output, product timing (largest) | 1.880 lines | 1.678 lines | under 2 | `make test` (`throughput_*_product`, `product_line`) |
+| latency with zero horizontal blanking (largest) | 2.180 lines of 960 cycles, 2.580 of 288 | 2.517 lines of 288 cycles | under 2, missed | `make test` (`throughput_*_zero_blanking`, `zero_blanking_latency`) |
 | link buffer peak at the exact rate | 7,744 to 70,464 of 524,288 bits | 10,264 to 31,909 of 131,072 bits | no overflow or underflow | `make test` (`throughput_*`) |
 | 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, about three minutes) |
 
 The input-ready figure excludes the hold on each frame's first beat while its
-configuration bank is loaded. The figures were read from the `measure` lines of
-`make -C dv test` on this landing's final RTL: the whole suite on the small
-build (137 tests passed, none failed), and on the large build the 77 stream
-error and throughput tests (all passed); the rest of the large suite ran in
-this landing's CI run before the receive buffer's last fix. `make -C dv test-long`,
-where `rate_129_3840` also runs on the large build, did not finish on this
-landing's RTL. `make -C dv reset-seeds` passed 32 of 32 runs on each build,
-and `make -C dv flip-seeds` (13 bit-flip tests over 20 seeds) 260 of 260 on
-the small build, both on the RTL before this landing's decoder merges.
+configuration bank is loaded. The figures were read from the `measure` lines
+of `make test` in the CI run of this landing's final RTL, where the top-level
+suite passed 275 tests on the two builds with 14 listed known failures and
+the five unit benches passed. Every
+throughput test checks the two-line latency bound; on the large build the
+twelve zero-blanking throughput tests and `zero_blanking_latency` miss it and
+are listed as known failures, as is `zero_blanking_latency` on the small
+build.
+
+Seeds beyond the suite's own, on the RTL before this landing's last two
+decoder changes (the demux's input FIFO and its event timing) and the
+encoder's size tables: `make -C dv soak` passed 840 of 840 runs on the small
+build (30 tests, seeds 5003 to 5030) and 240 of 240 on the large build (seeds
+5003 to 5010); with `SOAK_SUITE=long` the long suite's random and mode tests
+passed 160 of 160 (small, seeds 6001 to 6008) and `random_long_*` 16 of 16
+(large, seed 6001). `make -C dv reset-seeds` with the twelve reset and abort
+tests passed 384 of 384 on the small build (seeds 17 to 48) and 192 of 192 on
+the large build (seeds 17 to 32). In `make -C dv test-long` on the small
+build 26 of 47 tests ran and passed, among them `full_frame` (2,560 lines,
+latency 1.841 lines, 1,151 s) and four 2,560-line throughput tests; the other
+21 were not run.
 
 Quality, RGB-domain PSNR from ffmpeg's psnr filter on the nine images of the
 quality suite (the project's text, UI, PQ text, gradient, noise and colour
 thrash images, and ffmpeg's testsrc2, smptehdbars and mandelbrot), measured by
-`make -C dv quality` with the default tables, which this landing keeps:
+`make -C dv quality` with the default tables:
 
 | build | source | rate | median dB | min dB | target |
 |---|---|---|---|---|---|
@@ -113,71 +131,78 @@ Images below 30 dB at the target points: white noise (14.3 to 17.1 dB) and the
 33-colour thrash image (16.1 to 18.2 dB), whose content carries more
 information than 3:1 allows. Mandelbrot at 8 bpp codes at 30.8 dB (large) and
 33.2 dB (small). The report also prints PSNR against slice width at 8 bpp. The
-quality run was made in the previous landing. The changes since keep every
-chunk bit of a clean stream (the encoder's choice of colour-history entry is
-the same rule, picked a cycle later), as `make test` shows against the model.
+quality run was made two landings ago. The changes since keep every chunk bit
+of a clean stream, as `make test` shows against the model.
 
 Synthesis of the large build at the ASAP7 slow corner (RVT, 2,083 ps), macros
-as black boxes of their Liberty timing, `make synth.hsr_enc.large` (425 s) and
-`make synth.hsr_dec.large` (200 s) on this landing's RTL. The slack is
+as black boxes of their Liberty timing, `make synth.hsr_enc.large` (399 s) and
+`make synth.hsr_dec.large` (124 s) on the final RTL. The slack is
 synthesis's estimate of the layout; the named paths are report slacks with
 ideal clocks.
 
 | block | cells | registers | area µm² | macros | slack (estimate) |
 |---|---|---|---|---|---|
-| `hsr_enc` | 1,223,967 | 180,669 | 232,848 | 104 | +22 ps (met) |
-| `hsr_dec` | 471,052 | 81,931 | 121,159 | 112 | -2 ps (missed) |
-| one encoder engine | 150,856 | | 28,776 | 13 | |
-| of it, the colour-history match | 58,798 | | 7,565 | 0 | |
+| `hsr_enc` | 1,212,429 | 180,773 | 231,744 | 104 | -100 ps (missed) |
+| `hsr_dec` | 474,232 | 82,505 | 121,561 | 112 | -31 ps (missed) |
+| one encoder engine | 149,511 | | 28,637 | 13 | |
+| of it, the colour-history match | 57,443 | | 7,418 | 0 | |
+| one decoder engine | 56,691 | | 14,817 | 14 | |
 
 | named path | report slack |
 |---|---|
-| encoder loop (`hsr_enc_loop`) | +11 ps |
-| encoder colour-history pick, the cycle after the decision (worst reg2reg) | -174 ps |
-| encoder decision stage | +98 ps |
-| encoder lookahead | -28 ps |
-| encoder mux-word model / balance FIFO pops | +19 / +17 ps |
-| rate model, report to fullness (enc / dec) | +100 / +154 ps |
-| rate model, fullness to QP (enc / dec) | +48 / +161 ps |
-| rate model, threshold and bound stages (enc / dec) | -48 / -137 ps |
-| decoder loop | +67 ps |
-| decoder prefix decode / stuffing | +20 / +96 ps |
-| decoder funnel and front (worst reg2reg) | -252 ps |
-| decoder colour history | -10 ps |
-| decoder input, `s_axis_tvalid` to the receive buffer's head descriptor (in2reg) | -191 ps |
-| balance FIFO, rate buffer, receive buffer macro inputs | +414, +946, +274 ps |
-| chunk packer in / out, demux in / out | +465 / +597, +504 / +159 ps |
+| encoder loop (`hsr_enc_loop`) | +31 ps |
+| encoder colour-history pick, the cycle after the decision (worst reg2reg) | -252 ps |
+| encoder decision stage | +100 ps |
+| encoder lookahead | -14 ps |
+| encoder mux-word model / balance FIFO pops | +39 / -108 ps |
+| rate model, report to fullness (enc / dec) | +48 / +190 ps |
+| rate model, fullness to QP (enc / dec) | -5 / +127 ps |
+| rate model, threshold and bound stages (enc / dec) | -29 / -87 ps |
+| decoder loop | +78 ps |
+| decoder prefix decode / stuffing | +52 / +69 ps |
+| decoder funnel and front (worst reg2reg) | -232 ps |
+| decoder colour history | +9 ps |
+| balance FIFO, rate buffer, receive buffer macro inputs | +299, +1,014, +183 ps |
+| chunk packer in / out, demux in / out | +554 / +640, +606 / +276 ps |
 
-One decoder engine (the units of `make pnr`) is 64,437 cells and 15,836 µm².
+The estimate's worst encoder path runs from the mux-word model's stall flop
+to the core's stall input (-100 ps).
 
 Layout, equivalence and gate level: `tools/README.rst` holds the tables of
 `make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. All
 ten units of one encoder and one decoder engine route with every net routed,
-no router DRC violation and no negative setup or hold slack at either corner
-(`make -k -j3 pnr PNR_CORES=1 PNR_SYNTH_THREADS=1`, this landing's RTL).
+no router DRC violation and no negative setup or hold slack at either corner,
+and `make eq` proves all ten routed netlists equal to their RTL. `make gate`
+passes on the small build's synthesized encoder and decoder of the final RTL:
+`basic_rgb8`, and every control output known after reset from unknown state.
 
-Formal proofs, `make formal` (times from a CI run of this landing's RTL
-before its last receive-buffer fix, on a machine with other jobs running;
-CI allows 1,500 s a run):
+Formal proofs, `make formal` (times from the CI run of the final RTL, beside
+the other lanes; a run fails past 2,700 s):
 
 | run | unit and property | engine | depth | result |
 |---|---|---|---|---|
-| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M` | abc pdr | unbounded | pass (423 s) |
-| `rate_ctrl.free` | the same with free groups possible | smtbmc | 14 | pass (106 s) |
-| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (5 s) |
-| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc | 12 | pass (224 s) |
-| `ich.history` | `hsr_ich`: valid entries distinct, move to front | smtbmc | 12 | pass (58 s) |
-| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (4 s) |
-| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (16 s) |
-| `fifo.depth3`, `fifo.depth4` | `hsr_fifo`: count, flags, order | k-induction | unbounded | pass (1 s, 2 s) |
-| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (31 s) |
-| `dec_rxbuf.bmc` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | abc bmc3 | 14 | pass (40 s) |
+| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M` | abc pdr | unbounded | pass (1,350 s) |
+| `rate_ctrl.free` | the same with free groups possible | smtbmc | 14 | pass (377 s) |
+| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (17 s) |
+| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc | 12 | pass (790 s) |
+| `ich.history` | `hsr_ich`: valid entries distinct, move to front, with the induction invariants | smtbmc | 12 | pass (175 s) |
+| `ich.history_small` | the same at 8 entries of 6-bit pixels | abc pdr | unbounded | pass (223 s) |
+| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (12 s) |
+| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (36 s) |
+| `fifo.depth3`, `fifo.depth4` | `hsr_fifo`: count, flags, order | k-induction | unbounded | pass (4 s, 4 s) |
+| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (77 s) |
+| `dec_rxbuf.head` | `hsr_dec_rxbuf`: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding | k-induction | unbounded | pass (7 s) |
+| `dec_rxbuf.bound` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | k-induction (bitwuzla) | unbounded | pass (40 s) |
+| `dec_rxbuf.full` | `hsr_dec_rxbuf`: a full buffer is reached under the same assumptions (witness) | abc bmc3 | 264 | pass (35 s) |
 
-The receive buffer's proof assumes that every chunk is one slice line of
+The receive buffer's proofs assume that every chunk is one slice line of
 `B(L)` bits in `ceil(B(L) / 256)` beats with `1 <= B(L) <= 23040`, the rate
-model's line budget; this ties the buffer's bound to the rate model. The rate
+model's line budget; this ties the buffer's bound to the rate model. The
+`dec_rxbuf.full` run is a witness that the bound is reached under those
+assumptions, and passes only when it finds the full buffer. The rate
 buffer's proof assumes that a chunk stays open at least four cycles, which
-every slice line of the minimum width exceeds.
+every slice line of the minimum width exceeds. `ich.history_small` reads a
+package with 8 entries of 6-bit pixels in place of the 32 entries of 38 bits.
 
 Coverage, `make coverage` (Verilator line and branch coverage per block,
 every cover property of `rtl/hsr_enc_cov.sv` and `rtl/hsr_dec_cov.sv` hit,
@@ -190,122 +215,106 @@ checkers and the macro simulation models.
 | build | block | lines | branches |
 |---|---|---|---|
 | small (suite) | `hsr_enc` | 97.9% (599 of 612) | 96.9% (769 of 794) |
-| small (suite) | `hsr_dec` | 95.9% (518 of 540) | 96.6% (622 of 644) |
+| small (suite) | `hsr_dec` | 95.9% (520 of 542) | 96.6% (628 of 650) |
 | large (45 tests) | `hsr_enc` | 97.9% (596 of 609) | 96.8% (767 of 792) |
-| large (45 tests) | `hsr_dec` | 95.7% (511 of 534) | 96.7% (619 of 640) |
+| large (45 tests) | `hsr_dec` | 95.7% (513 of 536) | 96.4% (623 of 646) |
 
-These figures come from the CI run of this landing before the receive
-buffer's last fix, in which the four `tlast`/`tkeep` tests stopped early at
-the head-copy assertion; every cover property was hit. The coverage build took
-833 s and its run 365 s on eight cores with other jobs running.
+These figures come from the CI run of the final RTL, in which every cover
+property was hit. The coverage build took 777 s and its run 1,055 s, beside
+the other lanes.
 
 Mutants (deliberate test bugs applied to copies of `rtl/`), table
-`dv/mutants/mutants.tsv`, `make mutants`: 30 rows, every one
-run on this landing's RTL: 25 killed by the test their row names, M11, M27 and
-M30 proved equivalent (`dv/mutants/equiv.py`, run again by `make mutants`),
-and M06 and M20 waived with their reasons. `make mutants MUTANT_JOBS=4` took
-1,583 s on eight cores with other jobs running, and the five rows of the
-decoder front, whose bench needed the fix of this landing's last commits,
-103 s more.
+`dv/mutants/mutants.tsv`, `make mutants`: 30 rows, every one run in CI on
+the final RTL: 25 killed by the test their row names, M11, M27 and M30
+proved equivalent (`dv/mutants/equiv.py`, run again by `make mutants`), and
+M06 and M20 waived with their reasons. M28 is now killed by `bp_far_offsets`
+(runs of seven to nine colours away from the left edge). The mutant lane took
+1,832 s with eight jobs; 505 of 778 of its compiles hit the compiler cache
+in an earlier run with four jobs.
 
-CI (`bash .ci/run`) took about 75 minutes on this machine's eight cores with
-other jobs running, in the run of this landing before the receive buffer's
-last fix: lint 74 s, elab 3 s, test 2,691 s (of which the unit benches, built
-one after another, about 20 minutes), formal 424 s and coverage 1,224 s, above
-the half hour that CI aims at.
+CI (`bash .ci/run` on a clean clone, eight cores): the run of the final RTL took 2,020 s from
+start to end, above the half hour that CI aims at. The lanes' own times,
+each measured beside the others: lint 228 s, elab 8 s, formal 782 s, then
+test 2,008 s (the unit benches run beside the top-level suite; the longest
+are `enc_input` at 1,963 s and `rate_129_3840` at 706 s), coverage 1,861 s
+and mutants 1,832 s. Before the lanes, CI without the mutants took 3,972 s.
 
 ## Known issues
 
-This is release 0.9 (`VERSION` reads `0x00000009`), not 1.0: the mutant runs
-are not in CI, the routed encoder core is not yet proved equal to its RTL, and
-timing at 480 MHz is missed on the report paths below. Each line is a missed
-target, a weakness or a check not yet made, with its reason.
+This is release 1.0 (`VERSION` reads `0x00010000`). Every feature of the
+requirements is built and tested at the top level; lint, elab, test, formal,
+coverage and mutants pass in CI, `make pnr` routes every unit clean and
+`make eq` proves every routed unit equal to its RTL. Each line below is a
+missed target, a weakness or a check not made, with its figure and reason.
+None is a known data corruption or hang.
 
-- Latency is under two line times only at product timing. With zero
-  horizontal blanking, where the line time is the 960 active cycles, the
-  large build's throughput tests reach 2.18 line times
-  (`throughput_288_text_zero_blanking`), and the small build's
-  `zero_blanking` test 3.40. The suite checks the two-line bound only at
-  product timing (`product_line`, `throughput_*_product`).
-- Timing at 480 MHz is not met (`make synth`, large build, this landing's
-  RTL). The encoder meets the layout estimate with 22 ps to spare and the
-  decoder misses it by 2 ps. Report paths that fail, each after its second
-  attempt:
-  - the encoder's colour-history pick (-174 ps), which carries the chosen
-    entry's 38-bit pixel through the 32-way tree. The index alone meets the
-    clock (+39 ps on the small build), so a copy of the entries read by the
-    registered index is the next step;
-  - the decoder's funnel and front (-252 ps), from the front's `drop_len_s1`,
-    which drives about 130 loads per bit, into the consume request;
-  - the rate model's threshold and bound stages (-48 ps enc, -137 ps dec).
-    A registered form of their configuration terms broke the free-coding
-    proof and was taken back;
-  - the encoder lookahead (-28 ps) and the decoder colour history (-10 ps).
-  The decoder's input path from `s_axis_tvalid` through the demux's accept to
-  the receive buffer's head descriptor (in2reg, -191 ps) is new in this
-  landing, where the head descriptor moved into flops and the damaged-chunk
-  flag was added; it has had no attempt. Registering the demux's beat before
-  the buffer write is the likely fix.
-- The colour-history match is 58,798 of the encoder engine's 150,856 cells
-  (`make synth.hsr_enc.large`), down from 98,496: 40% less, not the half that
-  was the target. The qualifying entry is now chosen in the cycle after the
-  decision by a masked 32-way minimum; the per-entry distortion and qualifying
-  QP of the first stage are most of what remains. Spreading that first stage
-  over the group's three cycles is the way left to half.
-- Equivalence (`make eq`): nine of the ten routed units are proved equal to
-  their RTL. For `hsr_enc_core` the proof ended undecided (exit 2,
-  a failure of `make eq`) after about 2,750 s on this landing's core, as it
-  did after 2,034 s on the core before the colour-history change. The checker
-  found no relation between the registers and asks for the reset to be named
-  (`rst_n=0`), which was not tried. The routed core is not proved equal to
-  its RTL.
-- Layout (`make pnr`): three units end with less hold slack at the fast
+- Latency is under two line times only with blanking. With zero horizontal
+  blanking, where the line time is the active cycles alone, the large build
+  measures 2.138 to 2.180 line times of 960 cycles in its twelve
+  `throughput_*_zero_blanking` tests, and `zero_blanking_latency` (288-pixel
+  slices, the link starting with the first complete chunk) 2.580 on the
+  large build and 2.517 on the small; these 14 tests are listed known
+  failures. A chunk leaves only when its slice line is complete and the link
+  sends the line's chunks one after another, so a line's last slice starts
+  decoding almost two line times after its first pixel arrived; the pipelines
+  add the rest. The small build's zero-blanking throughput tests stay below
+  1.80 line times of 1,281 cycles (1.798), and `zero_blanking_product` in the long
+  suite reached 1.997.
+- Timing at 480 MHz is not met in synthesis of the full large build
+  (`make synth`, final RTL): the estimate misses by 100 ps on the encoder and
+  31 ps on the decoder, and the report paths in the table above that fail
+  stay after their second attempts. The same logic gave different figures in
+  the previous landing's run (encoder estimate +22 ps, colour-history pick
+  -174 ps, balance FIFO pops +17 ps, decoder funnel -252 ps), so part of the
+  spread is synthesis's own. The colour-history pick carries the chosen
+  entry's 38-bit pixel through the 32-way tree; a copy of the entries read by
+  the registered index is the next step. The decoder's funnel and front fail
+  from the front's `drop_len_s1`, which drives about 130 loads per bit. A
+  registered form of the rate model's configuration terms broke the
+  free-coding proof and was taken back. The engines laid out unit by unit
+  (`make pnr`) meet 480 MHz with positive slack at both corners.
+- The colour-history match is 57,443 of the encoder engine's 149,511 cells
+  (`make synth.hsr_enc.large`), down from 98,496: 42% less, not the half that
+  was the target. Spreading its first stage (per-entry distortion and
+  qualifying QP) over the group's three cycles is the way left to half.
+- Layout (`make pnr`): four units end with less hold slack at the fast
   corner than the flow's 20 ps margin, all of it positive (lowest 15.9 ps,
   `hsr_enc_ratebuf`). The macro offsets of the register-file units were found
   by trial runs. The ports of each unit are timed from one of its own
   register clock pins.
-- Gate level (`make gate`): the synthesized small-build encoder and decoder
-  pass `basic_rgb8` and leave reset from unknown state with every control
-  output known, on this landing's RTL before the receive buffer's last fix.
-  The large build is not simulated at gate level, and one test is all that
-  runs on the netlists.
-- Formal: the colour history's distinct-entries proof (`ich.history`) is bounded at
-  12 cycles: its induction step, with 32 entries of 38 bits, did not finish in
-  10 minutes with yices, boolector or abc pdr. The free rate model is bounded
-  at 14 cycles (abc pdr reached frame 32 of 651 latches in 10 minutes), the
-  balance FIFO's bit order at 12 and `ich.lag` at 12. The receive buffer's
-  proof is bounded at 14 cycles, because pdr and k-induction did not finish;
-  at that depth it does not reach a full buffer, and its bounded run does
-  not assert the head-descriptor copy, which only the checker checks in
-  simulation. The rate model is proved only at widths below the minimum
-  slice width.
-- Mutants are not in CI yet. CI without them took about 75 minutes on this
-  machine with other jobs running and a full mutant run about 28 minutes,
-  which would leave less than 20 minutes of CI's 120-minute limit, so they
-  were left out of this landing's CI. Mutant rows whose text repeats in a file
-  go stale on any line shift, and the run then fails until the row is
-  re-anchored. M28 is killed only by `bp_edge_offsets`; `bp_text` and
-  `bp_left_edge` pass with the far reference of block prediction wrongly
-  selected.
-- Coverage: the large build runs a 45-test selection, and `rate_129_3840`
-  runs without the coverage counters only. No test reaches 13 lines and 25
-  branches of the encoder and 22 lines and 22 branches of the decoder on the
-  small build (`build/tb/coverage/small.report.txt`), among them the front's
-  row error at a line's last group and the decoder's high-side clamps. Each
-  cover module sees only its own block's reset, so the "reset alone" points
-  rely on the tests' construction. BP offsets 3, 6 and 9 at the left edge are
-  never chosen by the encoder (each ties with a smaller offset); the decoder
-  is driven with them by `bp_left_edge_offsets`.
+- Gate level (`make gate`) covers the small build only, with one test on the
+  netlists. The large build's eight encoder engines are not simulated at gate
+  level.
+- Formal: four proofs are bounded. The colour history's distinct entries are
+  proved unbounded only at 8 entries of 6-bit pixels; at full size the
+  induction step did not finish in 6 minutes, so `ich.history` is bounded at
+  12 cycles. `ich.lag` is bounded at 12 (abc pdr at the reduced size reached
+  frame 26 in 10 minutes), `rate_ctrl.free` at 14 (its induction needs
+  invariants not yet written) and `enc_balance.order` at 12. The rate model
+  is proved only at widths below the minimum slice width.
+- CI takes 2,020 s on eight cores, above the half-hour aim. The `enc_input`
+  unit bench (1,963 s) and the coverage and mutant lanes (about 1,850 s each)
+  set the length.
+- Mutant rows whose text repeats in a file go stale on any line shift, and
+  the run then fails until the row is re-anchored.
+- Coverage: no test reaches 13 lines and 25 branches of the encoder
+  and 22 lines and 22 branches of the decoder on the small build
+  (`build/tb/coverage/small.report.txt`), among them the front's row error at
+  a line's last group and the decoder's high-side clamps. Each cover module sees only its own block's reset,
+  so the "reset alone" points rely on the tests' construction. BP offsets 3,
+  6 and 9 at the left edge are never chosen by the encoder (each ties with a
+  smaller offset); the decoder is driven with them by `bp_left_edge_offsets`.
+  No cover point shows that the demux's input FIFO fills or that an abort
+  waits for it.
 - Stream errors: after a chunk whose `tlast` or `tkeep` disagrees with
-  `B(L)`, the damaged flag is stored one cycle before the chunk can count as
-  complete, and nothing checks that margin directly. No test combines a
-  damaged chunk with a frame abort, a slice height other than 2, or a damaged
-  line that also has a syntax error. The row-end tests
-  (`err_tlast_missing_row_end`, `err_tkeep_extra_row_end`) would also pass on
-  a decoder that never fills.
-- `FRAME_COUNT` wrapping is not tested. A W1C write meeting a new event on
-  `SLICE_ERR` itself cannot be seen at the ports; the meeting is tested on
-  `STATUS`.
+  `B(L)`, the receive buffer's damaged flag is stored one cycle after the
+  beat enters the buffer, before the chunk can count as complete, and
+  nothing checks that margin directly. In the main testbench's backpressure
+  tests the decoder never drops `s_axis_tready` inside a chunk; mid-chunk
+  stalls on the decoder side come only from the link withholding `tvalid`.
+- `FRAME_COUNT` wrapping is not tested: it needs 2^32 frames of at least 288
+  cycles. A W1C write meeting a new event on `SLICE_ERR` itself cannot be seen
+  at the ports; the meeting is tested on `STATUS`.
 - Quality: white noise and the 33-colour thrash image code below 30 dB at the
   target points. Mandelbrot at 8 bpp clears 30 dB by 0.8 dB on the large
   build, and the tables were tuned on the suite's own images. At 8 bpp,
@@ -317,13 +326,14 @@ target, a weakness or a check not yet made, with its reason.
 - A short input line holds `s_axis_tready` low while the encoder completes it,
   up to 959 cycles on the large build. The encoder's `s_axis_tready` depends
   combinationally on `s_axis_tuser`.
-- `make elab` passes with three warnings on the encoder: tables of 15 entries
-  indexed by a 4-bit size in `hsr_enc_sizes`. The sizes never reach 15.
-- `make -C dv/unit/dec_abort traffic` (4 of 4 pass on the small build) forces
-  the decoder's internal abort and the demux reset, so it overrides the real
-  input-side abort. It is not part of `make test`.
-- `make -C dv test-long` did not finish on this landing's RTL: `full_frame`
-  (2,560 lines) was still running after 15 minutes of CPU time when the run was
-  stopped.
+- `make -C dv/unit/dec_abort traffic` forces the decoder's internal abort and
+  the demux reset, so it overrides the real input-side abort. It is not part
+  of `make test`.
+- The random tests' configurations are fixed when the suite is built, so
+  `--seed` and `make -C dv soak` vary images, stalls, flipped bits and start
+  state over the same configurations. The random tests of `make test` have at
+  most 4 lines and those of the long suite at most 64.
+- `make -C dv test-long` takes several hours; 21 of its 47 tests have not run
+  on the small build and none on the large build.
 - The rate model computes group 0's drain as a full group when a line has a
   single group. No legal configuration has fewer than 96 groups.
