@@ -90,7 +90,7 @@ requirements' figures.
 | latency, encoder input to decoder output, product timing (largest) | 1.880 lines | 1.678 lines | under 2 | `make test` (`throughput_*_product`, `product_line`) |
 | latency with zero horizontal blanking (largest) | 2.180 lines of 960 cycles, 2.580 of 288 | 2.517 lines of 288 cycles | under 2, missed | `make test` (`throughput_*_zero_blanking`, `zero_blanking_latency`) |
 | link buffer peak at the exact rate | 7,744 to 70,464 of 524,288 bits | 10,264 to 31,909 of 131,072 bits | no overflow or underflow | `make test` (`throughput_*`) |
-| 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, about three minutes) |
+| 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, 706 s in CI) |
 
 The input-ready figure excludes the hold on each frame's first beat while its
 configuration bank is loaded. The figures were read from the `measure` lines
