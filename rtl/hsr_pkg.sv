@@ -31,6 +31,12 @@ package hsr_pkg;
   localparam int unsigned RC_REGIONS = 16;
   localparam int unsigned PQ_LEVELS = 8;
 
+  // CHUNK CRC
+  // CRC-32C in its reflected form: the register shifts right and takes the beat's bits from
+  // tdata[0] up, which is byte lane 0 first and each byte least significant bit first.
+  localparam int unsigned CRC_W = 32;
+  localparam logic [CRC_W-1:0] CRC_POLY_REFLECTED = 32'h82F6_3B78;
+
   // ARITHMETIC WIDTHS
   localparam int unsigned QP_W = 5;  // QP_MAX is 23 at 12 bits
   localparam int unsigned SHIFT_W = 4;  // q_k, 0 to 12
