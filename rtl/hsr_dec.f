@@ -24,6 +24,7 @@ hsr_rate_ctrl_chk.sv
 hsr_dec_wordq.sv
 hsr_dec_funnel.sv
 hsr_dec_ssdec.sv
+hsr_dec_parse.sv
 hsr_dec_front.sv
 hsr_dec_front_chk.sv
 hsr_linebuf.sv

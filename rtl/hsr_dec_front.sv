@@ -36,8 +36,6 @@ module hsr_dec_front
 
   localparam int unsigned FUNNEL_W = 128;
   localparam int unsigned FILL_W = 8;
-  localparam int unsigned HEAD_W = 40;
-  localparam int unsigned SUFFIX_W = 3 * 14;  // three residuals of the largest size
   localparam int unsigned WORDS_OUT = 6;
   localparam int unsigned GROUP_FIFO_DEPTH = 4;
 
@@ -89,8 +87,6 @@ module hsr_dec_front
   // PADDING
   logic [LINE_BITS_W-1:0] word_bits_next;
   logic pad_tail;  // a one bit between the last word taken and B(L)
-  logic [NUM_SUBSTREAMS-1:0] residue_any_s1;
-  logic [NUM_SUBSTREAMS-1:0][6:0] residue_last_s1;  // last one bit of the funnel, from the top
   logic pad_residue;
   logic pad_error;  // the line's last record is an error, held until the next report
   logic pad_pulse;
@@ -100,15 +96,6 @@ module hsr_dec_front
   logic abort_hold;  // abort seen, a group is still between decision and report
   logic aborting;
   logic abort_reset;
-
-  // GROUP STATE
-  logic [QP_W-1:0] group_qp;
-  logic group_coarse;
-  logic [NUM_COMP-1:0][SHIFT_W-1:0] group_shift;
-  logic [NUM_COMP-1:0][SIZE_W-1:0] last_size;  // sl
-  logic [NUM_COMP-1:0][SHIFT_W-1:0] last_shift;  // ql
-  logic [NUM_COMP-1:0][SIZE_W-1:0] pred_size;
-  logic [NUM_COMP-1:0][SIZE_W-1:0] size_limit;
 
   // FUNNELS AND WORDS
   logic [NUM_SUBSTREAMS-1:0][FUNNEL_W-1:0] funnel_head;
@@ -125,35 +112,12 @@ module hsr_dec_front
 
   // PARSE RESULTS
   logic [NUM_SUBSTREAMS-1:0] parse_error;
-  logic [NUM_SUBSTREAMS-1:0][4:0] parse_ones;
-  logic [NUM_SUBSTREAMS-1:0][SIZE_W-1:0] parse_size;
   logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] parse_len;
-  // Only substream 0 carries a header, so the header outputs of the other
-  // two decoders are left unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  hsr_mode_e [NUM_SUBSTREAMS-1:0] parse_mode;
-  logic [NUM_SUBSTREAMS-1:0][2:0] parse_header_len;
-  logic [NUM_SUBSTREAMS-1:0] parse_flat;
-  logic [NUM_SUBSTREAMS-1:0][BP_OFFSET_W-1:0] parse_bp_field;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   hsr_mode_e mode_s1;
   logic flat_s1;
-  logic [BP_OFFSET_W-1:0] bp_field_s1;
-  logic [2:0] header_len_s1;
-  logic [NUM_SUBSTREAMS-1:0][4:0] ones_s1;
-  logic [NUM_COMP-1:0][SIZE_W-1:0] size_s1;
-  logic [NUM_COMP-1:0][SIZE_W-1:0] pred_size_s1;
-  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] content_len_s1;
-  // The content lengths again for the rate model and the funnels, zero for a group in error, so
-  // that the stuffing path starts at flops of its own rather than at the record's.
-  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] drop_len_s1;
   logic error_s1;
-
-  logic [NUM_SUBSTREAMS-1:0][SUFFIX_W-1:0] suffix_s2;
-  logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ich_index_s2;
+  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] drop_len_s1;
   logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] stuff_s2;  // funnel's share, zero at the line start
-  logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] record_stuff_s2;
   logic record_pending;
 
   // RATE CONTROL
@@ -260,33 +224,6 @@ module hsr_dec_front
       pad_tail <= 1'b0;
     end else if (commit_next && commit_last) begin
       pad_tail <= chunk_pad_any && (chunk_pad_last >= word_bits_next);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      residue_any_s1  <= '0;
-      residue_last_s1 <= '0;
-    end else if (state == ST_PARSE) begin
-      for (int ss = 0; ss < NUM_SUBSTREAMS; ss++) begin
-        residue_any_s1[ss]  <= |funnel_head[ss];
-        residue_last_s1[ss] <= '0;
-        for (int bit_index = 0; bit_index < FUNNEL_W; bit_index++) begin
-          if (funnel_head[ss][FUNNEL_W-1-bit_index]) begin
-            residue_last_s1[ss] <= 7'(bit_index);
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    pad_residue = 1'b0;
-    for (int ss = 0; ss < NUM_SUBSTREAMS; ss++) begin
-      if (residue_any_s1[ss] && (8'(residue_last_s1[ss]) >=
-                                 8'(content_len_s1[ss]) + 8'(stuff_share[ss]))) begin
-        pad_residue = 1'b1;
-      end
     end
   end
 
@@ -607,138 +544,43 @@ module hsr_dec_front
   assign stuff_load  = funnel_clear || report_cycle;
   assign stuff_share = (report_cycle && !error_s1) ? STUFF_SPLIT[rc_report_stuff] : '0;
 
-  // DECISION
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_qp     <= '0;
-      group_coarse <= 1'b0;
-      group_shift  <= '0;
-    end else if (commit_next) begin
-      group_qp     <= rc_decide_qp;
-      group_coarse <= rc_decide_coarse;
-      for (int k = 0; k < NUM_COMP; k++) begin
-        group_shift[k] <= rc_decide_coarse ? cfg.comp_bits[k] - 1'b1 :
-            qp_shift(rc_decide_qp, cfg.comp_bits[k], k);
-      end
-    end
-  end
+  // PARSE AND RECORDS
+  hsr_dec_parse #(
+      .FUNNEL_W(FUNNEL_W)
+  ) u_parse (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_comp_bits  (cfg.comp_bits),
+      .clear          (funnel_clear),
+      .funnel_head    (funnel_head),
+      .decide_en      (commit_next),
+      .decide_qp      (rc_decide_qp),
+      .decide_coarse  (rc_decide_coarse),
+      .parse_en       (state == ST_PARSE),
+      .parse_error    (parse_error),
+      .parse_len      (parse_len),
+      .mode_s1        (mode_s1),
+      .flat_s1        (flat_s1),
+      .error_s1       (error_s1),
+      .drop_len_s1    (drop_len_s1),
+      .report_en      (state == ST_REPORT),
+      .stuff_share    (stuff_share),
+      .pad_residue    (pad_residue),
+      .ctx_line_first (group_ctx.line_first),
+      .ctx_line_last  (group_ctx.line_last),
+      .ctx_row_first  (group_ctx.row_first),
+      .ctx_frame_first(group_ctx.frame_first),
+      .ctx_parity     (group_ctx.parity),
+      .pad_error      (pad_error),
+      .record         (record_parsed)
+  );
 
-  // PREDICTED SIZES
-  always_comb begin
-    for (int k = 0; k < NUM_COMP; k++) begin
-      logic signed [6:0] raw;
-      size_limit[k] = size_max(cfg.comp_bits[k], group_shift[k]);
-      raw = signed'(7'(last_size[k])) + signed'(7'(last_shift[k])) - signed'(7'(group_shift[k]));
-      if (raw < 0) begin
-        pred_size[k] = '0;
-      end else if (raw > signed'(7'(size_limit[k]))) begin
-        pred_size[k] = size_limit[k];
-      end else begin
-        pred_size[k] = SIZE_W'(raw);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_size  <= '0;
-      last_shift <= '0;
-    end else if (funnel_clear) begin
-      last_size  <= '0;
-      last_shift <= '0;
-    end else if (state == ST_PARSE && !(|parse_error) &&
-                 (parse_mode[0] == MODE_DPCM || parse_mode[0] == MODE_BP)) begin
-      last_size  <= parse_size;
-      last_shift <= group_shift;
-    end
-  end
-
-  // PARSE
-  for (genvar ss = 0; ss < NUM_SUBSTREAMS; ss++) begin : g_ssdec
-    hsr_dec_ssdec #(
-        .HEADER(ss == 0),
-        .HEAD_W(HEAD_W)
-    ) u_ssdec (
-        .head       (funnel_head[ss][FUNNEL_W-1-:HEAD_W]),
-        .coarse     (group_coarse),
-        .mode_in    (parse_mode[0]),
-        .pred_size  (pred_size[ss]),
-        .size_limit (size_limit[ss]),
-        .mode       (parse_mode[ss]),
-        .flat_next  (parse_flat[ss]),
-        .bp_field   (parse_bp_field[ss]),
-        .header_len (parse_header_len[ss]),
-        .prefix_ones(parse_ones[ss]),
-        .size       (parse_size[ss]),
-        .content_len(parse_len[ss]),
-        .error      (parse_error[ss])
-    );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_s1        <= MODE_DPCM;
-      flat_s1        <= 1'b0;
-      bp_field_s1    <= '0;
-      header_len_s1  <= '0;
-      ones_s1        <= '0;
-      size_s1        <= '0;
-      pred_size_s1   <= '0;
-      content_len_s1 <= '0;
-      drop_len_s1    <= '0;
-      error_s1       <= 1'b0;
-    end else if (state == ST_PARSE) begin
-      mode_s1        <= parse_mode[0];
-      flat_s1        <= parse_flat[0];
-      bp_field_s1    <= parse_bp_field[0];
-      header_len_s1  <= parse_header_len[0];
-      ones_s1        <= parse_ones;
-      size_s1        <= parse_size;
-      pred_size_s1   <= pred_size;
-      content_len_s1 <= parse_len;
-      drop_len_s1    <= (|parse_error) ? '0 : parse_len;
-      error_s1       <= |parse_error;
-    end
-  end
-
-  // SUFFIXES AND STUFFING
+  // STUFFING
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stuff_s2 <= '0;
     end else if (stuff_load) begin
       stuff_s2 <= funnel_clear ? '0 : stuff_share;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_stuff_s2 <= '0;
-    end else if (report_cycle) begin
-      record_stuff_s2 <= stuff_share;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      suffix_s2    <= '0;
-      ich_index_s2 <= '0;
-    end else if (state == ST_REPORT) begin
-      for (int ss = 0; ss < NUM_SUBSTREAMS; ss++) begin
-        logic [5:0] start;
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic [FUNNEL_W-1:0] aligned;
-        /* verilator lint_on UNUSEDSIGNAL */
-        if (mode_s1 == MODE_DPCM || mode_s1 == MODE_BP) begin
-          start = 6'(ss == 0 ? header_len_s1 : 3'd0) + 6'(ones_s1[ss]) + 1'b1;
-        end else begin
-          start = '0;
-        end
-        aligned = funnel_head[ss] << start;
-        suffix_s2[ss] <= aligned[FUNNEL_W-1-:SUFFIX_W];
-      end
-      ich_index_s2[0] <= funnel_head[0][FUNNEL_W-4-:ICH_INDEX_W];
-      ich_index_s2[1] <= funnel_head[1][FUNNEL_W-1-:ICH_INDEX_W];
-      ich_index_s2[2] <= funnel_head[2][FUNNEL_W-1-:ICH_INDEX_W];
     end
   end
 
@@ -755,60 +597,6 @@ module hsr_dec_front
   end
 
   // RECORDS
-  function automatic logic [RES_W-1:0] residual_field(
-      input logic [SUFFIX_W-1:0] suffix, input logic [SIZE_W-1:0] size, input logic [1:0] pixel);
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [SUFFIX_W-1:0] shifted;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [13:0] field;
-    logic [RES_W-1:0] value;
-    shifted = suffix << (6'(pixel) * 6'(size));
-    field   = shifted[SUFFIX_W-1-:14] >> (4'd14 - size);
-    value   = RES_W'(field);
-    // The sign is the first bit of the field.
-    if (size != 0 && shifted[SUFFIX_W-1]) begin
-      value = value | ({RES_W{1'b1}} << size);
-    end
-    return value;
-  endfunction
-
-  always_comb begin
-    record_parsed           = '0;
-    record_parsed.mode      = mode_s1;
-    record_parsed.flat_next = (mode_s1 != MODE_COARSE) && !group_ctx.line_last && flat_s1;
-    record_parsed.bp_offset = (mode_s1 == MODE_BP) ? bp_field_s1 + 1'b1 : '0;
-    record_parsed.qp        = group_qp;
-    record_parsed.shift     = group_shift;
-    record_parsed.ich_index = (mode_s1 == MODE_ICH) ? ich_index_s2 : '0;
-    for (int k = 0; k < NUM_COMP; k++) begin
-      if (mode_s1 == MODE_DPCM || mode_s1 == MODE_BP || mode_s1 == MODE_COARSE) begin
-        record_parsed.size[k] = size_s1[k];
-        for (int pixel = 0; pixel < GROUP_PIXELS; pixel++) begin
-          record_parsed.residual[k][pixel] = residual_field(suffix_s2[k], size_s1[k], 2'(pixel));
-        end
-      end
-      if (mode_s1 == MODE_DPCM || mode_s1 == MODE_BP) begin
-        record_parsed.pred_size[k] = pred_size_s1[k];
-      end
-      record_parsed.stuff[k]    = record_stuff_s2[k];
-      record_parsed.elem_len[k] = content_len_s1[k] + ELEM_LEN_W'(record_stuff_s2[k]);
-    end
-    record_parsed.line_first  = group_ctx.line_first;
-    record_parsed.line_last   = group_ctx.line_last;
-    record_parsed.row_first   = group_ctx.row_first;
-    record_parsed.frame_first = group_ctx.frame_first;
-    record_parsed.parity      = group_ctx.parity;
-    record_parsed.error       = error_s1 || (group_ctx.line_last && pad_error);
-    if (record_parsed.error) begin
-      record_parsed.flat_next = 1'b0;
-      record_parsed.size      = '0;
-      record_parsed.pred_size = '0;
-      record_parsed.residual  = '0;
-      record_parsed.ich_index = '0;
-      record_parsed.elem_len  = '0;
-    end
-  end
-
   always_comb begin
     record_error             = '0;
     record_error.mode        = MODE_DPCM;

@@ -17,6 +17,7 @@ OWN_SOURCES := \
 	$(RTL)/hsr_dec_wordq.sv \
 	$(RTL)/hsr_dec_funnel.sv \
 	$(RTL)/hsr_dec_ssdec.sv \
+	$(RTL)/hsr_dec_parse.sv \
 	$(RTL)/hsr_dec_front.sv \
 	$(RTL)/hsr_dec_front_chk.sv
 
