@@ -116,7 +116,8 @@ module hsr_dec_front
   hsr_mode_e mode_s1;
   logic flat_s1;
   logic error_s1;
-  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] drop_len_s1;
+  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] content_len_s1;
+  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] report_len_s1;
   logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] stuff_s2;  // funnel's share, zero at the line start
   logic record_pending;
 
@@ -140,6 +141,7 @@ module hsr_dec_front
   // COMMIT CONDITIONS
   logic words_past_end;
   logic [7:0] words_past_end_at;
+  logic [7:0] words_past_end_q;
   logic words_ready;
   logic record_free;
   logic commit_next;
@@ -190,12 +192,22 @@ module hsr_dec_front
   // CONTROL
   assign words_total = 3'(word_need[0]) + 3'(word_need[1]) + 3'(word_need[2]);
   assign word_bits_next = word_bits + LINE_BITS_W'(words_total) * LINE_BITS_W'(MUX_WORD_W);
-  // The end test is formed for every word count, and the count only picks one, through an
-  // AND-OR so that synthesis does not share the comparators back into the count's path.
+  // The end test is formed for every word count and registered. The word and line counts
+  // change at a commit or a line start, at least a cycle before the next commit, so the flops
+  // hold the test of the current counts in every commit cycle and the count only picks one.
   for (genvar count = 0; count < 8; count++) begin : g_past_end
     assign words_past_end_at[count] = (17'(word_bits) + 17'(count * MUX_WORD_W)) > 17'(line_bits);
   end
-  assign words_past_end = |(words_past_end_at & (8'd1 << words_total));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_past_end_q <= '0;
+    end else begin
+      words_past_end_q <= words_past_end_at;
+    end
+  end
+
+  assign words_past_end = |(words_past_end_q & (8'd1 << words_total));
   assign words_ready = (words_avail >= 5'(words_total));
   assign record_free = !record_pending || !fifo_full;
 
@@ -452,7 +464,7 @@ module hsr_dec_front
         .clear      (funnel_clear),
         .lmax       (cfg.lmax[ss]),
         .consume_en (consume_en),
-        .consume_len(drop_len_s1[ss]),
+        .consume_len(content_len_s1[ss]),
         .stuff_load (stuff_load),
         .stuff_next (stuff_share[ss]),
         .refill_en  (refill_en),
@@ -473,8 +485,8 @@ module hsr_dec_front
   // A group in error is still reported, with no content, so that the rate
   // model holds no group between decision and report when the line is dropped.
   assign rc_report_en = report_cycle || (rc_drain && rc_drain_report);
-  assign rc_report_con = report_cycle ? GROUP_BITS_W'(drop_len_s1[0]) +
-      GROUP_BITS_W'(drop_len_s1[1]) + GROUP_BITS_W'(drop_len_s1[2]) : '0;
+  assign rc_report_con = report_cycle ? GROUP_BITS_W'(report_len_s1[0]) +
+      GROUP_BITS_W'(report_len_s1[1]) + GROUP_BITS_W'(report_len_s1[2]) : '0;
 
   /* verilator lint_off PINCONNECTEMPTY */
   hsr_rate_ctrl u_rate_ctrl (
@@ -562,7 +574,8 @@ module hsr_dec_front
       .mode_s1        (mode_s1),
       .flat_s1        (flat_s1),
       .error_s1       (error_s1),
-      .drop_len_s1    (drop_len_s1),
+      .content_len_s1 (content_len_s1),
+      .report_len_s1  (report_len_s1),
       .report_en      (state == ST_REPORT),
       .stuff_share    (stuff_share),
       .pad_residue    (pad_residue),

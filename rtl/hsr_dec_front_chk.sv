@@ -32,6 +32,7 @@ module hsr_dec_front_chk
     input logic       [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] lmax,
     input logic                                            commit_state,
     input logic                                            report_cycle_exact,
+    input logic                                            past_end_exact,
     input logic       [               4:0]                 words_avail,
     input logic                                            word_wait,
     input logic                                            rc_line_start,
@@ -52,6 +53,10 @@ module hsr_dec_front_chk
 
   report_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n) report_cycle_exact);
+
+  // The registered end test must be that of the current word and line counts in a commit.
+  past_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n) past_end_exact);
 
   // REGISTERED REQUEST MODEL
   // Each funnel registers its fill after the stuffing and its word request; in the commit state
@@ -246,6 +251,7 @@ bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
     .lmax(cfg.lmax),
     .commit_state(state == ST_COMMIT),
     .report_cycle_exact(report_cycle == (state == ST_REPORT)),
+    .past_end_exact((state != ST_COMMIT) || (words_past_end_q == words_past_end_at)),
     .words_avail(words_avail),
     .word_wait(word_wait),
     .rc_line_start(rc_line_start),

@@ -20,7 +20,8 @@ module hsr_dec_parse
     output hsr_mode_e mode_s1,
     output logic flat_s1,
     output logic error_s1,
-    output logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] drop_len_s1,
+    output logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] content_len_s1,
+    output logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] report_len_s1,
     // report cycle
     input logic report_en,
     input logic [NUM_SUBSTREAMS-1:0][STUFF_W-1:0] stuff_share,
@@ -65,7 +66,6 @@ module hsr_dec_parse
   logic [NUM_SUBSTREAMS-1:0][4:0] ones_s1;
   logic [NUM_COMP-1:0][SIZE_W-1:0] size_s1;
   logic [NUM_COMP-1:0][SIZE_W-1:0] pred_size_s1;
-  logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] content_len_s1;
 
   // PADDING RESIDUE
   logic [NUM_SUBSTREAMS-1:0] residue_any_s1;
@@ -144,8 +144,8 @@ module hsr_dec_parse
     );
   end
 
-  // The content lengths again for the rate model and the funnels, zero for a group in error, so
-  // that the stuffing path starts at flops of its own rather than at the record's.
+  // The rate model reads its own copy of the lengths, zero for a group in error. The funnels
+  // shift by content_len_s1, so that the report's adder does not sit behind the shifters' load.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_s1        <= MODE_DPCM;
@@ -156,7 +156,7 @@ module hsr_dec_parse
       size_s1        <= '0;
       pred_size_s1   <= '0;
       content_len_s1 <= '0;
-      drop_len_s1    <= '0;
+      report_len_s1  <= '0;
       error_s1       <= 1'b0;
     end else if (parse_en) begin
       mode_s1        <= parse_mode[0];
@@ -167,7 +167,7 @@ module hsr_dec_parse
       size_s1        <= parse_size;
       pred_size_s1   <= pred_size;
       content_len_s1 <= parse_len;
-      drop_len_s1    <= (|parse_error) ? '0 : parse_len;
+      report_len_s1  <= (|parse_error) ? '0 : parse_len;
       error_s1       <= |parse_error;
     end
   end
