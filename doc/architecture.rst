@@ -205,6 +205,16 @@ the sequence:
   follows with the 7-bit header. Both stay inside the 40 bits that the
   decoders read.
 
+Two paths set the front's clock. In the report the content lengths pass
+through the rate model's report to the stuffing share and on to the word
+requests of the funnels. The rate model therefore reads the lengths from flops
+of its own, while the funnel shifters, which load each length bit about 130
+times, read the record's copy. In the commit the test for words past ``B(L)``
+is taken from flops that hold it for every word count, set in the cycle
+before, so the commit only picks one by the words that the funnels ask for.
+The word and line counts change at least a cycle before any commit, so the
+flops always hold the test of the current counts.
+
 The line boundary takes no cycle of its own. The commit of a line's last group
 releases its chunk in the receive buffer and takes the first beat of the
 next chunk in the same cycle. The receive buffer reads that beat ahead into a
