@@ -135,18 +135,19 @@ quality run was made two landings ago. The changes since keep every chunk bit
 of a clean stream, as `make test` shows against the model.
 
 Synthesis of the large build at the ASAP7 slow corner (RVT, 2,083 ps), macros
-as black boxes of their Liberty timing, `make synth.hsr_enc.large` (399 s) and
-`make synth.hsr_dec.large` (124 s) on the final RTL. The slack is
-synthesis's estimate of the layout; the named paths are report slacks with
-ideal clocks.
+as black boxes of their Liberty timing, `make synth.hsr_enc.large` (399 s) on
+the final RTL and `make synth.hsr_dec.large` after the decoder front's timing
+change (1,227 s on a machine loaded by other jobs, 291 s for the same RTL
+before the change). The slack is synthesis's estimate of the layout; the named
+paths are report slacks with ideal clocks.
 
 | block | cells | registers | area µm² | macros | slack (estimate) |
 |---|---|---|---|---|---|
 | `hsr_enc` | 1,212,429 | 180,773 | 231,744 | 104 | -100 ps (missed) |
-| `hsr_dec` | 474,232 | 82,505 | 121,561 | 112 | -31 ps (missed) |
+| `hsr_dec` | 473,342 | 82,569 | 121,443 | 112 | -29 ps (missed) |
 | one encoder engine | 149,511 | | 28,637 | 13 | |
 | of it, the colour-history match | 57,443 | | 7,418 | 0 | |
-| one decoder engine | 56,691 | | 14,817 | 14 | |
+| one decoder engine | 56,616 | | 14,810 | 14 | |
 
 | named path | report slack |
 |---|---|
@@ -155,18 +156,28 @@ ideal clocks.
 | encoder decision stage | +100 ps |
 | encoder lookahead | -14 ps |
 | encoder mux-word model / balance FIFO pops | +39 / -108 ps |
-| rate model, report to fullness (enc / dec) | +48 / +190 ps |
-| rate model, fullness to QP (enc / dec) | -5 / +127 ps |
-| rate model, threshold and bound stages (enc / dec) | -29 / -87 ps |
-| decoder loop | +78 ps |
-| decoder prefix decode / stuffing | +52 / +69 ps |
-| decoder funnel and front (worst reg2reg) | -232 ps |
-| decoder colour history | +9 ps |
-| balance FIFO, rate buffer, receive buffer macro inputs | +299, +1,014, +183 ps |
-| chunk packer in / out, demux in / out | +554 / +640, +606 / +276 ps |
+| rate model, report to fullness (enc / dec) | +48 / +400 ps |
+| rate model, fullness to QP (enc / dec) | -5 / +150 ps |
+| rate model, threshold and bound stages (enc / dec) | -29 / -66 ps |
+| decoder loop | +54 ps |
+| decoder prefix decode / stuffing | +31 / +261 ps |
+| decoder funnel and front | -137 ps |
+| decoder colour history | +24 ps |
+| balance FIFO, rate buffer, receive buffer macro inputs | +299, +1,014, +197 ps |
+| chunk packer in / out, demux in / out | +554 / +640, +434 / +279 ps |
 
 The estimate's worst encoder path runs from the mux-word model's stall flop
-to the core's stall input (-100 ps).
+to the core's stall input (-100 ps). The decoder's runs from the register
+bank to the front's configuration port, at the border of a kept module
+(-29 ps); inside the modules the estimate meets the clock with 20 ps to spare,
+its latest path being the stuffing share into a funnel's word request.
+
+The decoder front's worst path (-137 ps) starts in the rate model's queue of
+groups in flight and runs through the report's stuffing share into the word
+request of a funnel. The decoder's worst reg2reg path (-284 ps) lies in the
+back end, from the pixel position (`x_q`) to its first prediction stage
+(`bc_dq_s1`), whose RTL did not change. In the run before the front's
+change the same path was at -107 ps and the front's at -232 ps.
 
 Layout, equivalence and gate level: `tools/README.rst` holds the tables of
 `make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. All
