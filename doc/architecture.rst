@@ -82,18 +82,35 @@ its distortion and the lowest QP at which the entry qualifies before ``QP(n)``
 arrives, so ICH feasibility costs the decision one compare per entry and an
 OR over the entries of each pixel.
 
-The ICH entries themselves are picked in the cycle after the decision, by a
-32-way minimum of the distortion over the entries that qualify at the
-registered ``QP(n)``. No group starts its match in a decision cycle, so the
-match registers still hold the decided group then. Pixels 1 and 2 reach the
-loop with the picked entries in time. Pixel 0 passes the loop in the pick
-cycle, so its reconstruction is a placeholder that only pixel 1 could read,
-and pixel 1 is an ICH pixel too. Every later reader of it (the previous line,
-the BP history and the colour history) takes the picked entry instead. For
-this the loop pushes to the colour history one cycle after a pixel leaves
-it, as it already writes the previous line, and a pixel that leaves the loop
-in the cycle of a slice row's clear is not pushed. The pushes of group ``n - 2`` still
-reach the history's queue before group ``n`` releases them.
+Group ``n`` starts its match in the cycle after the decision of group
+``n - 1``, and the match has one cycle before the decision of group ``n``, so
+each pixel has its own unit of 32 entries. The history after group ``n - 3``
+is complete only in that start cycle. The history releases the pixels of a
+group once all three are in its queue, and group ``n - 2`` leaves the loop in
+the decision cycle of group ``n - 1``, with its last push one cycle later. A
+match that shares one unit over the pixels of a group would need that history
+one or two cycles sooner, which takes a history that applies each pixel as it
+is pushed.
+
+The ICH entries themselves are picked by a 32-way minimum of the distortion
+over the entries that qualify at ``QP(n)``, with the lowest index on a tie.
+The decision cycle settles the first three rounds: the order of the
+distortions inside each group of four entries needs no QP, so its six compares
+run beside the qualify compares, and two winners of four then meet in one
+compare. The cycle after the decision takes the four remaining candidates
+through two rounds that carry only the key and the index. No group starts its
+match in a decision cycle, so the match registers still hold the decided group
+then. The next group may start in that cycle, so the entries are copied with
+the pick, and the loop reads the picked pixels from the copy by the registered
+indices until the next pick. Pixels 1 and 2 reach the loop with the picked
+entries in time. Pixel 0 passes the loop in the pick cycle, so its
+reconstruction is a placeholder that only pixel 1 could read, and pixel 1 is
+an ICH pixel too. Every later reader of it (the previous line, the BP history
+and the colour history) takes the picked entry instead. For this the loop
+pushes to the colour history one cycle after a pixel leaves it, as it already
+writes the previous line, and a pixel that leaves the loop in the cycle of a
+slice row's clear is not pushed. The pushes of group ``n - 2`` still reach the
+history's queue before group ``n`` releases them.
 
 The prediction loop closes on the left neighbour in one cycle for 12-bit
 samples (13-bit chroma). The three median outcomes and their residuals are

@@ -30,18 +30,20 @@ module hsr_enc_ich_match
   // its distortion fits 14 bits. Other entries lose on the flag of the key, whatever their sum.
   localparam int unsigned MATCH_SAD_W = 14;
   localparam int unsigned KEY_W = MATCH_SAD_W + 1;
-  localparam int unsigned CODE_W = $clog2(DIFF_W + 2);
   localparam int unsigned MIN_QP_W = QP_W + 1;
-  localparam int unsigned PAIRS = ICH_ENTRIES / 2;
+  localparam int unsigned QUAD = 4;
+  localparam int unsigned QUADS = ICH_ENTRIES / QUAD;
+  localparam int unsigned OCTETS = QUADS / 2;
+  localparam int unsigned OCTET_INDEX_W = $clog2(2 * QUAD);
   localparam int unsigned LAG_W = 3;
 
   typedef logic signed [LAG_W-1:0] lag_t;
   typedef logic [DIFF_W:0] ladder_t;  // bit 0 for x > 0, bit p + 1 for x > 2^p
+  typedef logic [DIFF_W:0][MIN_QP_W-1:0] need_t;  // lowest QP by top place of the ladder
 
   typedef struct packed {
     logic [KEY_W-1:0]       key;    // not qualified, then the distortion
     logic [ICH_INDEX_W-1:0] index;
-    hsr_cpix_t              pix;
   } pick_t;
 
   // Thermometer of a difference x = |a - b| against the powers of two, bit p set when x > 2^p,
@@ -65,32 +67,30 @@ module hsr_enc_ich_match
     return above;
   endfunction
 
-  // The ladder is a thermometer, so its count is the place of its top bit plus one. This count,
-  // the code of the difference, is the ceiling of log2(x) plus one for x > 0.
-  function automatic logic [CODE_W-1:0] ladder_code(input ladder_t ladder);
-    logic [CODE_W-1:0] code;
-    code = '0;
-    for (int p = 0; p <= DIFF_W; p++) begin
-      if (ladder[p] && (p == DIFF_W || !ladder[p+1])) code = code | CODE_W'(p + 1);
+  // Lowest QP at which an entry qualifies, before the clamp of the shifts. With the top bit of
+  // the ladder at place t, the entry needs the shift t + ICH_SHIFT, which the luma reaches at
+  // QP 2s and the chroma at QP 2s - 1, so the chroma takes the odd need when its own ladder is
+  // strictly the longer. The needs per place come from the group's ICH_SHIFT, so the entry
+  // only selects one. An invalid entry gets the all-ones value, which no QP reaches.
+  function automatic logic [MIN_QP_W-1:0] entry_min_qp(input ladder_t luma, input ladder_t chroma,
+                                                       input need_t need_even,
+                                                       input need_t need_odd, input logic valid);
+    ladder_t ladder;
+    ladder_t top;
+    logic [MIN_QP_W-1:0] even;
+    logic [MIN_QP_W-1:0] odd;
+    ladder = luma | chroma;
+    top = ladder & ~(ladder >> 1);
+    even = '0;
+    odd = '0;
+    for (int t = 0; t <= DIFF_W; t++) begin
+      if (top[t]) begin
+        even = even | need_even[t];
+        odd  = odd | need_odd[t];
+      end
     end
-    return code;
-  endfunction
-
-  // Lowest QP at which an entry qualifies, before the clamp of the shifts. A code c > 0 needs
-  // the shift c - 1 + ICH_SHIFT, which the luma reaches at QP 2s and the chroma at QP 2s - 1, so
-  // the larger code decides and the chroma takes one less when its code is strictly the larger.
-  // An invalid entry gets the all-ones value, which no QP reaches.
-  function automatic logic [MIN_QP_W-1:0] entry_min_qp(
-      input ladder_t luma, input ladder_t chroma, input logic [1:0] ich_shift, input logic valid);
-    logic [CODE_W-1:0] code;
-    logic [CODE_W:0] shift;
-    logic chroma_larger;
     if (!valid) return '1;
-    code = ladder_code(luma | chroma);
-    chroma_larger = ((chroma & ~luma) != '0);
-    shift = (CODE_W + 1)'(code) - 1'b1 + (CODE_W + 1)'(ich_shift);
-    if (code == '0 || shift == '0) return '0;
-    return {shift, 1'b0} - MIN_QP_W'(chroma_larger);
+    return ((chroma & ~luma) != '0) ? odd : even;
   endfunction
 
   function automatic pick_t pick_better(input pick_t low, input pick_t high);
@@ -206,8 +206,17 @@ module hsr_enc_ich_match
   logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MIN_QP_W-1:0] match_min_qp;
   logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad_next;
   logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MIN_QP_W-1:0] match_min_qp_next;
-  logic [GROUP_PIXELS-1:0][PAIRS-1:0] match_pair_le;  // entry 2p at most entry 2p + 1
-  logic [GROUP_PIXELS-1:0][PAIRS-1:0] match_pair_le_next;
+  need_t match_need_even;
+  need_t match_need_odd;
+
+  always_comb begin
+    for (int t = 0; t <= DIFF_W; t++) begin
+      logic [MIN_QP_W-1:0] shift;
+      shift = MIN_QP_W'(t) + MIN_QP_W'(match_ich_shift);
+      match_need_even[t] = shift << 1;
+      match_need_odd[t] = (shift == '0) ? '0 : (shift << 1) - 1'b1;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < GROUP_PIXELS; i++) begin
@@ -225,26 +234,15 @@ module hsr_enc_ich_match
         match_sad_next[i][j] = MATCH_SAD_W'(short_diff[0]) + MATCH_SAD_W'(short_diff[1]) +
             MATCH_SAD_W'(short_diff[2]) + MATCH_SAD_W'(greater[0]) + MATCH_SAD_W'(greater[1]) +
             MATCH_SAD_W'(greater[2]);
-        match_min_qp_next[i][j] =
-            entry_min_qp(ladder[0], ladder[1] | ladder[2], match_ich_shift, match_entry_valid[j]);
-      end
-    end
-  end
-
-  // The first round of the pick compares neighbouring entries here, where the distortion has
-  // time to spare, so that the pick cycle starts from the orders.
-  always_comb begin
-    for (int i = 0; i < GROUP_PIXELS; i++) begin
-      for (int p = 0; p < PAIRS; p++) begin
-        match_pair_le_next[i][p] = (match_sad_next[i][2*p] <= match_sad_next[i][2*p+1]);
+        match_min_qp_next[i][j] = entry_min_qp(ladder[0], ladder[1] | ladder[2], match_need_even,
+                                               match_need_odd, match_entry_valid[j]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    match_sad     <= match_sad_next;
-    match_min_qp  <= match_min_qp_next;
-    match_pair_le <= match_pair_le_next;
+    match_sad    <= match_sad_next;
+    match_min_qp <= match_min_qp_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -286,14 +284,68 @@ module hsr_enc_ich_match
     end
   end
 
+  // The first three rounds of the pick are settled here and registered with the decision. The
+  // order of the distortions inside each quad needs no QP, so all six compares run from the
+  // flops beside the qualify compares, and the winner of a quad is the entry that beats its
+  // three neighbours. Two quad winners then meet in one compare of their keys.
+  logic [GROUP_PIXELS-1:0][OCTETS-1:0][OCTET_INDEX_W-1:0] decide_octet_index;
+  logic [GROUP_PIXELS-1:0][OCTETS-1:0] decide_octet_qualify;
+
+  always_comb begin
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      pick_t [QUADS-1:0] quad_best;
+      for (int q = 0; q < QUADS; q++) begin
+        logic [QUAD-1:0][QUAD-1:0] beats;  // entry a wins against entry b
+        logic [QUAD-1:0] wins;
+        for (int a = 0; a < QUAD; a++) begin
+          for (int b = 0; b < QUAD; b++) begin
+            logic a_qualify;
+            logic b_qualify;
+            a_qualify = decide_qualify[i][QUAD*q+a];
+            b_qualify = decide_qualify[i][QUAD*q+b];
+            if (a < b) begin
+              beats[a][b] = (a_qualify & ~b_qualify) | ((a_qualify == b_qualify) &
+                  (match_sad[i][QUAD*q+a] <= match_sad[i][QUAD*q+b]));
+            end else if (a > b) begin
+              beats[a][b] = (a_qualify & ~b_qualify) | ((a_qualify == b_qualify) &
+                  (match_sad[i][QUAD*q+a] < match_sad[i][QUAD*q+b]));
+            end else begin
+              beats[a][b] = 1'b1;
+            end
+          end
+          wins[a] = &beats[a];
+        end
+        quad_best[q] = '0;
+        for (int a = 0; a < QUAD; a++) begin
+          if (wins[a]) begin
+            quad_best[q].key = quad_best[q].key |
+                {~decide_qualify[i][QUAD*q+a], match_sad[i][QUAD*q+a]};
+            quad_best[q].index = quad_best[q].index | ICH_INDEX_W'(QUAD * q + a);
+          end
+        end
+      end
+      for (int o = 0; o < OCTETS; o++) begin
+        pick_t octet_best;
+        octet_best = pick_better(quad_best[2*o], quad_best[2*o+1]);
+        decide_octet_index[i][o] = OCTET_INDEX_W'(octet_best.index);
+        decide_octet_qualify[i][o] = ~octet_best.key[KEY_W-1];
+      end
+    end
+  end
+
   // PICK AFTER THE DECISION
-  // The entries that qualify at QP(n) are registered with the decision, and a 32-way minimum
-  // of (not qualified, distortion) with the lowest index on a tie picks each pixel's entry in
-  // the next cycle. Stage 1 and stage 0 still hold the decided group then, because no group
-  // starts in a decision cycle. The loop takes pixel 0's entry a cycle late (see hsr_enc_loop).
-  logic                                      pick_load;
-  logic  [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0] pick_qualify;
-  pick_t [GROUP_PIXELS-1:0]                  pick_best;
+  // A 32-way minimum of (not qualified, distortion) with the lowest index on a tie picks each
+  // pixel's entry. Its last two rounds run in the cycle after the decision, on the stage 1
+  // registers, which still hold the decided group because no group starts in a decision cycle,
+  // and carry the key and the index only. The next group may start in the pick cycle and load
+  // stage 0, so the entries are copied with the pick, and the picked pixels are read from the
+  // copy by the registered indices until the next pick. The loop takes pixel 0's entry a cycle
+  // late (see hsr_enc_loop).
+  logic                                                        pick_load;
+  logic      [GROUP_PIXELS-1:0][OCTETS-1:0][OCTET_INDEX_W-1:0] pick_octet_index;
+  logic      [GROUP_PIXELS-1:0][OCTETS-1:0]                    pick_octet_qualify;
+  pick_t     [GROUP_PIXELS-1:0]                                pick_best;
+  hsr_cpix_t [ ICH_ENTRIES-1:0]                                pick_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,28 +357,22 @@ module hsr_enc_ich_match
 
   always_ff @(posedge clk) begin
     if (decide_fire) begin
-      pick_qualify <= decide_qualify;
+      pick_octet_index   <= decide_octet_index;
+      pick_octet_qualify <= decide_octet_qualify;
     end
   end
 
   always_comb begin
     for (int i = 0; i < GROUP_PIXELS; i++) begin
-      pick_t [PAIRS-1:0] round;
-      for (int p = 0; p < PAIRS; p++) begin
-        logic low_first;
-        logic low_qualify;
-        logic high_qualify;
-        low_qualify = pick_qualify[i][2*p];
-        high_qualify = pick_qualify[i][2*p+1];
-        low_first = (low_qualify & ~high_qualify) |
-            ((low_qualify == high_qualify) & match_pair_le[i][p]);
-        round[p].key = low_first ? {~low_qualify, match_sad[i][2*p]} :
-            {~high_qualify, match_sad[i][2*p+1]};
-        round[p].index = ICH_INDEX_W'(low_first ? 2 * p : 2 * p + 1);
-        round[p].pix = low_first ? match_entry[2*p] : match_entry[2*p+1];
+      pick_t [OCTETS-1:0] round;
+      for (int o = 0; o < OCTETS; o++) begin
+        logic [ICH_INDEX_W-1:0] index;
+        index = {(ICH_INDEX_W - OCTET_INDEX_W)'(o), pick_octet_index[i][o]};
+        round[o].key = {~pick_octet_qualify[i][o], match_sad[i][index]};
+        round[o].index = index;
       end
-      for (int width = PAIRS / 2; width >= 1; width = width / 2) begin
-        for (int p = 0; p < width; p++) round[p] = pick_better(round[2*p], round[2*p+1]);
+      for (int width = OCTETS / 2; width >= 1; width = width / 2) begin
+        for (int o = 0; o < width; o++) round[o] = pick_better(round[2*o], round[2*o+1]);
       end
       pick_best[i] = round[0];
     end
@@ -336,8 +382,14 @@ module hsr_enc_ich_match
     if (pick_load) begin
       for (int i = 0; i < GROUP_PIXELS; i++) begin
         pick_index[i] <= pick_best[i].index;
-        pick_pix[i]   <= pick_best[i].pix;
       end
+      pick_entry <= match_entry;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      pick_pix[i] = pick_entry[pick_index[i]];
     end
   end
 

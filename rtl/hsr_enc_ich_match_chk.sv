@@ -17,7 +17,9 @@ module hsr_enc_ich_match_chk
     input logic [ICH_ENTRIES-1:0] match_entry_valid,
     input logic pick_load,
     input logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] pick_next_index,
-    input logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0] pick_qualify
+    input logic [GROUP_PIXELS-1:0][ICH_ENTRIES/8-1:0] pick_octet_qualify,
+    input logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] pick_index,
+    input hsr_cpix_t [GROUP_PIXELS-1:0] pick_pix
 );
 
   function automatic int unsigned comp_value(input hsr_cpix_t pix, input int unsigned k);
@@ -69,8 +71,25 @@ module hsr_enc_ich_match_chk
     end
   end
 
+  // The qualify bits of the decision are kept here for the pick in the next cycle.
+  logic [GROUP_PIXELS-1:0][  ICH_ENTRIES-1:0] ref_pick_qualify;
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES/8-1:0] ref_octet_qualify;
+
+  always_ff @(posedge clk) begin
+    if (decide_fire) ref_pick_qualify <= ref_qualify;
+  end
+
+  always_comb begin
+    for (int i = 0; i < GROUP_PIXELS; i++) begin
+      for (int o = 0; o < ICH_ENTRIES / 8; o++) begin
+        ref_octet_qualify[i][o] = (ref_pick_qualify[i][8*o+:8] != '0);
+      end
+    end
+  end
+
   // The pick must be the qualifying entry of least distortion, the lowest index on a tie.
-  logic [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ref_index;
+  logic      [GROUP_PIXELS-1:0][ICH_INDEX_W-1:0] ref_index;
+  hsr_cpix_t [GROUP_PIXELS-1:0]                  ref_pix;
 
   always_comb begin
     for (int i = 0; i < GROUP_PIXELS; i++) begin
@@ -83,12 +102,13 @@ module hsr_enc_ich_match_chk
         int unsigned sad;
         sad = distance(match_source[i], match_entry[j], 0) + distance(
             match_source[i], match_entry[j], 1) + distance(match_source[i], match_entry[j], 2);
-        if (pick_qualify[i][j] && (!seen || sad < best_sad)) begin
+        if (ref_pick_qualify[i][j] && (!seen || sad < best_sad)) begin
           ref_index[i] = ICH_INDEX_W'(j);
           best_sad = sad;
           seen = 1'b1;
         end
       end
+      ref_pix[i] = match_entry[ref_index[i]];
     end
   end
 
@@ -105,10 +125,8 @@ module hsr_enc_ich_match_chk
   a_qualify_rule :
   assert property (@(posedge clk) disable iff (!rst_n) pick_load && $past(
       match_ready
-  ) |-> pick_qualify == $past(
-      ref_qualify
-  ))
-  else $error("hsr_enc_ich_match: qualified entries differ from the threshold rule");
+  ) |-> pick_octet_qualify == ref_octet_qualify)
+  else $error("hsr_enc_ich_match: qualified octets differ from the threshold rule");
 
   for (genvar i = 0; i < GROUP_PIXELS; i++) begin : g_pixel
     a_pick_rule :
@@ -116,23 +134,36 @@ module hsr_enc_ich_match_chk
         match_ready && match_found
     ) |-> pick_next_index[i] == ref_index[i])
     else $error("hsr_enc_ich_match: pick of pixel %0d differs from the selection rule", i);
+
+    // The picked entry is read from the copy made with the pick, until the next pick.
+    a_pick_pixel :
+    assert property (@(posedge clk) disable iff (!rst_n) pick_load && $past(
+        match_ready && match_found
+    ) |=> pick_index[i] == $past(
+        ref_index[i]
+    ) && pick_pix[i] == $past(
+        ref_pix[i]
+    ))
+    else $error("hsr_enc_ich_match: pixel %0d read from the history differs from its pick", i);
   end
 
 endmodule
 
 bind hsr_enc_ich_match hsr_enc_ich_match_chk u_hsr_enc_ich_match_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .ich_start        (ich_start),
-    .start_cfg        (start_cfg),
-    .decide_fire      (decide_fire),
-    .match_ready      (match_ready),
-    .decide_qp        (decide_qp),
-    .match_found      (match_found),
-    .match_source     (match_source),
-    .match_entry      (match_entry),
-    .match_entry_valid(match_entry_valid),
-    .pick_load        (pick_load),
-    .pick_next_index  ({pick_best[2].index, pick_best[1].index, pick_best[0].index}),
-    .pick_qualify     (pick_qualify)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ich_start         (ich_start),
+    .start_cfg         (start_cfg),
+    .decide_fire       (decide_fire),
+    .match_ready       (match_ready),
+    .decide_qp         (decide_qp),
+    .match_found       (match_found),
+    .match_source      (match_source),
+    .match_entry       (match_entry),
+    .match_entry_valid (match_entry_valid),
+    .pick_load         (pick_load),
+    .pick_next_index   ({pick_best[2].index, pick_best[1].index, pick_best[0].index}),
+    .pick_octet_qualify(pick_octet_qualify),
+    .pick_index        (pick_index),
+    .pick_pix          (pick_pix)
 );
