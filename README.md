@@ -168,6 +168,16 @@ ideal clocks.
 The estimate's worst encoder path runs from the mux-word model's stall flop
 to the core's stall input (-100 ps).
 
+The colour-history pick was reworked after these figures, and the large build
+has not been synthesized since. On the small build, `make synth.hsr_enc.small`
+(381 s) gives the match 65,667 cells per engine against 58,054 before the
+rework, and report slacks of +75 ps for the pick (`enc_ich_pick`, -145 ps
+before) and -134 ps for the whole match (`enc_ich_match`), whose worst path is
+now the distortion sum of the cycle after the start. The match still has one
+unit per pixel, which misses the target of 49,248 cells per engine. The small
+build's figures for the match differ from the large build's by about 1% (58,054
+against 57,443 before the rework), although the module is the same.
+
 Layout, equivalence and gate level: `tools/README.rst` holds the tables of
 `make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. All
 ten units of one encoder and one decoder engine route with every net routed,
