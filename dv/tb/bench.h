@@ -13,6 +13,7 @@
 #include <string>
 #include <vector>
 
+#include "bench_core.h"
 #include "budget.h"
 #include "cases.h"
 #include "hsr_model.h"
@@ -74,136 +75,6 @@ inline int start_extra_exact(const hsr::Build& build, const hsr::Config& config,
   return int(std::clamp<long long>((behind + scale - 1) / scale, 0, 0xffff));
 }
 
-// APB4 MASTER
-template <class Top>
-class ApbMaster {
- public:
-  struct Operation {
-    bool write = false;
-    uint32_t address = 0, data = 0;
-    bool check = false;  // reads: compare (prdata & mask) with data
-    uint32_t mask = 0xffffffff;
-    bool expect_error = false;
-    std::string what;
-    std::function<void(uint32_t)> done;
-  };
-
-  ApbMaster(Top& top, const std::string& name, std::function<void(const std::string&)> error)
-      : top_(top), name_(name), error_(std::move(error)) {}
-
-  void write(uint32_t address, uint32_t data, const std::string& what = "") {
-    Operation op;
-    op.write = true;
-    op.address = address;
-    op.data = data;
-    op.what = what;
-    queue_.push_back(op);
-  }
-
-  void expect(uint32_t address, uint32_t data, uint32_t mask, const std::string& what) {
-    Operation op;
-    op.address = address;
-    op.data = data;
-    op.mask = mask;
-    op.check = true;
-    op.what = what;
-    queue_.push_back(op);
-  }
-
-  void expect_error(uint32_t address, const std::string& what) {
-    Operation op;
-    op.address = address;
-    op.check = true;
-    op.expect_error = true;
-    op.what = what;
-    queue_.push_back(op);
-  }
-
-  void read(uint32_t address, std::function<void(uint32_t)> done) {
-    Operation op;
-    op.address = address;
-    op.done = std::move(done);
-    queue_.push_back(op);
-  }
-
-  void program(const hsr::Config& config) {
-    for (const auto& [address, value] : register_writes(config)) write(address, value);
-  }
-
-  void read_back(const hsr::Config& config) {
-    for (const auto& [address, value] : register_writes(config))
-      expect(address, value, 0xffffffff, "staging copy");
-  }
-
-  bool idle() const { return queue_.empty() && phase_ == 0; }
-
-  void drive() {
-    if (phase_ == 0 && !queue_.empty()) phase_ = 1;
-    top_.psel = phase_ != 0;
-    top_.penable = phase_ == 2;
-    top_.pprot = 0;
-    top_.pstrb = 0xf;
-    if (phase_ != 0) {
-      const Operation& op = queue_.front();
-      top_.pwrite = op.write;
-      top_.paddr = op.address;
-      top_.pwdata = op.write ? op.data : 0;
-    } else {
-      top_.pwrite = 0;
-      top_.paddr = 0;
-      top_.pwdata = 0;
-    }
-  }
-
-  // Called with the inputs settled, before the rising edge.
-  void sample() {
-    completes_ = phase_ == 2 && top_.pready;
-    if (!completes_) return;
-    const Operation& op = queue_.front();
-    if (bool(top_.pslverr) != op.expect_error)
-      error_(message(op, "pslverr " + std::to_string(int(top_.pslverr))));
-    if (!op.write && op.check && (uint32_t(top_.prdata) & op.mask) != (op.data & op.mask)) {
-      char text[96];
-      snprintf(text, sizeof text, "read 0x%08x, expected 0x%08x (mask 0x%08x)", uint32_t(top_.prdata),
-               op.data, op.mask);
-      error_(message(op, text));
-    }
-    read_data_ = uint32_t(top_.prdata);
-  }
-
-  void commit() {
-    if (completes_) {
-      Operation op = queue_.front();
-      queue_.pop_front();
-      phase_ = 0;
-      if (op.done) op.done(read_data_);
-    } else if (phase_ == 1) {
-      phase_ = 2;
-    } else if (phase_ == 2 && ++wait_cycles_ > 64) {
-      error_(message(queue_.front(), "no pready within 64 cycles"));
-      wait_cycles_ = 0;
-    }
-    if (completes_) wait_cycles_ = 0;
-  }
-
- private:
-  std::string message(const Operation& op, const std::string& text) const {
-    char where[64];
-    snprintf(where, sizeof where, "%s APB %s 0x%03x", name_.c_str(), op.write ? "write" : "read",
-             op.address);
-    return std::string(where) + (op.what.empty() ? "" : " (" + op.what + ")") + ": " + text;
-  }
-
-  Top& top_;
-  std::string name_;
-  std::function<void(const std::string&)> error_;
-  std::deque<Operation> queue_;
-  int phase_ = 0;  // 0 idle, 1 setup, 2 access
-  bool completes_ = false;
-  uint32_t read_data_ = 0;
-  int wait_cycles_ = 0;
-};
-
 // ONE FRAME OF THE TEST
 struct FramePlan {
   hsr::Config config;
@@ -240,14 +111,17 @@ struct MidChunkStalls {
 
 // TESTBENCH
 template <class Enc, class Dec>
-class Bench {
+class Bench : public BenchCore<Enc, Dec> {
+  using Core = BenchCore<Enc, Dec>;
+  using Core::build_, Core::chance, Core::check_stable, Core::chunk_held_, Core::chunk_output, Core::context_,
+      Core::cycle_, Core::data_error, Core::dec_, Core::dec_apb_, Core::enc_, Core::enc_apb_, Core::errors_,
+      Core::fail, Core::idle_inputs, Core::kBeatPixels, Core::kMaxErrors, Core::pixel_held_, Core::set_clock,
+      Core::simulator_error, Core::test_, Core::tick;
+
  public:
   Bench(Enc& enc, Dec& dec, const hsr::Build& build, const TestCase& test, const std::string& workdir,
         VerilatedContext* context)
-      : enc_(enc), dec_(dec), build_(build), test_(test), workdir_(workdir), context_(context),
-        random_(test.seed * 7919u + 13),
-        enc_apb_(enc, "encoder", [this](const std::string& text) { fail(text); }),
-        dec_apb_(dec, "decoder", [this](const std::string& text) { fail(text); }) {}
+      : Core(enc, dec, build, test, context, test.seed * 7919u + 13), workdir_(workdir) {}
 
   bool run() {
     plan();
@@ -259,18 +133,12 @@ class Bench {
     return finish();
   }
 
-  const std::vector<std::string>& errors() const { return errors_; }
-  const std::string& first_data_error() const { return first_data_error_; }
-
   void trace() { trace_ = true; }
 
   // A stand-in encoder sends a whole frame at once, which no link buffer holds.
   void skip_link_bound() { check_link_bound_ = false; }
 
  private:
-  static constexpr int kMaxErrors = 8;
-  static constexpr int kBeatPixels = 36;
-
   // PLANNING
   void plan() {
     const int frames = int(test_.configs.size());
@@ -520,47 +388,6 @@ class Bench {
   }
 
   // RESET AND SET-UP
-  void idle_inputs() {
-    enc_.s_axis_tvalid = 0;
-    enc_.s_axis_tuser = 0;
-    enc_.s_axis_tlast = 0;
-    enc_.m_axis_tready = 0;
-    dec_.s_axis_tvalid = 0;
-    dec_.s_axis_tuser = 0;
-    dec_.s_axis_tlast = 0;
-    dec_.s_axis_tkeep = 0;
-    dec_.m_axis_tready = 0;
-    enc_apb_.drive();
-    dec_apb_.drive();
-  }
-
-  void tick() {
-    set_clock(0);
-    set_clock(1);
-    ++cycle_;
-  }
-
-  void set_clock(int level) {
-    if (context_) context_->timeInc(5);
-    enc_.clk = level;
-    dec_.clk = level;
-    enc_.eval();
-    dec_.eval();
-  }
-
-  // Assertion failures in the RTL count as errors and do not stop the run, so
-  // that the test still reports its result.
-  // Only the first is reported, and the run goes on to show whether the data
-  // is still right.
-  bool simulator_error() {
-    if (!context_ || context_->errorCount() == simulator_errors_) return false;
-    if (!simulator_error_reported_)
-      fail("assertion or $error in the RTL at cycle " + std::to_string(cycle_) + " (simulator message above)");
-    simulator_errors_ = context_->errorCount();
-    simulator_error_reported_ = true;
-    return true;
-  }
-
   // Both rst_n fall at time zero, before any clock edge, and stay low for
   // eight cycles. An event-driven simulator sees rst_n fall from its unknown
   // start value there. Verilator has no unknown and acts on an asynchronous
@@ -570,15 +397,7 @@ class Bench {
   static constexpr int kResetHoldCycles = 8;
 
   void reset() {
-    idle_inputs();
-    enc_.clk = 0;
-    dec_.clk = 0;
-    for (int level : {1, 0}) {
-      enc_.rst_n = level;
-      dec_.rst_n = level;
-      enc_.eval();
-      dec_.eval();
-    }
+    Core::lower_resets(0);
     simulator_error();
     for (int i = 0; i < kResetHoldCycles; ++i) {
       tick();
@@ -587,9 +406,7 @@ class Bench {
     if (test_.reset_case == ResetCase::kFirstCycle) {
       release_under_traffic();
     } else {
-      enc_.rst_n = 1;
-      dec_.rst_n = 1;
-      for (int i = 0; i < 8; ++i) tick();
+      Core::release_resets();
     }
     if (simulator_error()) fail("the RTL reported an error during reset");
   }
@@ -881,28 +698,6 @@ class Bench {
     if (link_fire) link_in_chunk_ = !dec_.s_axis_tlast;
   }
 
-  // Output payloads must hold while stalled.
-  void check_stable() {
-    ChunkBeat chunk;
-    read_words(enc_.m_axis_tdata, chunk.data);
-    chunk.keep = uint32_t(enc_.m_axis_tkeep);
-    chunk.last = enc_.m_axis_tlast;
-    chunk.user = enc_.m_axis_tuser;
-    if (chunk_held_ && !(enc_.m_axis_tvalid && chunk == held_chunk_))
-      fail("encoder m_axis dropped or changed a stalled beat at cycle " + std::to_string(cycle_));
-    chunk_held_ = enc_.m_axis_tvalid && !enc_.m_axis_tready;
-    held_chunk_ = chunk;
-
-    std::vector<uint64_t> pixels(build_.pixels_per_beat);
-    for (int i = 0; i < build_.pixels_per_beat; ++i) pixels[i] = get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels);
-    const int flags = (dec_.m_axis_tuser ? 1 : 0) | (dec_.m_axis_tlast ? 2 : 0);
-    if (pixel_held_ && !(dec_.m_axis_tvalid && pixels == held_pixels_ && flags == held_flags_))
-      fail("decoder m_axis dropped or changed a stalled beat at cycle " + std::to_string(cycle_));
-    pixel_held_ = dec_.m_axis_tvalid && !dec_.m_axis_tready;
-    held_pixels_ = pixels;
-    held_flags_ = flags;
-  }
-
   void choose_ready() {
     if (test_.backpressure) {
       const bool stalled = test_.encoder_stall > 0 && cycle_ % (2 * test_.encoder_stall) < test_.encoder_stall;
@@ -913,8 +708,6 @@ class Bench {
       dec_ready_ = true;
     }
   }
-
-  bool chance(int percent) { return int(random_() % 100) < percent; }
 
   // PIXEL SOURCE
   // Frame f + 1 waits for its configuration when it differs from frame f.
@@ -976,11 +769,7 @@ class Bench {
 
   // ENCODER OUTPUT
   void take_chunk_beat() {
-    ChunkBeat got;
-    read_words(enc_.m_axis_tdata, got.data);
-    got.keep = uint32_t(enc_.m_axis_tkeep);
-    got.last = enc_.m_axis_tlast;
-    got.user = enc_.m_axis_tuser;
+    const ChunkBeat got = chunk_output();
     if (enc_frame_ >= int(frames_.size())) {
       fail("encoder sent a beat after the last expected chunk");
       return;
@@ -1400,8 +1189,7 @@ class Bench {
   }
 
   void run_until_idle() {
-    for (int i = 0; i < 2000 && !(enc_apb_.idle() && dec_apb_.idle()); ++i) step();
-    if (!(enc_apb_.idle() && dec_apb_.idle())) fail("APB accesses did not finish");
+    Core::drain_apb(2000, [this] { step(); });
   }
 
   // REPORT
@@ -1561,31 +1349,8 @@ class Bench {
     }
   }
 
-  void data_error(const std::string& text) {
-    if (first_data_error_.empty()) first_data_error_ = text;
-    fail(text);
-  }
-
-  void fail(const std::string& text) {
-    if (int(errors_.size()) < kMaxErrors) printf("ERROR cycle %ld: %s\n", cycle_, text.c_str());
-    errors_.push_back(text);
-  }
-
-  Enc& enc_;
-  Dec& dec_;
-  hsr::Build build_;
-  TestCase test_;
   std::string workdir_;
-  VerilatedContext* context_;
-  int simulator_errors_ = 0;
-  bool simulator_error_reported_ = false;
-  std::mt19937 random_;
-  ApbMaster<Enc> enc_apb_;
-  ApbMaster<Dec> dec_apb_;
   std::vector<FramePlan> frames_;
-  std::vector<std::string> errors_;
-  std::string first_data_error_;
-  long cycle_ = 0;
 
   int enc_configured_ = 0, dec_configured_ = 0;
 
@@ -1608,10 +1373,6 @@ class Bench {
 
   int enc_frame_ = 0, enc_beat_ = 0;
   bool enc_ready_ = true, dec_ready_ = true;
-  bool chunk_held_ = false, pixel_held_ = false;
-  ChunkBeat held_chunk_;
-  std::vector<uint64_t> held_pixels_;
-  int held_flags_ = 0;
 
   std::deque<LinkBeat> link_queue_;
   bool link_presenting_ = false;

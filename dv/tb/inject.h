@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "bench_core.h"
 #include "cases.h"
 #include "hsr_model.h"
 #include "hsr_model_errors.h"
@@ -19,160 +20,6 @@
 #include "stream_errors.h"
 
 namespace tb {
-
-// APB4 PORT WITH STROBES AND PAUSES
-template <class Top>
-class ApbPort {
- public:
-  struct Operation {
-    enum Kind { kWrite, kRead, kPause } kind = kRead;
-    uint32_t address = 0, data = 0, mask = 0xffffffff;
-    uint8_t strobe = 0xf;
-    bool check = false, expect_error = false;
-    long cycles = 0;
-    std::string what;
-    std::function<void(uint32_t)> done;
-  };
-
-  ApbPort(Top& top, const std::string& name, std::function<void(const std::string&)> error)
-      : top_(top), name_(name), error_(std::move(error)) {}
-
-  void write(uint32_t address, uint32_t data, const std::string& what = "", uint8_t strobe = 0xf,
-             bool expect_error = false) {
-    Operation op;
-    op.kind = Operation::kWrite;
-    op.address = address;
-    op.data = data;
-    op.strobe = strobe;
-    op.expect_error = expect_error;
-    op.what = what;
-    queue_.push_back(op);
-  }
-
-  void expect(uint32_t address, uint32_t data, uint32_t mask, const std::string& what) {
-    Operation op;
-    op.address = address;
-    op.data = data;
-    op.mask = mask;
-    op.check = true;
-    op.what = what;
-    queue_.push_back(op);
-  }
-
-  void expect_error(uint32_t address, const std::string& what) {
-    Operation op;
-    op.address = address;
-    op.data = 0;
-    op.check = true;
-    op.expect_error = true;
-    op.what = what;
-    queue_.push_back(op);
-  }
-
-  void read(uint32_t address, std::function<void(uint32_t)> done) {
-    Operation op;
-    op.address = address;
-    op.done = std::move(done);
-    queue_.push_back(op);
-  }
-
-  void pause(long cycles) {
-    Operation op;
-    op.kind = Operation::kPause;
-    op.cycles = cycles;
-    queue_.push_back(op);
-  }
-
-  void program(const hsr::Config& config) {
-    for (const auto& [address, value] : register_writes(config)) write(address, value);
-  }
-
-  bool idle() const { return queue_.empty() && phase_ == 0; }
-  size_t queued() const { return queue_.size(); }
-  bool in_setup() const { return phase_ == 1; }   // after drive()
-  bool in_access() const { return phase_ == 2; }  // after drive()
-  bool reading() const { return phase_ == 2 && !queue_.empty() && queue_.front().kind == Operation::kRead; }
-
-  void drive() {
-    while (phase_ == 0 && !queue_.empty() && queue_.front().kind == Operation::kPause &&
-           queue_.front().cycles <= 0)
-      queue_.pop_front();
-    if (phase_ == 0 && !queue_.empty() && queue_.front().kind != Operation::kPause) phase_ = 1;
-    top_.psel = phase_ != 0;
-    top_.penable = phase_ == 2;
-    top_.pprot = 0;
-    if (phase_ != 0) {
-      const Operation& op = queue_.front();
-      top_.pwrite = op.kind == Operation::kWrite;
-      top_.paddr = op.address;
-      top_.pwdata = op.kind == Operation::kWrite ? op.data : 0;
-      top_.pstrb = op.kind == Operation::kWrite ? op.strobe : 0;
-    } else {
-      top_.pwrite = 0;
-      top_.paddr = 0;
-      top_.pwdata = 0;
-      top_.pstrb = 0;
-    }
-  }
-
-  // prdata must be zero outside the access cycle of a read.
-  void check_idle_data(bool on) { check_idle_data_ = on; }
-
-  void sample() {
-    completes_ = phase_ == 2 && top_.pready;
-    const bool read_access = phase_ == 2 && queue_.front().kind == Operation::kRead;
-    if (check_idle_data_ && !read_access && top_.prdata != 0 && !idle_data_reported_) {
-      idle_data_reported_ = true;
-      error_(name_ + " prdata nonzero outside the access cycle of a read");
-    }
-    if (!completes_) return;
-    const Operation& op = queue_.front();
-    if (bool(top_.pslverr) != op.expect_error) error_(message(op, "pslverr " + std::to_string(int(top_.pslverr))));
-    if (op.kind == Operation::kRead && op.check && (uint32_t(top_.prdata) & op.mask) != (op.data & op.mask)) {
-      char text[96];
-      snprintf(text, sizeof text, "read 0x%08x, expected 0x%08x (mask 0x%08x)", uint32_t(top_.prdata), op.data,
-               op.mask);
-      error_(message(op, text));
-    }
-    read_data_ = uint32_t(top_.prdata);
-  }
-
-  void commit() {
-    if (phase_ == 0 && !queue_.empty() && queue_.front().kind == Operation::kPause) {
-      --queue_.front().cycles;
-      return;
-    }
-    if (completes_) {
-      Operation op = queue_.front();
-      queue_.pop_front();
-      phase_ = 0;
-      wait_cycles_ = 0;
-      if (op.done) op.done(read_data_);
-    } else if (phase_ == 1) {
-      phase_ = 2;
-    } else if (phase_ == 2 && ++wait_cycles_ > 64) {
-      error_(message(queue_.front(), "no pready within 64 cycles"));
-      wait_cycles_ = 0;
-    }
-  }
-
- private:
-  std::string message(const Operation& op, const std::string& text) const {
-    char where[64];
-    snprintf(where, sizeof where, "%s APB %s 0x%03x", name_.c_str(),
-             op.kind == Operation::kWrite ? "write" : "read", op.address);
-    return std::string(where) + (op.what.empty() ? "" : " (" + op.what + ")") + ": " + text;
-  }
-
-  Top& top_;
-  std::string name_;
-  std::function<void(const std::string&)> error_;
-  std::deque<Operation> queue_;
-  int phase_ = 0;  // 0 idle, 1 setup, 2 access
-  bool completes_ = false, check_idle_data_ = false, idle_data_reported_ = false;
-  uint32_t read_data_ = 0;
-  int wait_cycles_ = 0;
-};
 
 inline ChunkBeat to_chunk_beat(const hsr::StreamBeat& beat) {
   ChunkBeat result;
@@ -208,12 +55,16 @@ struct ExpectedOutput {
 // script or the encoder's output. Expected outputs come from the model's
 // handling of the damaged streams.
 template <class Enc, class Dec>
-class StreamBench {
+class StreamBench : public BenchCore<Enc, Dec> {
+  using Core = BenchCore<Enc, Dec>;
+  using Core::build_, Core::chance, Core::check_stable, Core::chunk_held_, Core::chunk_output, Core::context_,
+      Core::cycle_, Core::data_error, Core::dec_, Core::dec_apb_, Core::enc_, Core::enc_apb_, Core::errors_,
+      Core::fail, Core::idle_inputs, Core::kBeatPixels, Core::kMaxErrors, Core::pixel_held_, Core::set_clock,
+      Core::simulator_error, Core::simulator_errors_, Core::test_, Core::tick;
+
  public:
   StreamBench(Enc& enc, Dec& dec, const hsr::Build& build, const TestCase& test, VerilatedContext* context)
-      : enc_(enc), dec_(dec), build_(build), test_(test), context_(context), random_(test.seed * 7919u + 29),
-        enc_apb_(enc, "encoder", [this](const std::string& text) { fail(text); }),
-        dec_apb_(dec, "decoder", [this](const std::string& text) { fail(text); }) {}
+      : Core(enc, dec, build, test, context, test.seed * 7919u + 29) {}
 
   bool run() {
     try {
@@ -236,12 +87,7 @@ class StreamBench {
     return errors_.empty();
   }
 
-  const std::vector<std::string>& errors() const { return errors_; }
-  const std::string& first_data_error() const { return first_data_error_; }
-
  private:
-  static constexpr int kMaxErrors = 8;
-  static constexpr int kBeatPixels = 36;
   static constexpr int kClosedEdges = 3;
   static constexpr uint32_t kStatusSliceErrorBit = 1u << 2;
 
@@ -330,55 +176,9 @@ class StreamBench {
   }
 
   // RESET AND SET-UP
-  void idle_inputs() {
-    enc_.s_axis_tvalid = 0;
-    enc_.s_axis_tuser = 0;
-    enc_.s_axis_tlast = 0;
-    enc_.m_axis_tready = 0;
-    dec_.s_axis_tvalid = 0;
-    dec_.s_axis_tuser = 0;
-    dec_.s_axis_tlast = 0;
-    dec_.s_axis_tkeep = 0;
-    dec_.m_axis_tready = 0;
-    enc_apb_.drive();
-    dec_apb_.drive();
-  }
-
-  void set_clock(int level) {
-    if (context_) context_->timeInc(5);
-    enc_.clk = level;
-    dec_.clk = level;
-    enc_.eval();
-    dec_.eval();
-  }
-
-  void tick() {
-    set_clock(0);
-    set_clock(1);
-    ++cycle_;
-  }
-
-  bool simulator_error() {
-    if (!context_ || context_->errorCount() == simulator_errors_) return false;
-    if (!simulator_error_reported_)
-      fail("assertion or $error in the RTL at cycle " + std::to_string(cycle_) + " (simulator message above)");
-    simulator_errors_ = context_->errorCount();
-    simulator_error_reported_ = true;
-    return true;
-  }
-
   // As the main bench: rst_n falls before the first edge, and assertions at that edge are not counted.
   void reset() {
-    idle_inputs();
-    enc_.clk = 0;
-    dec_.clk = 0;
-    for (int level : {1, 0}) {
-      enc_.rst_n = level;
-      dec_.rst_n = level;
-      if (context_) context_->timeInc(1);
-      enc_.eval();
-      dec_.eval();
-    }
+    Core::lower_resets(1);
     tick();
     if (context_ && context_->errorCount() > 0) {
       printf("NOTE: %d assertion failures at the first clock edge of reset are not counted (time-zero state)\n",
@@ -386,9 +186,7 @@ class StreamBench {
       simulator_errors_ = context_->errorCount();
     }
     for (int i = 1; i < 8; ++i) tick();
-    enc_.rst_n = 1;
-    dec_.rst_n = 1;
-    for (int i = 0; i < 8; ++i) tick();
+    Core::release_resets();
     if (simulator_error()) fail("the RTL reported an error during reset");
   }
 
@@ -500,8 +298,6 @@ class StreamBench {
     dec_offer_ = chance(test_.link_valid_percent);
   }
 
-  bool chance(int percent) { return int(random_() % 100) < percent; }
-
   // REGISTER WRITES BETWEEN FRAMES
   // A block gets frame f + 1's configuration once it has taken frame f's
   // start, and frame f + 1's start waits for those writes. A refused frame is
@@ -560,11 +356,7 @@ class StreamBench {
 
   // ENCODER OUTPUT
   void take_chunk_beat() {
-    ChunkBeat got;
-    read_words(enc_.m_axis_tdata, got.data);
-    got.keep = uint32_t(enc_.m_axis_tkeep);
-    got.last = enc_.m_axis_tlast;
-    got.user = enc_.m_axis_tuser;
+    const ChunkBeat got = chunk_output();
     if (plan_.dec_from_encoder) pipe_.push_back(got);
     if (enc_taken_ >= enc_expected_.size()) {
       fail("encoder sent a beat after the last expected chunk");
@@ -628,28 +420,6 @@ class StreamBench {
     ++dec_next_;
     dec_presenting_ = false;
     dec_last_beat_ = cycle_;
-  }
-
-  // Output payloads must hold while stalled.
-  void check_stable() {
-    ChunkBeat chunk;
-    read_words(enc_.m_axis_tdata, chunk.data);
-    chunk.keep = uint32_t(enc_.m_axis_tkeep);
-    chunk.last = enc_.m_axis_tlast;
-    chunk.user = enc_.m_axis_tuser;
-    if (chunk_held_ && !(enc_.m_axis_tvalid && chunk == held_chunk_))
-      fail("encoder m_axis dropped or changed a stalled beat at cycle " + std::to_string(cycle_));
-    chunk_held_ = enc_.m_axis_tvalid && !enc_.m_axis_tready;
-    held_chunk_ = chunk;
-
-    std::vector<uint64_t> pixels(build_.pixels_per_beat);
-    for (int i = 0; i < build_.pixels_per_beat; ++i) pixels[i] = get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels);
-    const int flags = (dec_.m_axis_tuser ? 1 : 0) | (dec_.m_axis_tlast ? 2 : 0);
-    if (pixel_held_ && !(dec_.m_axis_tvalid && pixels == held_pixels_ && flags == held_flags_))
-      fail("decoder m_axis dropped or changed a stalled beat at cycle " + std::to_string(cycle_));
-    pixel_held_ = dec_.m_axis_tvalid && !dec_.m_axis_tready;
-    held_pixels_ = pixels;
-    held_flags_ = flags;
   }
 
   // DECODER OUTPUT
@@ -822,18 +592,7 @@ class StreamBench {
   }
 
   void run_until_idle() {
-    for (int i = 0; i < 4000 && !(enc_apb_.idle() && dec_apb_.idle()); ++i) step();
-    if (!(enc_apb_.idle() && dec_apb_.idle())) fail("APB accesses did not finish");
-  }
-
-  void data_error(const std::string& text) {
-    if (first_data_error_.empty()) first_data_error_ = text;
-    fail(text);
-  }
-
-  void fail(const std::string& text) {
-    if (int(errors_.size()) < kMaxErrors) printf("ERROR cycle %ld: %s\n", cycle_, text.c_str());
-    errors_.push_back(text);
+    Core::drain_apb(4000, [this] { step(); });
   }
 
   // DIRECTED: REQUESTS THAT MEET
@@ -1284,20 +1043,8 @@ class StreamBench {
   std::function<void()> gate_;
   bool released_read_ = false;
 
-  Enc& enc_;
-  Dec& dec_;
-  hsr::Build build_;
-  TestCase test_;
-  VerilatedContext* context_;
-  int simulator_errors_ = 0;
-  bool simulator_error_reported_ = false;
-  std::mt19937 random_;
-  ApbPort<Enc> enc_apb_;
-  ApbPort<Dec> dec_apb_;
   StreamPlan plan_;
-  std::vector<std::string> errors_;
-  std::string first_data_error_;
-  long cycle_ = 0, first_error_cycle_ = -1, last_progress_ = 0;
+  long first_error_cycle_ = -1, last_progress_ = 0;
   long event_beat_cycle_ = -1;  // cycle at which the plan's event beat moved
   bool early_irq_reported_ = false;
 
@@ -1320,10 +1067,6 @@ class StreamBench {
   std::function<void()> before_edge_;
 
   // output state
-  bool chunk_held_ = false, pixel_held_ = false;
-  ChunkBeat held_chunk_;
-  std::vector<uint64_t> held_pixels_;
-  int held_flags_ = 0;
   size_t out_frame_ = 0;
   int out_line_ = 0, out_beat_ = 0;
   bool out_frame_started_ = false;
