@@ -120,15 +120,18 @@ coverage:
 	$(MAKE) -C dv coverage
 
 # Each mutant builds and runs only its own test, two compile jobs at a time, so make's -j sets how
-# many run together. Rows proved equivalent are proved again by their own proofs.
+# many run together. Rows proved equivalent are proved again by their own proofs. The anchor check
+# runs first and fails the target on a row that no longer finds its line.
 MAKE_JOBS := $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS)))
 MUTANT_JOBS ?= $(or $(MAKE_JOBS),2)
 MUTANT_FLAGS ?=
 mutants:
 	@status=0; start=$$(date +%s); \
+	python3 dv/mutants/anchors.py || status=1; \
 	python3 dv/mutants/run.py --jobs $$(( ($(MUTANT_JOBS) + 1) / 2 )) --build $(abspath $(BUILD_DIR))/mutants \
 	  $(MUTANT_FLAGS) || status=1; \
-	python3 dv/mutants/equiv.py $$(awk -F'\t' '$$9 ~ /^equivalent/ {print $$1}' dv/mutants/mutants.tsv) \
+	python3 dv/mutants/equiv.py $$(awk -F'\t' '/^#/ { next } !column { for (i = 1; i <= NF; i++) if ($$i == "result") column = i; next } \
+	  $$column ~ /^equivalent/ { print $$1 }' dv/mutants/mutants.tsv) \
 	  --build $(abspath $(BUILD_DIR))/mutants/equiv || status=1; \
 	echo "mutants: $$(( $$(date +%s) - start )) s with $(MUTANT_JOBS) jobs on $$(nproc) cores"; \
 	exit $$status

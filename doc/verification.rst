@@ -810,20 +810,22 @@ against the test that the row names. A row is done when that test fails on the
 copy, when the mutant is proved equivalent to the original, or when it is
 waived with a reason. At most two rows may be waived.
 
-=======  ==============================================================
-column   holds
-=======  ==============================================================
-id       ``M01`` upwards, never reused
-unit     the part of the design whose share of the table holds the row
-kind     ``control`` or ``data``, as the draw classed the line
-file     the mutated file
-line     its line number (``run.py --reanchor`` brings it up to date)
-old      the line's code as drawn, without its comment
-new      the same code with one operator changed
-test     the command that must fail, with ``{rtl}`` for the copy and
-         ``{build}`` for the row's build folder
-result   the last recorded outcome, or the proof or the waiver
-=======  ==============================================================
+==========  ==============================================================
+column      holds
+==========  ==============================================================
+id          ``M01`` upwards, never reused
+unit        the part of the design whose share of the table holds the row
+kind        ``control`` or ``data``, as the draw classed the line
+file        the mutated file
+line        the line number at the draw or the last re-anchor
+occurrence  ``k/n``, the row standing on the ``k``-th of the ``n`` lines
+            whose code reads ``old``
+old         the line's code as drawn, without its comment
+new         the same code with one operator changed
+test        the command that must fail, with ``{rtl}`` for the copy and
+            ``{build}`` for the row's build folder
+result      the last recorded outcome, or the proof or the waiver
+==========  ==============================================================
 
 Rows are drawn by ``dv/mutants/draw.py``. It takes a unit's files, picks lines
 with ``shuf`` from a seeded random source, half of them control lines, and
@@ -838,12 +840,19 @@ front rows are in the word queue and the substream decoder, not in the receive
 buffer or the error paths, and the encoder core rows are in the lookahead and
 the loop, not in the colour-history match or the decision.
 
-``make mutants`` runs ``dv/mutants/run.py`` and then the proofs:
+``make mutants`` runs an anchor check, ``dv/mutants/run.py`` and then the proofs:
 
-* Every row's line is checked first. A row whose old text now stands once on
-  another line of its file runs there and is reported as moved. A row whose
-  text is gone, or stands on several other lines, is stale and fails the
-  target, because it no longer tests anything.
+* ``dv/mutants/anchors.py`` resolves every row first. A row is found by its
+  text and its occurrence, so a line shifted by an edit elsewhere in the file
+  needs no re-anchor and is only reported as moved. The check fails on a row
+  whose occurrence no longer exists, and on a row that moved in a file that
+  now holds another number of lines with its text, because a copy added or
+  removed above it would move the row to another copy. Once such a row is
+  checked by hand, ``run.py --reanchor`` records its line and count again.
+  ``anchors.py --strict`` fails on every moved row as well, for a dry run
+  after a change to the table's format.
+* ``run.py`` then treats a row whose occurrence is gone as stale, which fails
+  the target, because it no longer tests anything.
 * Each test command runs once on an unmodified copy and must pass. Otherwise
   its rows count as untested and fail.
 * A mutant that does not lint, compile or link fails the target, because every

@@ -7,8 +7,8 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-TABLE = HERE / "mutants.tsv"
-HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\tresult\n"
+sys.path.insert(0, str(HERE))
+from anchors import HEADER, TABLE, anchor_fields, read_table, resolve, write_table  # noqa: E402
 
 # Fixed operator list, in the order they are tried on a drawn line.
 OPERATORS = [
@@ -69,16 +69,6 @@ def shuf(lines, count, seed):
     return result.stdout.splitlines()
 
 
-def anchored(row, root):
-    """True while the row's line still reads its old text."""
-    path = root / row[3]
-    if not path.exists():
-        return False
-    lines = path.read_text().splitlines()
-    index = int(row[4]) - 1
-    return index < len(lines) and lines[index].split("//", 1)[0].strip() == row[5]
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
@@ -99,26 +89,29 @@ def main():
     rows = candidates(files)
     if args.skip:
         rows = [r for r in rows if not re.search(args.skip, r[3])]
-    if not TABLE.exists():
-        TABLE.write_text(HEADER)
-    lines = TABLE.read_text().splitlines()
-    comments = [line for line in lines if line.startswith("#")]
-    existing = [line for line in lines if not line.startswith("#")][1:]
-    every_id = [int(r.split("\t")[0][1:]) for r in existing]
+    if TABLE.exists():
+        comments, _, existing = read_table()
+    else:
+        comments, existing = [], []
+    every_id = [int(r["id"][1:]) for r in existing]
     every_id += [int(m) for m in re.findall(r"^# retired M(\d+)", "\n".join(comments), re.M)]
     next_id = 1 + max(every_id or [0])
 
     # A retired row must belong to the unit and have lost its line.
     retired = []
     for ident in args.retire:
-        row = next((r.split("\t") for r in existing if r.split("\t")[0] == ident), None)
-        if row is None or row[1] != args.unit:
+        row = next((r for r in existing if r["id"] == ident), None)
+        if row is None or row["unit"] != args.unit:
             sys.exit(f"draw: {ident} is not a row of unit {args.unit}")
-        if anchored(row, root):
-            sys.exit(f"draw: {ident} still reads its line {row[3]}:{row[4]}, so it stays")
+        number, _ = resolve(row, root / "rtl")
+        if number is not None:
+            sys.exit(f"draw: {ident} still finds its line {row['file']}:{number}, so it stays")
         retired.append(row)
-    existing = [r for r in existing if r.split("\t")[0] not in args.retire]
-    taken = {(r.split("\t")[3], r.split("\t")[4]) for r in existing}
+    existing = [r for r in existing if r["id"] not in args.retire]
+    taken = set()
+    for row in existing:
+        number, _ = resolve(row, root / "rtl")
+        taken.add((row["file"], str(number)))
 
     if args.kind:
         shares = ((args.kind, args.count),)
@@ -136,18 +129,18 @@ def main():
             name, pattern, replacement = row[4][int(number) % len(row[4])]
             old = row[3].strip()
             new = re.sub(pattern, replacement, old, count=1)
-            added.append(f"M{next_id:02d}\t{args.unit}\t{kind}\t{rel}\t{number}\t{old}\t{new}\t"
-                         f"{args.test}\tnot run\n")
+            line, occurrence = anchor_fields(row[1].read_text(), old, int(number))
+            added.append(dict(zip(HEADER, [f"M{next_id:02d}", args.unit, kind, rel, line, occurrence, old, new,
+                                           args.test, "not run"])))
             next_id += 1
 
     command = " ".join(sys.argv[1:])
     comments.append(f"# draw {command}")
     for row in retired:
-        comments.append(f"# retired {row[0]} ({row[1]} {row[2]}, {row[3]}:{row[4]} `{row[5]}`): line gone, "
-                        f"replaced by {', '.join(a.split(chr(9))[0] for a in added)}")
-    TABLE.write_text("".join(c + "\n" for c in comments) + HEADER +
-                     "".join(r + "\n" for r in existing) + "".join(added))
-    sys.stdout.writelines(added)
+        comments.append(f"# retired {row['id']} ({row['unit']} {row['kind']}, {row['file']}:{row['line']} "
+                        f"`{row['old']}`): line gone, replaced by {', '.join(a['id'] for a in added)}")
+    write_table(comments, HEADER, existing + added)
+    sys.stdout.writelines("\t".join(a[h] for h in HEADER) + "\n" for a in added)
 
 
 if __name__ == "__main__":

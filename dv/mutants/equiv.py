@@ -16,7 +16,8 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 sys.path.insert(0, str(HERE))
-from run import anchor, apply, read_table  # noqa: E402
+from anchors import read_table, resolve  # noqa: E402
+from run import apply  # noqa: E402
 
 
 def black_box(name, work):
@@ -44,9 +45,9 @@ def main():
         row = rows[ident]
         work = Path(args.build).resolve() / ident
         work.mkdir(parents=True, exist_ok=True)
-        number, how = anchor(row, ROOT / "rtl")
+        number, how = resolve(row, ROOT / "rtl")
         if number is None:
-            print(f"FAIL  {ident}: stale, {row['file']}:{row['line']} {how}")
+            print(f"FAIL  {ident}: stale, {row['file']} occurrence {row['occurrence']} {how}")
             failed += 1
             continue
         copy = work / "rtl"

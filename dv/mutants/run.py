@@ -11,45 +11,11 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-TABLE = HERE / "mutants.tsv"
+sys.path.insert(0, str(HERE))
+from anchors import anchor_fields, read_table, resolve, write_table  # noqa: E402
 
 # Verilator's own compile failure, and a C++ error in the generated model
 BUILD_ERROR = re.compile(r"^%Error: Exiting due to|^\S+\.(cpp|h):\d+:\d+: error:|MUTANT-BUILD-ERROR", re.M)
-
-
-def read_table():
-    lines = TABLE.read_text().splitlines()
-    comments = [line for line in lines if line.startswith("#")]
-    text = [line for line in lines if not line.startswith("#")]
-    header = text[0].split("\t")
-    rows = [dict(zip(header, line.split("\t"))) for line in text[1:]]
-    return comments, header, rows
-
-
-def write_table(comments, header, rows):
-    TABLE.write_text("".join(c + "\n" for c in comments) + "\t".join(header) + "\n" +
-                     "".join("\t".join(r[h] for h in header) + "\n" for r in rows))
-
-
-def code_of(line):
-    return line.split("//", 1)[0].strip()
-
-
-def anchor(row, base):
-    """Line number that holds the row's old text, and how it was found."""
-    path = base / Path(row["file"]).relative_to("rtl")
-    if not path.exists():
-        return None, "file gone"
-    lines = path.read_text().splitlines()
-    index = int(row["line"]) - 1
-    if index < len(lines) and code_of(lines[index]) == row["old"]:
-        return index + 1, "in place"
-    found = [n for n, line in enumerate(lines, start=1) if code_of(line) == row["old"]]
-    if len(found) == 1:
-        return found[0], "moved"
-    if found:
-        return None, f"line rewritten, text on {len(found)} other lines ({', '.join(map(str, found))})"
-    return None, "line rewritten, text found nowhere in the file"
 
 
 def apply(row, copy, number):
@@ -107,7 +73,7 @@ def main():
     parser.add_argument("--base", default=str(ROOT / "rtl"), help="rtl/ tree the mutants apply to")
     parser.add_argument("--jobs", type=int, default=1, help="mutants at a time, two compile jobs each")
     parser.add_argument("--record", action="store_true", help="write the outcomes into the table")
-    parser.add_argument("--reanchor", action="store_true", help="write the line numbers of moved rows")
+    parser.add_argument("--reanchor", action="store_true", help="record the line numbers of moved rows")
     args = parser.parse_args()
 
     comments, header, rows = read_table()
@@ -125,17 +91,15 @@ def main():
     stale = 0
     lines = {}
     for row in chosen:
-        number, how = anchor(row, base)
+        number, how = resolve(row, base)
         if number is None:
             stale += 1
-            print(f"STALE      {row['id']}  {row['file']}:{row['line']} no longer reads `{row['old']}` ({how}); "
-                  f"the row must be redrawn with draw.py --retire {row['id']}", flush=True)
-        elif how == "moved":
-            print(f"MOVED      {row['id']}  {row['file']}:{row['line']} is now line {number}; "
-                  f"run.py --reanchor writes the new number", flush=True)
+            print(f"STALE      {row['id']}  {row['file']} occurrence {row['occurrence']} of `{row['old']}` is gone "
+                  f"({how}); the row must be redrawn with draw.py --retire {row['id']}", flush=True)
         lines[row["id"]] = number
         if number is not None and args.reanchor:
-            row["line"] = str(number)
+            text = (base / Path(row["file"]).relative_to("rtl")).read_text()
+            row["line"], row["occurrence"] = anchor_fields(text, row["old"], number)
 
     running = [r for r in chosen if lines[r["id"]] is not None
                and not r["result"].startswith(("waived", "equivalent"))]

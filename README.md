@@ -295,8 +295,10 @@ None is a known data corruption or hang.
 - CI takes 2,020 s on eight cores, above the half-hour aim. The `enc_input`
   unit bench (1,963 s) and the coverage and mutant lanes (about 1,850 s each)
   set the length.
-- Mutant rows whose text repeats in a file go stale on any line shift, and
-  the run then fails until the row is re-anchored.
+- A mutant row is found by its text and its occurrence in its file. A copy of
+  that text added or removed above the row would move it to another copy, so
+  `make mutants` fails on a moved row whose file gained or lost a copy until
+  the row is checked and re-anchored.
 - Coverage: no test reaches 13 lines and 25 branches of the encoder
   and 22 lines and 22 branches of the decoder on the small build
   (`build/tb/coverage/small.report.txt`), among them the front's row error at
