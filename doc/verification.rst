@@ -525,9 +525,13 @@ both builds, now that the encoder's splitter checker checks its closed port
 only from the second edge of reset.
 
 The back half's part of the frame abort is also tested alone by
-``make -C dv/unit/dec_abort test``. Its ``raster`` target, which ``make test-unit``
-runs, drives the output buffers and the raster output with hundreds of aborts
-a seed.
+``make -C dv/unit/dec_abort test``, which ``make test-unit`` runs. It drives
+the output buffers and the raster output with hundreds of aborts a seed. The
+real input-side abort is tested at the top level, from the decoder's ports:
+``err_short_frame_mid_chunk`` starts a frame in the middle of a chunk,
+``err_short_frame_line``, ``err_chunk_missing``, ``err_tlast_missing_abort``
+and ``err_tkeep_extra_abort_mid_chunk`` start one after part of a frame, and
+``reset_encoder_mid_traffic`` leaves the decoder a short frame.
 
 The ``make test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), every throughput point at

@@ -328,9 +328,6 @@ None is a known data corruption or hang.
 - A short input line holds `s_axis_tready` low while the encoder completes it,
   up to 959 cycles on the large build. The encoder's `s_axis_tready` depends
   combinationally on `s_axis_tuser`.
-- `make -C dv/unit/dec_abort traffic` forces the decoder's internal abort and
-  the demux reset, so it overrides the real input-side abort. It is not part
-  of `make test`.
 - The random tests' configurations are fixed when the suite is built, so
   `--seed` and `make -C dv soak` vary images, stalls, flipped bits and start
   state over the same configurations. The random tests of `make test` have at
