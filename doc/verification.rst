@@ -143,6 +143,40 @@ geometry with random data on the decoder's input where the encoder's chunks
 would have been. The decoder must take it and send no pixel. A chunk or pixel
 of a refused frame shows up as a mismatch against the next frame.
 
+Random configurations
+~~~~~~~~~~~~~~~~~~~~~
+
+A random test draws its frames from its case seed when it is chosen, so the
+fixed seeds of the suite give fixed configurations and ``--seed`` draws new
+ones. Every configuration comes from ``draw_config`` in ``dv/tb/cases.cpp``,
+and a draw that the build refuses is drawn again. A limit added to the
+interface is therefore added in that one function and in the model's refusal
+check. The log of the test prints every drawn frame with its tables.
+
+==============  ==============================================================
+field           drawn from
+==============  ==============================================================
+geometry        1 to ``NUM_SLICES`` slices, ``W`` from 288 to
+                ``MAX_SLICE_WIDTH`` in whole beats (two draws in three from
+                the narrowest quarter), slice rows of 1 to 4 lines, at most 4
+                lines a frame (64 in the long suite)
+format          8, 10 or 12 bits, YCbCr one time in three, ``PQ_EN`` one in
+                four, ``BP_EN`` and ``ICH_EN`` each one in two (both set in
+                ``bp_ich_random_0x``)
+rate            ``BPP_X16`` from 128 to 288
+tables          the defaults one time in two, otherwise ``I`` from ``f`` to
+                ``f + 12000``, ``M`` from ``I + X`` up to 16,000 more (at most
+                32,767), ``RC_TH`` ascending within ``M``, each ``RC_OFS`` within
+                8 of its default, ``QP_BASE`` up to ``QP_MAX``, and the other
+                fields anywhere in their bits (``FLAT_TH`` up to eight times and
+                ``PQ_THR`` up to four times the default)
+==============  ==============================================================
+
+``random_refused`` breaks one limit of its middle frame: the slice count, the
+width's range or alignment, the rate (1 to 7.9 or 18.1 to 31.9 bpp, so that
+every chunk keeps at least one beat), the height, ``BIT_DEPTH`` code 3 or the
+rate model.
+
 Closing checks
 ~~~~~~~~~~~~~~
 
@@ -225,13 +259,17 @@ test                   checks
                        unless the throughput targets below are met
 ``rate_129_3840``      small build: 129/16 bpp over a 3840-line slice row
                        of 328 pixels with no blanking (corner cases below)
-``random_00`` .. 07    random slices, width, rate, depth, format, heights and
-                       image, with junk above the sample depth; every third
-                       test with backpressure
+``random_00`` .. 07    one or two frames, each with random slices, width,
+                       rate, depth, format, modes, heights, tables and image,
+                       with junk above the sample depth; every third test
+                       with backpressure
+``random_refused``     three random frames, the middle one with one limit
+                       broken, which both blocks must refuse
 =====================  =======================================================
 
-The tests above clear ``BP_EN`` and ``ICH_EN``, so that DPCM and coarse groups
-are checked on their own. The following tests set them.
+The tests above, except the random ones, clear ``BP_EN`` and ``ICH_EN``, so
+that DPCM and coarse groups are checked on their own. The following tests set
+them.
 
 =====================  =======================================================
 test                   checks
@@ -783,10 +821,12 @@ command                                   does
                                           the slice, the stalls and the images
 ``make -C dv soak``                       the random, bit-flip and stall
                                           tests once for each of
-                                          ``SOAK_SEEDS``, each seed moving the
-                                          case and the random-reset start
-                                          state (``SOAK_SUITE=long`` for the
-                                          long suite's random tests)
+                                          ``SOAK_SEEDS``, each seed drawing
+                                          the random tests' configurations
+                                          and moving the images, stalls,
+                                          flipped bits and the random-reset
+                                          start state (``SOAK_SUITE=long``
+                                          for the long suite's random tests)
 ``make -C dv test FRONTEND=simulator``    the same tests through the
                                           simulator's front end
 ``make -C dv test BLOCKS=dec``            the decoder RTL with a stand-in
@@ -796,7 +836,8 @@ command                                   does
 For triage, ``hsr_tb --trace`` prints the cycle of every line start, chunk
 completion and link event, ``--first-frame N`` drops the frames of a test
 before frame ``N``, and ``--seed N`` runs a test with case seed ``N`` in place
-of its own (the image seeds move by the same amount).
+of its own (the image seeds move by the same amount, and a random test draws
+its configurations from ``N``).
 
 Builds go to ``build/tb``. ``JOBS`` sets how many tests run at once (2 by
 default), ``SEED`` the random-reset seed and ``CONFIGS`` the builds. A test

@@ -266,13 +266,15 @@ flip-seeds: build
 	done; done; done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
 
 # SOAK OVER FRESH SEEDS
-# Each run takes its seed as the case seed (--seed) and as the random-reset seed, so the images,
-# the stalls, the flipped bits and the start state all move with it. A build's earlier soak
-# results are removed, and every run keeps its wall time in its folder. The default tests are
-# the random configurations and those whose seed moves a flipped bit or the stalls.
+# Each run takes its seed as the case seed (--seed) and as the random-reset seed, so the random
+# tests' configurations, the images, the stalls, the flipped bits and the start state all move
+# with it. A build's earlier soak results are removed, and every run keeps its wall time in its
+# folder. The default tests are the random configurations and those whose seed moves a flipped
+# bit or the stalls.
 SOAK_SEEDS ?= $(shell seq 5001 5004)
 SOAK_TESTS ?= random_00 random_01 random_02 random_03 random_04 random_05 random_06 random_07 \
-              bp_ich_random_00 bp_ich_random_01 backpressure backpressure_12b short_frames_backpressure \
+              random_refused bp_ich_random_00 bp_ich_random_01 backpressure backpressure_12b \
+              short_frames_backpressure \
               err_random_flip_0 err_random_flip_1 err_random_flip_2 err_random_flips_all_slices \
               err_field_header err_field_prefix err_field_suffix err_field_bp_offset err_field_ich_index \
               err_field_coarse err_field_stuffing err_field_padding err_field_substream_padding \

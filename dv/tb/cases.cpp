@@ -3,6 +3,7 @@
 #include "stream_errors.h"
 
 #include <algorithm>
+#include <iterator>
 #include <random>
 #include <stdexcept>
 
@@ -45,23 +46,11 @@ class SuiteBuilder {
     return std::min(wanted, build_.max_slice_width) / beat * beat;
   }
 
-  hsr::Config random_config(std::mt19937& random, int max_height) const {
-    const int beat = build_.pixels_per_beat;
-    const int low = (hsr::kMinSliceWidth + beat - 1) / beat, high = build_.max_slice_width / beat;
-    const int depths[3] = {8, 10, 12};
-    for (;;) {
-      const int slices = 1 + int(random() % build_.num_slices);
-      const int width = beat * (low + int(random() % (high - low + 1)) / (random() % 3 ? 4 : 1));
-      const int bpp = 128 + int(random() % 161);
-      const int depth = depths[random() % 3];
-      const bool ycbcr = random() % 3 == 0;
-      const int slice_height = 1 + int(random() % 4);
-      const int rows = std::max(1, int(random() % (max_height / slice_height + 1)));
-      hsr::Config config = make_config(depth, ycbcr, bpp, slices, std::max(width, beat * low),
-                                       slice_height, slice_height * rows);
-      config.pq_en = random() % 4 == 0;
-      if (config.refusal(build_) == 0) return config;
-    }
+  TestCase& add_random(const std::string& name, const std::string& purpose, const RandomDraw& draw, uint32_t seed) {
+    TestCase& test = add(name, purpose, hsr::Config(), "text", seed);
+    test.draw = draw;
+    draw_test(test, build_);
+    return test;
   }
 
   std::vector<TestCase> take() {
@@ -201,16 +190,20 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   product.check_targets = true;
 
   // random
-  std::mt19937 random(2024);
+  RandomDraw draw;
+  draw.on = true;
+  draw.frames = 2;
   for (int i = 0; i < 8; ++i) {
     char name[32];
     snprintf(name, sizeof name, "random_%02d", i);
-    const std::string kind = generated_kinds()[random() % generated_kinds().size()];
-    TestCase& test = suite.add(name, "random geometry, rate and format", suite.random_config(random, 4),
-                               kind, 100 + i);
+    TestCase& test = suite.add_random(name, "random geometry, rate, format and tables", draw, 100 + i);
     test.upper_junk = true;
     test.backpressure = i % 3 == 2;
   }
+  RandomDraw refused = draw;
+  refused.refused_frame = true;
+  suite.add_random("random_refused", "a random frame that breaks one limit between two random frames, dropped by "
+                   "both blocks", refused, 110);
 
   // BP and ICH
   auto enable = [](hsr::Config config, bool bp, bool ich) {
@@ -224,12 +217,13 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   suite.add("ich_thrash", "33+ alternating colours with the history on", enable(base, true, true),
             "ich_thrash", 42);
   suite.add("bp_ich_pq_text", "every mode on PQ HDR text", enable(pq10, true, true), "pq_text", 43);
+  RandomDraw every_mode;
+  every_mode.on = true;
+  every_mode.every_mode = true;
   for (int i = 0; i < 2; ++i) {
     char name[32];
     snprintf(name, sizeof name, "bp_ich_random_%02d", i);
-    TestCase& test = suite.add(name, "random configuration with every mode",
-                               enable(suite.random_config(random, 4), true, true),
-                               generated_kinds()[random() % generated_kinds().size()], 50 + i);
+    TestCase& test = suite.add_random(name, "random configuration with every mode", every_mode, 50 + i);
     test.backpressure = i == 1;
   }
 }
@@ -466,13 +460,13 @@ void add_long_suite(SuiteBuilder& suite, const hsr::Build& build) {
                               make_config(10, false, 200, all, suite.width(480), 16, 64), "ui", 202);
   stall.backpressure = true;
 
-  std::mt19937 random(4048);
+  RandomDraw tall;
+  tall.on = true;
+  tall.max_height = 64;
   for (int i = 0; i < 16; ++i) {
     char name[32];
     snprintf(name, sizeof name, "random_long_%02d", i);
-    TestCase& test = suite.add(name, "random configuration over more lines",
-                               suite.random_config(random, 64),
-                               generated_kinds()[random() % generated_kinds().size()], 300 + i);
+    TestCase& test = suite.add_random(name, "random configuration over more lines", tall, 300 + i);
     test.upper_junk = true;
     test.backpressure = i % 4 == 3;
     if (i % 4 == 1) test.timing = LineTiming::kProduct;
@@ -521,7 +515,121 @@ void add_quality_suite(SuiteBuilder& suite, const hsr::Build& build) {
     }
 }
 
+int pick(std::mt19937& random, int first, int last) { return first + int(random() % uint32_t(last - first + 1)); }
+
+// Rate-control and flatness registers anywhere in their fields, with RC_TH ascending as software
+// keeps it. The rate model is drawn near its bounds, and draw_config's refusal check turns away
+// the few draws that fall outside them.
+void draw_tables(hsr::Config& config, std::mt19937& random) {
+  const int flush = hsr::flush_bound(config), worst = hsr::worst_group(config);
+  config.init_offset = flush + pick(random, 0, 12000);
+  config.model_size = std::min(32767, config.init_offset + worst + pick(random, 0, 16000));
+  for (int& threshold : config.rc_th) threshold = pick(random, 0, config.model_size);
+  std::sort(std::begin(config.rc_th), std::end(config.rc_th));
+  for (int& offset : config.rc_ofs) offset = std::clamp(offset + pick(random, -8, 8), -32, 31);
+  config.qp_base = pick(random, 0, hsr::qp_max(config));
+  config.flat_delta = pick(random, 0, 15);
+  config.act_delta = pick(random, 0, 15);
+  config.act_th = pick(random, 0, 1023);
+  config.ich_shift = pick(random, 0, 3);
+  config.flat_th = pick(random, 0, std::min(4095, 8 * config.flat_th));
+  config.ramp_step = pick(random, 0, 255);
+  for (int& threshold : config.pq_thr) threshold = pick(random, 0, std::min(4095, 4 * threshold));
+}
+
 }  // namespace
+
+hsr::Config draw_config(const hsr::Build& build, std::mt19937& random, int max_height, bool every_mode) {
+  const int beat = build.pixels_per_beat;
+  const int low = (hsr::kMinSliceWidth + beat - 1) / beat, high = build.max_slice_width / beat;
+  const int depths[3] = {8, 10, 12};
+  for (;;) {
+    // two draws in three take a slice from the narrowest quarter
+    const int span = pick(random, 0, high - low) / (random() % 3 ? 4 : 1);
+    const int depth = depths[random() % 3];
+    const bool ycbcr = random() % 3 == 0;
+    hsr::Config config = hsr::Config::defaults(depth, ycbcr, pick(random, 128, 288));
+    config.slices = pick(random, 1, build.num_slices);
+    config.slice_width = beat * (low + span);
+    config.slice_height = pick(random, 1, std::min(4, max_height));
+    config.frame_height = config.slice_height * pick(random, 1, max_height / config.slice_height);
+    config.pq_en = random() % 4 == 0;
+    config.bp_en = every_mode || random() % 2;
+    config.ich_en = every_mode || random() % 2;
+    if (random() % 2) draw_tables(config, random);
+    if (config.refusal(build) == 0) return config;
+  }
+}
+
+hsr::Config draw_refused(const hsr::Build& build, std::mt19937& random, const hsr::Config& config) {
+  const int beat = build.pixels_per_beat;
+  for (;;) {
+    hsr::Config broken = config;
+    switch (random() % 7) {
+      case 0:
+        if (build.num_slices >= 15) continue;
+        broken.slices = pick(random, build.num_slices + 1, 15);
+        break;
+      case 1:
+        broken.slice_width = random() % 2 ? beat * pick(random, 1, (hsr::kMinSliceWidth - 1) / beat)
+                                          : beat * pick(random, build.max_slice_width / beat + 1, 2047 / beat);
+        break;
+      case 2:
+        broken.slice_width = std::min(2047, broken.slice_width + pick(random, 1, 7));
+        break;
+      // A rate below 1 bpp still gives every chunk a beat, so the refused frame keeps its frame start.
+      case 3:
+        broken.bpp_x16 = random() % 2 ? pick(random, 16, 127) : pick(random, 289, 511);
+        break;
+      case 4:
+        broken.slice_height = pick(random, 2, 4);
+        broken.frame_height = broken.slice_height * pick(random, 1, 2) + pick(random, 1, broken.slice_height - 1);
+        break;
+      // BIT_DEPTH code 3: a depth of 9 keeps the refused frame's image within 12-bit samples.
+      case 5:
+        broken.bit_depth = 9;
+        break;
+      case 6:
+        if (random() % 3 == 0) broken.init_offset = pick(random, 0, hsr::flush_bound(broken));
+        else if (random() % 2) broken.model_size = broken.init_offset + pick(random, 0, hsr::worst_group(broken) - 1);
+        else broken.model_size = pick(random, 32768, 65535);
+        break;
+    }
+    if (broken.refusal(build) != 0) return broken;
+  }
+}
+
+void draw_test(TestCase& test, const hsr::Build& build) {
+  std::mt19937 random(test.seed);
+  const std::vector<std::string>& kinds = generated_kinds();
+  const int frames = test.draw.refused_frame ? 3 : pick(random, 1, test.draw.frames);
+  test.configs.clear();
+  test.images.clear();
+  for (int f = 0; f < frames; ++f) {
+    test.configs.push_back(draw_config(build, random, test.draw.max_height, test.draw.every_mode));
+    test.images.push_back({kinds[random() % kinds.size()], test.seed + uint32_t(f)});
+  }
+  if (test.draw.refused_frame) {
+    test.configs[1] = draw_refused(build, random, test.configs[1]);
+    test.expect_refusal = true;
+  }
+}
+
+std::string describe_tables(const hsr::Config& config) {
+  std::string text = "M " + std::to_string(config.model_size) + " I " + std::to_string(config.init_offset) +
+                     " QP_BASE " + std::to_string(config.qp_base) + " FLAT_DELTA " +
+                     std::to_string(config.flat_delta) + " ACT_DELTA " + std::to_string(config.act_delta) +
+                     " ACT_TH " + std::to_string(config.act_th) + " ICH_SHIFT " + std::to_string(config.ich_shift) +
+                     " FLAT_TH " + std::to_string(config.flat_th) + " RAMP_STEP " + std::to_string(config.ramp_step);
+  auto list = [&](const char* name, const int* values, int count) {
+    text += std::string(" ") + name;
+    for (int i = 0; i < count; ++i) text += (i ? "," : " ") + std::to_string(values[i]);
+  };
+  list("RC_TH", config.rc_th, 15);
+  list("RC_OFS", config.rc_ofs, 16);
+  list("PQ_THR", config.pq_thr, 8);
+  return text;
+}
 
 std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
   SuiteBuilder builder(build);

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -13,6 +14,16 @@ enum class LineTiming { kZeroBlanking, kProduct };
 
 // kFirstCycle offers traffic across the release of rst_n, the others reset one block half way through frame 0
 enum class ResetCase { kNone, kFirstCycle, kDecoderMidFrame, kEncoderMidFrame };
+
+// A random test draws its frames from its seed when it is chosen, so that --seed moves the
+// configurations as well as the images and stalls.
+struct RandomDraw {
+  bool on = false;
+  int frames = 1;              // at most, each with its own configuration
+  int max_height = 4;          // lines of a frame at most
+  bool every_mode = false;     // BP and ICH on, else each is drawn
+  bool refused_frame = false;  // three frames, the middle one breaking one limit
+};
 
 struct TestCase {
   std::string name;
@@ -62,8 +73,23 @@ struct TestCase {
   bool cover_register_fields = false;  // every rate, QP, flatness and ICH field written must change the chunks
   bool read_back_writes = false;       // the staging copy is read back after each frame's writes
 
+  RandomDraw draw;
+
   std::string stream;  // scenario of the stream bench (stream_errors.cpp), empty for this bench
 };
+
+// Every random configuration is drawn here, within the limits of the interface and rate-control
+// notes, and the build's refusal check turns away the rest.
+hsr::Config draw_config(const hsr::Build& build, std::mt19937& random, int max_height, bool every_mode);
+
+// The configuration with one limit broken, for a frame that both blocks must refuse.
+hsr::Config draw_refused(const hsr::Build& build, std::mt19937& random, const hsr::Config& config);
+
+// Sets the frames of a test with draw.on from its seed.
+void draw_test(TestCase& test, const hsr::Build& build);
+
+// The rate-control and flatness registers of a configuration, for the test's log.
+std::string describe_tables(const hsr::Config& config);
 
 // Suites: test, long, quality. The list depends on the build's limits.
 std::vector<TestCase> suite(const std::string& name, const hsr::Build& build);

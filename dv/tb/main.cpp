@@ -87,6 +87,9 @@ void describe(const tb::TestCase& test) {
            c.frame_height, c.pq_en, c.bp_en, c.ich_en, test.images[f].kind.c_str(), test.images[f].seed,
            test.backpressure ? ", backpressure" : "",
            test.timing == tb::LineTiming::kProduct ? ", product line timing" : ", zero blanking");
+    if (test.draw.on)
+      printf("frame %zu drawn from seed %u%s: %s\n", f, test.seed,
+             c.refusal(kBuild) ? ", refused by the build" : "", tb::describe_tables(c).c_str());
   }
 }
 
@@ -120,6 +123,7 @@ int main(int argc, char** argv) {
     const uint32_t shift = uint32_t(arguments.case_seed) - chosen->seed;
     chosen->seed = uint32_t(arguments.case_seed);
     for (tb::ImageSpec& image : chosen->images) image.seed += shift;
+    if (chosen->draw.on) tb::draw_test(*chosen, kBuild);
   }
   if (arguments.first_frame > 0) {
     if (arguments.first_frame >= int(chosen->configs.size())) {

@@ -108,8 +108,11 @@ encoder's size tables: `make -C dv soak` passed 840 of 840 runs on the small
 build (30 tests, seeds 5003 to 5030) and 240 of 240 on the large build (seeds
 5003 to 5010); with `SOAK_SUITE=long` the long suite's random and mode tests
 passed 160 of 160 (small, seeds 6001 to 6008) and `random_long_*` 16 of 16
-(large, seed 6001). `make -C dv reset-seeds` with the twelve reset and abort
-tests passed 384 of 384 on the small build (seeds 17 to 48) and 192 of 192 on
+(large, seed 6001). Those soak runs predate the random tests' draws from
+their seeds, so they moved images, stalls, flipped bits and start states over
+the suite's fixed configurations. Each soak seed now also draws the random
+tests' configurations, tables included. `make -C dv reset-seeds` with the
+twelve reset and abort tests passed 384 of 384 on the small build (seeds 17 to 48) and 192 of 192 on
 the large build (seeds 17 to 32). In `make -C dv test-long` on the small
 build 26 of 47 tests ran and passed, among them `full_frame` (2,560 lines,
 latency 1.841 lines, 1,151 s) and four 2,560-line throughput tests; the other
@@ -328,10 +331,9 @@ None is a known data corruption or hang.
 - A short input line holds `s_axis_tready` low while the encoder completes it,
   up to 959 cycles on the large build. The encoder's `s_axis_tready` depends
   combinationally on `s_axis_tuser`.
-- The random tests' configurations are fixed when the suite is built, so
-  `--seed` and `make -C dv soak` vary images, stalls, flipped bits and start
-  state over the same configurations. The random tests of `make test` have at
-  most 4 lines and those of the long suite at most 64.
+- The random tests of `make test` have at most 4 lines and those of the long
+  suite at most 64. Their drawn tables keep each `RC_OFS` within 8 of its
+  default and `RC_TH` ascending.
 - `make -C dv test-long` takes several hours; 21 of its 47 tests have not run
   on the small build and none on the large build.
 - The rate model computes group 0's drain as a full group when a line has a
