@@ -233,7 +233,9 @@ proved equivalent (`dv/mutants/equiv.py`, run again by `make mutants`), and
 M06 and M20 waived with their reasons. M28 is now killed by `bp_far_offsets`
 (runs of seven to nine colours away from the left edge). The mutant lane took
 1,832 s with eight jobs; 505 of 778 of its compiles hit the compiler cache
-in an earlier run with four jobs.
+in an earlier run with four jobs. Each row is now found by its text and its
+occurrence in the file, and `make mutants` first checks that every row still
+resolves to its line (`dv/mutants/anchors.py`).
 
 CI (`bash .ci/run` on a clean clone, eight cores): the run of the final RTL took 2,020 s from
 start to end, above the half hour that CI aims at. The lanes' own times,
