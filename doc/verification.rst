@@ -18,7 +18,7 @@ configuration and runs one named test per call.
 =====================  =======================================================
 part                   job
 =====================  =======================================================
-APB master             one per block, writes the shadowed registers from an
+APB port               one per block, writes the shadowed registers from an
                        ``hsr::Config``, reads them back, sets ``CTRL.ENABLE``
                        and reads the status registers at the end
 pixel source           AXI4-Stream beats of ``PIXELS_PER_BEAT`` pixels at the
@@ -38,6 +38,11 @@ stability check        a stalled output beat of either block must hold its
 stand-ins              model-based blocks with the tops' ports, used to check
                        the testbench itself and to run one RTL block alone
 =====================  =======================================================
+
+The main bench (``bench.h``) and the bench of stream errors, registers and
+resets (``inject.h``) share one core (``bench_core.h``): the APB ports, the
+clock and reset sequence, the stability check and the error list. A check or
+port change made there reaches every test of both.
 
 Both ``rst_n`` fall at time zero, before the first clock edge, and are held
 low for eight cycles, which covers the two-flop synchronizers and the register
