@@ -18,7 +18,7 @@ configuration and runs one named test per call.
 =====================  =======================================================
 part                   job
 =====================  =======================================================
-APB master             one per block, writes the shadowed registers from an
+APB port               one per block, writes the shadowed registers from an
                        ``hsr::Config``, reads them back, sets ``CTRL.ENABLE``
                        and reads the status registers at the end
 pixel source           AXI4-Stream beats of ``PIXELS_PER_BEAT`` pixels at the
@@ -38,6 +38,11 @@ stability check        a stalled output beat of either block must hold its
 stand-ins              model-based blocks with the tops' ports, used to check
                        the testbench itself and to run one RTL block alone
 =====================  =======================================================
+
+The main bench (``bench.h``) and the bench of stream errors, registers and
+resets (``inject.h``) share one core (``bench_core.h``): the APB ports, the
+clock and reset sequence, the stability check and the error list. A check or
+port change made there reaches every test of both.
 
 Both ``rst_n`` fall at time zero, before the first clock edge, and are held
 low for eight cycles, which covers the two-flop synchronizers and the register
@@ -143,6 +148,40 @@ geometry with random data on the decoder's input where the encoder's chunks
 would have been. The decoder must take it and send no pixel. A chunk or pixel
 of a refused frame shows up as a mismatch against the next frame.
 
+Random configurations
+~~~~~~~~~~~~~~~~~~~~~
+
+A random test draws its frames from its case seed when it is chosen, so the
+fixed seeds of the suite give fixed configurations and ``--seed`` draws new
+ones. Every configuration comes from ``draw_config`` in ``dv/tb/cases.cpp``,
+and a draw that the build refuses is drawn again. A limit added to the
+interface is therefore added in that one function and in the model's refusal
+check. The log of the test prints every drawn frame with its tables.
+
+==============  ==============================================================
+field           drawn from
+==============  ==============================================================
+geometry        1 to ``NUM_SLICES`` slices, ``W`` from 288 to
+                ``MAX_SLICE_WIDTH`` in whole beats (two draws in three from
+                the narrowest quarter), slice rows of 1 to 4 lines, at most 4
+                lines a frame (64 in the long suite)
+format          8, 10 or 12 bits, YCbCr one time in three, ``PQ_EN`` one in
+                four, ``BP_EN`` and ``ICH_EN`` each one in two (both set in
+                ``bp_ich_random_0x``)
+rate            ``BPP_X16`` from 128 to 288
+tables          the defaults one time in two, otherwise ``I`` from ``f`` to
+                ``f + 12000``, ``M`` from ``I + X`` up to 16,000 more (at most
+                32,767), ``RC_TH`` ascending within ``M``, each ``RC_OFS`` within
+                8 of its default, ``QP_BASE`` up to ``QP_MAX``, and the other
+                fields anywhere in their bits (``FLAT_TH`` up to eight times and
+                ``PQ_THR`` up to four times the default)
+==============  ==============================================================
+
+``random_refused`` breaks one limit of its middle frame: the slice count, the
+width's range or alignment, the rate (1 to 7.9 or 18.1 to 31.9 bpp, so that
+every chunk keeps at least one beat), the height, ``BIT_DEPTH`` code 3 or the
+rate model.
+
 Closing checks
 ~~~~~~~~~~~~~~
 
@@ -225,13 +264,17 @@ test                   checks
                        unless the throughput targets below are met
 ``rate_129_3840``      small build: 129/16 bpp over a 3840-line slice row
                        of 328 pixels with no blanking (corner cases below)
-``random_00`` .. 07    random slices, width, rate, depth, format, heights and
-                       image, with junk above the sample depth; every third
-                       test with backpressure
+``random_00`` .. 07    one or two frames, each with random slices, width,
+                       rate, depth, format, modes, heights, tables and image,
+                       with junk above the sample depth; every third test
+                       with backpressure
+``random_refused``     three random frames, the middle one with one limit
+                       broken, which both blocks must refuse
 =====================  =======================================================
 
-The tests above clear ``BP_EN`` and ``ICH_EN``, so that DPCM and coarse groups
-are checked on their own. The following tests set them.
+The tests above, except the random ones, clear ``BP_EN`` and ``ICH_EN``, so
+that DPCM and coarse groups are checked on their own. The following tests set
+them.
 
 =====================  =======================================================
 test                   checks
@@ -525,9 +568,13 @@ both builds, now that the encoder's splitter checker checks its closed port
 only from the second edge of reset.
 
 The back half's part of the frame abort is also tested alone by
-``make -C dv/unit/dec_abort test``. Its ``raster`` target, which ``make test-unit``
-runs, drives the output buffers and the raster output with hundreds of aborts
-a seed.
+``make -C dv/unit/dec_abort test``, which ``make test-unit`` runs. It drives
+the output buffers and the raster output with hundreds of aborts a seed. The
+real input-side abort is tested at the top level, from the decoder's ports:
+``err_short_frame_mid_chunk`` starts a frame in the middle of a chunk,
+``err_short_frame_line``, ``err_chunk_missing``, ``err_tlast_missing_abort``
+and ``err_tkeep_extra_abort_mid_chunk`` start one after part of a frame, and
+``reset_encoder_mid_traffic`` leaves the decoder a short frame.
 
 The ``make test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), every throughput point at
@@ -779,10 +826,12 @@ command                                   does
                                           the slice, the stalls and the images
 ``make -C dv soak``                       the random, bit-flip and stall
                                           tests once for each of
-                                          ``SOAK_SEEDS``, each seed moving the
-                                          case and the random-reset start
-                                          state (``SOAK_SUITE=long`` for the
-                                          long suite's random tests)
+                                          ``SOAK_SEEDS``, each seed drawing
+                                          the random tests' configurations
+                                          and moving the images, stalls,
+                                          flipped bits and the random-reset
+                                          start state (``SOAK_SUITE=long``
+                                          for the long suite's random tests)
 ``make -C dv test FRONTEND=simulator``    the same tests through the
                                           simulator's front end
 ``make -C dv test BLOCKS=dec``            the decoder RTL with a stand-in
@@ -792,7 +841,8 @@ command                                   does
 For triage, ``hsr_tb --trace`` prints the cycle of every line start, chunk
 completion and link event, ``--first-frame N`` drops the frames of a test
 before frame ``N``, and ``--seed N`` runs a test with case seed ``N`` in place
-of its own (the image seeds move by the same amount).
+of its own (the image seeds move by the same amount, and a random test draws
+its configurations from ``N``).
 
 Builds go to ``build/tb``. ``JOBS`` sets how many tests run at once (2 by
 default), ``SEED`` the random-reset seed and ``CONFIGS`` the builds. A test
@@ -810,20 +860,22 @@ against the test that the row names. A row is done when that test fails on the
 copy, when the mutant is proved equivalent to the original, or when it is
 waived with a reason. At most two rows may be waived.
 
-=======  ==============================================================
-column   holds
-=======  ==============================================================
-id       ``M01`` upwards, never reused
-unit     the part of the design whose share of the table holds the row
-kind     ``control`` or ``data``, as the draw classed the line
-file     the mutated file
-line     its line number (``run.py --reanchor`` brings it up to date)
-old      the line's code as drawn, without its comment
-new      the same code with one operator changed
-test     the command that must fail, with ``{rtl}`` for the copy and
-         ``{build}`` for the row's build folder
-result   the last recorded outcome, or the proof or the waiver
-=======  ==============================================================
+==========  ==============================================================
+column      holds
+==========  ==============================================================
+id          ``M01`` upwards, never reused
+unit        the part of the design whose share of the table holds the row
+kind        ``control`` or ``data``, as the draw classed the line
+file        the mutated file
+line        the line number at the draw or the last re-anchor
+occurrence  ``k/n``, the row standing on the ``k``-th of the ``n`` lines
+            whose code reads ``old``
+old         the line's code as drawn, without its comment
+new         the same code with one operator changed
+test        the command that must fail, with ``{rtl}`` for the copy and
+            ``{build}`` for the row's build folder
+result      the last recorded outcome, or the proof or the waiver
+==========  ==============================================================
 
 Rows are drawn by ``dv/mutants/draw.py``. It takes a unit's files, picks lines
 with ``shuf`` from a seeded random source, half of them control lines, and
@@ -838,12 +890,19 @@ front rows are in the word queue and the substream decoder, not in the receive
 buffer or the error paths, and the encoder core rows are in the lookahead and
 the loop, not in the colour-history match or the decision.
 
-``make mutants`` runs ``dv/mutants/run.py`` and then the proofs:
+``make mutants`` runs an anchor check, ``dv/mutants/run.py`` and then the proofs:
 
-* Every row's line is checked first. A row whose old text now stands once on
-  another line of its file runs there and is reported as moved. A row whose
-  text is gone, or stands on several other lines, is stale and fails the
-  target, because it no longer tests anything.
+* ``dv/mutants/anchors.py`` resolves every row first. A row is found by its
+  text and its occurrence, so a line shifted by an edit elsewhere in the file
+  needs no re-anchor and is only reported as moved. The check fails on a row
+  whose occurrence no longer exists, and on a row that moved in a file that
+  now holds another number of lines with its text, because a copy added or
+  removed above it would move the row to another copy. Once such a row is
+  checked by hand, ``run.py --reanchor`` records its line and count again.
+  ``anchors.py --strict`` fails on every moved row as well, for a dry run
+  after a change to the table's format.
+* ``run.py`` then treats a row whose occurrence is gone as stale, which fails
+  the target, because it no longer tests anything.
 * Each test command runs once on an unmodified copy and must pass. Otherwise
   its rows count as untested and fail.
 * A mutant that does not lint, compile or link fails the target, because every

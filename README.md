@@ -108,8 +108,11 @@ encoder's size tables: `make -C dv soak` passed 840 of 840 runs on the small
 build (30 tests, seeds 5003 to 5030) and 240 of 240 on the large build (seeds
 5003 to 5010); with `SOAK_SUITE=long` the long suite's random and mode tests
 passed 160 of 160 (small, seeds 6001 to 6008) and `random_long_*` 16 of 16
-(large, seed 6001). `make -C dv reset-seeds` with the twelve reset and abort
-tests passed 384 of 384 on the small build (seeds 17 to 48) and 192 of 192 on
+(large, seed 6001). Those soak runs predate the random tests' draws from
+their seeds, so they moved images, stalls, flipped bits and start states over
+the suite's fixed configurations. Each soak seed now also draws the random
+tests' configurations, tables included. `make -C dv reset-seeds` with the
+twelve reset and abort tests passed 384 of 384 on the small build (seeds 17 to 48) and 192 of 192 on
 the large build (seeds 17 to 32). In `make -C dv test-long` on the small
 build 26 of 47 tests ran and passed, among them `full_frame` (2,560 lines,
 latency 1.841 lines, 1,151 s) and four 2,560-line throughput tests; the other
@@ -251,7 +254,9 @@ proved equivalent (`dv/mutants/equiv.py`, run again by `make mutants`), and
 M06 and M20 waived with their reasons. M28 is now killed by `bp_far_offsets`
 (runs of seven to nine colours away from the left edge). The mutant lane took
 1,832 s with eight jobs; 505 of 778 of its compiles hit the compiler cache
-in an earlier run with four jobs.
+in an earlier run with four jobs. Each row is now found by its text and its
+occurrence in the file, and `make mutants` first checks that every row still
+resolves to its line (`dv/mutants/anchors.py`).
 
 CI (`bash .ci/run` on a clean clone, eight cores): the run of the final RTL took 2,020 s from
 start to end, above the half hour that CI aims at. The lanes' own times,
@@ -316,8 +321,10 @@ None is a known data corruption or hang.
 - CI takes 2,020 s on eight cores, above the half-hour aim. The `enc_input`
   unit bench (1,963 s) and the coverage and mutant lanes (about 1,850 s each)
   set the length.
-- Mutant rows whose text repeats in a file go stale on any line shift, and
-  the run then fails until the row is re-anchored.
+- A mutant row is found by its text and its occurrence in its file. A copy of
+  that text added or removed above the row would move it to another copy, so
+  `make mutants` fails on a moved row whose file gained or lost a copy until
+  the row is checked and re-anchored.
 - Coverage: no test reaches 13 lines and 25 branches of the encoder
   and 22 lines and 22 branches of the decoder on the small build
   (`build/tb/coverage/small.report.txt`), among them the front's row error at
@@ -347,13 +354,9 @@ None is a known data corruption or hang.
 - A short input line holds `s_axis_tready` low while the encoder completes it,
   up to 959 cycles on the large build. The encoder's `s_axis_tready` depends
   combinationally on `s_axis_tuser`.
-- `make -C dv/unit/dec_abort traffic` forces the decoder's internal abort and
-  the demux reset, so it overrides the real input-side abort. It is not part
-  of `make test`.
-- The random tests' configurations are fixed when the suite is built, so
-  `--seed` and `make -C dv soak` vary images, stalls, flipped bits and start
-  state over the same configurations. The random tests of `make test` have at
-  most 4 lines and those of the long suite at most 64.
+- The random tests of `make test` have at most 4 lines and those of the long
+  suite at most 64. Their drawn tables keep each `RC_OFS` within 8 of its
+  default and `RC_TH` ascending.
 - `make -C dv test-long` takes several hours; 21 of its 47 tests have not run
   on the small build and none on the large build.
 - The rate model computes group 0's drain as a full group when a line has a
