@@ -105,7 +105,7 @@ elab: $(addprefix elab.,$(RUNS))
 # The unit benches with the model's self-test run beside the top-level build and suite. Their
 # logs are printed in that order once both have ended, so that the suite's closing count comes
 # last.
-UNIT_BENCHES := enc_core:run enc_mux:run enc_input:run dec_front:test dec_abort:raster
+UNIT_BENCHES := enc_core:run enc_mux:run enc_input:run dec_front:test dec_abort:raster dec_crc:test
 
 test:
 	@mkdir -p $(BUILD_DIR); rm -f $(BUILD_DIR)/test-unit.rc; status=0; \

@@ -34,6 +34,7 @@ module hsr_chunk_demux
     input logic abort_done,  // every unit has dropped it
     // errors and events (pulses)
     output logic [NUM_SLICES-1:0] slice_err,  // tlast or tkeep mismatch
+    output logic [NUM_SLICES-1:0] crc_fail,  // chunk CRC mismatch
     output logic sof_early,  // short frame, with frame_abort
     output logic stray_beat  // beat outside a frame
 );
@@ -41,6 +42,7 @@ module hsr_chunk_demux
   localparam int unsigned BEAT_CNT_W = 8;  // up to 90 beats a chunk
   localparam int unsigned SLICE_IDX_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam int unsigned WB_W = WIDTH_W + BPP_W;
+  localparam int unsigned BEAT_BITS_W = 9;  // 0 to 256 bits of one beat
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -53,7 +55,7 @@ module hsr_chunk_demux
 
   state_e                      state;
   logic                        frame_parity;
-  // Only the geometry and rate fields of the bank are used here.
+  // Only the geometry, rate and CRC fields of the bank are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   hsr_cfg_t                    cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -96,7 +98,15 @@ module hsr_chunk_demux
     logic                   frame_first;
     logic                   parity;
     logic                   damaged;      // tlast or tkeep against B(L)
+    logic                   chunk_last;
+    logic                   crc_en;
+    logic [HEIGHT_W-1:0]    frame_line;   // y of the CRC seed
+    logic [BEAT_BITS_W-1:0] crc_bits;     // chunk bits of the beat below B(L) - 32
+    logic [BEAT_BITS_W-1:0] field_end;    // last beat: B(L) - 256 x beat, 1 to 256
   } beat_t;
+
+  logic [LINE_BITS_W-1:0] beat_rest;  // B(L) less the bits of the chunk's earlier beats
+  logic [BEAT_BITS_W-1:0] beat_crc_bits;
 
   logic start_in_frame;  // frame-start beat inside a frame, held
   beat_t beat_next;
@@ -204,8 +214,18 @@ module hsr_chunk_demux
           row_first: (row_line == '0),
           frame_first: (frame_line == '0),
           parity: frame_parity,
-          damaged: err_last || err_keep
+          damaged: err_last || err_keep,
+          chunk_last: beat_last,
+          crc_en: cfg.crc_en,
+          frame_line: frame_line,
+          crc_bits: beat_crc_bits,
+          field_end: beat_last ? beat_rest[BEAT_BITS_W-1:0] : '0
       };
+
+  // Message bits of the beat: those of the chunk below B(L) - 32
+  assign beat_rest = bits_line - (LINE_BITS_W'(beat_count) << 8);
+  assign beat_crc_bits = (beat_rest >= LINE_BITS_W'(CHUNK_BUS_W + CRC_W)) ? BEAT_BITS_W'(CHUNK_BUS_W) :
+      (beat_rest > LINE_BITS_W'(CRC_W)) ? BEAT_BITS_W'(beat_rest - LINE_BITS_W'(CRC_W)) : '0;
 
   hsr_fifo #(
       .WIDTH($bits(beat_t)),
@@ -312,6 +332,68 @@ module hsr_chunk_demux
     end
   end
 
+  // CHUNK CRC
+  // The CRC steps over each beat as its receive buffer takes it, so a mismatch found on the
+  // chunk's last beat marks the chunk damaged through the same flag and at the same time as a
+  // framing error of that beat. The field may straddle the last two beats, so the top 32 chunk
+  // bits of every beat are kept for the compare.
+  logic [      CHUNK_BUS_W-1:0] crc_chunk_order_s1;  // chunk bit i at index i
+  logic [      CHUNK_BUS_W-1:0] crc_message_s1;
+  logic [            CRC_W-1:0] crc_state;
+  logic [            CRC_W-1:0] crc_start_s1;
+  logic [            CRC_W-1:0] crc_next_s1;
+  logic [            CRC_W-1:0] crc_tail;  // chunk bits 224 to 255 of the beat before
+  logic [CHUNK_BUS_W+CRC_W-1:0] crc_window_s1;
+  logic [            CRC_W-1:0] crc_field_s1;  // field bit j at index j
+  logic [            CRC_W-1:0] crc_expect_s1;
+  logic                         crc_framing;  // a beat of the chunk broke framing
+  logic                         crc_check_s1;
+  logic                         crc_mismatch_s1;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
+      crc_chunk_order_s1[bit_index] = beat_s1.data[8*(bit_index/8)+7-(bit_index%8)];
+      crc_message_s1[8*(bit_index/8)+7-(bit_index%8)] =
+          beat_s1.data[8*(bit_index/8)+7-(bit_index%8)] &&
+          (BEAT_BITS_W'(bit_index) < beat_s1.crc_bits);
+    end
+  end
+
+  assign crc_start_s1 = beat_s1.chunk_first ?
+      ~((CRC_W'(beat_s1.frame_line) << 4) | CRC_W'(beat_s1.slice)) : crc_state;
+
+  hsr_crc_step u_crc_step (
+      .crc_step_state(crc_start_s1),
+      .crc_step_beat (crc_message_s1),
+      .crc_step_next (crc_next_s1)
+  );
+
+  assign crc_window_s1 = {crc_chunk_order_s1, crc_tail};
+  assign crc_field_s1  = CRC_W'(crc_window_s1 >> beat_s1.field_end);
+
+  // Chunk bit B(L) - 32 + j carries r[31 - j], most significant first.
+  always_comb begin
+    for (int j = 0; j < CRC_W; j++) begin
+      crc_expect_s1[j] = !crc_next_s1[CRC_W-1-j];
+    end
+  end
+
+  assign crc_check_s1 = beat_s1.crc_en && beat_s1.chunk_last && !beat_s1.damaged &&
+      !(crc_framing && !beat_s1.chunk_first);
+  assign crc_mismatch_s1 = crc_check_s1 && (crc_field_s1 != crc_expect_s1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_state   <= '0;
+      crc_tail    <= '0;
+      crc_framing <= 1'b0;
+    end else if (beat_take_s1 && beat_s1.crc_en) begin
+      crc_state   <= crc_next_s1;
+      crc_tail    <= crc_chunk_order_s1[CHUNK_BUS_W-1-:CRC_W];
+      crc_framing <= beat_s1.damaged || (crc_framing && !beat_s1.chunk_first);
+    end
+  end
+
   // The short frame is flagged with the abort.
   assign sof_early = frame_abort;
 
@@ -325,16 +407,21 @@ module hsr_chunk_demux
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_err   <= '0;
+      crc_fail    <= '0;
       rx_damaged  <= '0;
       frame_abort <= 1'b0;
       stray_beat  <= 1'b0;
     end else begin
       slice_err  <= '0;
+      crc_fail   <= '0;
       rx_damaged <= '0;
       if (beat_accept && (err_last || err_keep)) begin
         slice_err[slice_index] <= 1'b1;
       end
-      if (beat_take_s1 && beat_s1.damaged) begin
+      if (beat_take_s1 && crc_mismatch_s1) begin
+        crc_fail[beat_s1.slice] <= 1'b1;
+      end
+      if (beat_take_s1 && (beat_s1.damaged || crc_mismatch_s1)) begin
         rx_damaged[beat_s1.slice] <= 1'b1;
       end
       frame_abort <= start_early;

@@ -19,6 +19,7 @@ module hsr_chunk_demux_chk
     input logic [  NUM_SLICES-1:0] rx_ready,
     input logic [  NUM_SLICES-1:0] slice_err,
     input logic [  NUM_SLICES-1:0] rx_damaged,
+    input logic [  NUM_SLICES-1:0] crc_fail,
     input logic                    running,
     input logic                    run_state,
     input logic                    start_held,
@@ -27,6 +28,14 @@ module hsr_chunk_demux_chk
     input logic                    beat_valid_s1,
     input logic [      BEAT_W-1:0] beat_s1,
     input logic                    target_ready_s1,
+    input logic                    beat_take_s1,
+    input logic                    chunk_first_s1,
+    input logic                    chunk_last_s1,
+    input logic                    damaged_s1,
+    input logic                    crc_en_s1,
+    input logic [             8:0] crc_bits_s1,
+    input logic [             8:0] field_end_s1,
+    input logic                    crc_check_s1,
     input logic                    input_full,
     input logic [             1:0] input_count
 );
@@ -116,7 +125,7 @@ module hsr_chunk_demux_chk
     if (!rst_n) begin
       damaged_pending <= '0;
     end else begin
-      damaged_pending <= damaged_pending + 4'(|slice_err) - 4'(|rx_damaged);
+      damaged_pending <= damaged_pending + 4'(|slice_err) + 4'(|crc_fail) - 4'(|rx_damaged);
     end
   end
 
@@ -129,6 +138,48 @@ module hsr_chunk_demux_chk
   // Every damaged flag of a buffer follows the event of its beat, never precedes it
   damaged_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) (damaged_pending >= 0) && (damaged_pending <= 3));
+
+  // CHUNK CRC
+  crc_fail_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(crc_fail));
+
+  crc_damaged_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (crc_fail & ~rx_damaged) == '0);
+
+  // A failure belongs to the last beat of a chunk sent with the CRC on, taken in the cycle before.
+  crc_fail_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n) |crc_fail |-> $past(
+      beat_take_s1 && chunk_last_s1 && crc_en_s1
+  ));
+
+  // The message is never wider than a beat, and the field of a last beat ends inside it.
+  crc_bits_a :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_s1 |-> crc_bits_s1 <= 9'd256);
+
+  crc_field_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_s1 && chunk_last_s1 && crc_en_s1 |-> field_end_s1 >= 9'd1 && field_end_s1 <= 9'd256);
+
+  // A chunk with a tlast or tkeep error is not checked. The flag is kept here apart from the
+  // design's own.
+  logic framing_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framing_seen <= 1'b0;
+    end else if (beat_take_s1) begin
+      framing_seen <= (framing_seen && !chunk_first_s1) || damaged_s1;
+    end
+  end
+
+  crc_framing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_check_s1 |-> !damaged_s1 && !(framing_seen && !chunk_first_s1));
+
+  crc_check_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_s1 && chunk_last_s1 && crc_en_s1 && !damaged_s1 &&
+      !(framing_seen && !chunk_first_s1) |-> crc_check_s1);
 
 endmodule
 
@@ -150,6 +201,7 @@ bind hsr_chunk_demux hsr_chunk_demux_chk #(
     .rx_ready(rx_ready),
     .slice_err(slice_err),
     .rx_damaged(rx_damaged),
+    .crc_fail(crc_fail),
     .running(running),
     .run_state(state == ST_RUN),
     .start_held   ((state == ST_REQUEST) || (state == ST_LOAD) ||
@@ -159,6 +211,14 @@ bind hsr_chunk_demux hsr_chunk_demux_chk #(
     .beat_valid_s1(beat_valid_s1),
     .beat_s1(beat_s1),
     .target_ready_s1(target_ready_s1),
+    .beat_take_s1(beat_take_s1),
+    .chunk_first_s1(beat_s1.chunk_first),
+    .chunk_last_s1(beat_s1.chunk_last),
+    .damaged_s1(beat_s1.damaged),
+    .crc_en_s1(beat_s1.crc_en),
+    .crc_bits_s1(beat_s1.crc_bits),
+    .field_end_s1(beat_s1.field_end),
+    .crc_check_s1(crc_check_s1),
     .input_full(input_full),
     .input_count(input_count)
 );

@@ -15,6 +15,7 @@ hsr_cfg_check.sv
 hsr_cfg_bank.sv
 hsr_regs.sv
 hsr_regs_chk.sv
+hsr_crc_step.sv
 hsr_chunk_demux.sv
 hsr_chunk_demux_chk.sv
 hsr_dec_rxbuf.sv

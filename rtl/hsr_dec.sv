@@ -120,6 +120,7 @@ module hsr_dec
   logic                   rx_frame_first;
   logic                   rx_parity;
   logic [ NUM_SLICES-1:0] demux_slice_err;
+  logic [ NUM_SLICES-1:0] demux_crc_fail;
   logic [ NUM_SLICES-1:0] demux_rx_damaged;
   logic                   sof_early;
   logic                   stray_beat;
@@ -155,6 +156,7 @@ module hsr_dec
       .frame_abort   (frame_abort),
       .abort_done    (abort_done),
       .slice_err     (demux_slice_err),
+      .crc_fail      (demux_crc_fail),
       .sof_early     (sof_early),
       .stray_beat    (stray_beat)
   );
@@ -347,7 +349,7 @@ module hsr_dec
   assign m_axis_tvalid = raster_tvalid && port_open;
 
   // STATUS EVENTS
-  assign slice_err_set = demux_slice_err | front_slice_err | back_slice_err;
+  assign slice_err_set = demux_slice_err | demux_crc_fail | front_slice_err | back_slice_err;
   assign status_set[2] = |slice_err_set;
   assign status_set[3] = sof_early;
   assign status_set[4] = stray_beat;

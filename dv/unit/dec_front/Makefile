@@ -21,6 +21,7 @@ OWN_SOURCES := \
 	$(RTL)/hsr_dec_front_chk.sv
 
 USED_SOURCES := \
+	$(RTL)/hsr_crc_step.sv \
 	$(RTL)/hsr_fifo.sv \
 	$(RTL)/hsr_fifo_chk.sv \
 	$(RTL)/hsr_ram_pkg.sv \

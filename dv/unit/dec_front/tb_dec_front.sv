@@ -186,6 +186,7 @@ module tb_dec_front
       .frame_abort   (frame_abort),
       .abort_done    (abort_done),
       .slice_err     (demux_slice_err),
+      .crc_fail      (),
       .sof_early     (sof_early),
       .stray_beat    (stray_beat)
   );
