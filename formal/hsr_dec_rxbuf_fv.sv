@@ -15,6 +15,7 @@ module hsr_dec_rxbuf_fv
     input logic                   wr_damaged,
     input logic [CHUNK_BUS_W-1:0] wr_data,
     input logic                   wr_parity,
+    input logic [            1:0] crc_en,          // CRC_EN of each bank
     input logic                   chunk_done,
     input logic                   beat_req,
     input logic                   beat_fetch
@@ -36,14 +37,15 @@ module hsr_dec_rxbuf_fv
   end
 
   // UNIT
-  // The configuration only sets the start rule, and the data and the padding search play no
-  // part in the properties, so both are zero.
+  // The configuration only sets the start rule and the chunk's end, and the data and the
+  // padding search play no part in the properties. The data and every field but CRC_EN are zero,
+  // and CRC_EN is free in each bank and may change at any time.
   hsr_cfg_t                   cfg_bank          [2];
   logic                       wr_ready;
   logic                       wr_chunk_first;
   logic     [LINE_BITS_W-1:0] wr_line_bits;
   logic                       chunk_valid;
-  logic     [LINE_BITS_W-1:0] chunk_line_bits;
+  logic     [LINE_BITS_W-1:0] chunk_end_bits;
   logic                       chunk_row_first;
   logic                       chunk_frame_first;
   logic                       chunk_parity;
@@ -57,8 +59,12 @@ module hsr_dec_rxbuf_fv
   logic                       beat_valid;
   logic     [CHUNK_BUS_W-1:0] beat_data;
 
-  assign cfg_bank[0] = '0;
-  assign cfg_bank[1] = '0;
+  always_comb begin
+    cfg_bank[0]        = '0;
+    cfg_bank[1]        = '0;
+    cfg_bank[0].crc_en = crc_en[0];
+    cfg_bank[1].crc_en = crc_en[1];
+  end
 
   hsr_dec_rxbuf u_dut (
       .clk              (clk),
@@ -75,7 +81,7 @@ module hsr_dec_rxbuf_fv
       .wr_parity        (wr_parity),
       .wr_damaged       (wr_damaged),
       .chunk_valid      (chunk_valid),
-      .chunk_line_bits  (chunk_line_bits),
+      .chunk_end_bits   (chunk_end_bits),
       .chunk_row_first  (chunk_row_first),
       .chunk_frame_first(chunk_frame_first),
       .chunk_parity     (chunk_parity),
@@ -96,8 +102,9 @@ module hsr_dec_rxbuf_fv
 
   // DEMULTIPLEXER
   // Every chunk is one slice line of B(L) bits in ceil(B(L) / 256) beats, the first of them
-  // marked, with 1 <= B(L) <= 23040. This is the assumption that ties the buffer to the rate
-  // model, whose line budget B(L) bounds each chunk. A frame abort drops the chunk in reception.
+  // marked, with 1 <= B(L) <= 23040, and B(L) > 32 when its bank has the CRC on. This is the
+  // assumption that ties the buffer to the rate model, whose line budget B(L) bounds each chunk.
+  // A frame abort drops the chunk in reception.
   logic [            7:0] beats_left;  // beats of the chunk in reception still to come
   logic [LINE_BITS_W-1:0] budget_q;
   logic [            7:0] budget_beats;
@@ -123,6 +130,9 @@ module hsr_dec_rxbuf_fv
   always_comb begin
     if (rst_n && wr_chunk_first) begin
       assume (budget != '0 && budget <= LINE_BITS_W'(BUDGET_MAX));
+      if (crc_en[wr_parity]) begin
+        assume (budget > LINE_BITS_W'(CRC_W));
+      end
     end
   end
 

@@ -175,7 +175,7 @@ module hsr_dec
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_engine
     logic                           chunk_valid;
-    logic         [LINE_BITS_W-1:0] chunk_line_bits;
+    logic         [LINE_BITS_W-1:0] chunk_end_bits;
     logic                           chunk_row_first;
     logic                           chunk_frame_first;
     logic                           chunk_parity;
@@ -216,7 +216,7 @@ module hsr_dec
         .wr_parity        (rx_parity),
         .wr_damaged       (demux_rx_damaged[s]),
         .chunk_valid      (chunk_valid),
-        .chunk_line_bits  (chunk_line_bits),
+        .chunk_end_bits   (chunk_end_bits),
         .chunk_row_first  (chunk_row_first),
         .chunk_frame_first(chunk_frame_first),
         .chunk_parity     (chunk_parity),
@@ -241,7 +241,7 @@ module hsr_dec
         .cfg_bank         (cfg_bank),
         .flush            (frame_abort),
         .chunk_valid      (chunk_valid),
-        .chunk_line_bits  (chunk_line_bits),
+        .chunk_end_bits   (chunk_end_bits),
         .chunk_row_first  (chunk_row_first),
         .chunk_frame_first(chunk_frame_first),
         .chunk_parity     (chunk_parity),

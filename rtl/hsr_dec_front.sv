@@ -8,7 +8,7 @@ module hsr_dec_front
     input  logic                         flush,                 // frame abort, drop the frame
     // head chunk of the receive buffer
     input  logic                         chunk_valid,
-    input  logic       [LINE_BITS_W-1:0] chunk_line_bits,
+    input  logic       [LINE_BITS_W-1:0] chunk_end_bits,        // B(L), less the CRC field
     input  logic                         chunk_row_first,
     input  logic                         chunk_frame_first,
     input  logic                         chunk_parity,
@@ -236,8 +236,8 @@ module hsr_dec_front
   assign record_free = !record_pending || !fifo_full;
 
   // Leaving the commit state either starts the next group or ends the parsed part of the line
-  // on an error (syntax error, words past B(L)). The last group of a line is never followed by
-  // a commit of the same line.
+  // on an error (syntax error, words past the chunk's end). The last group of a line is never
+  // followed by a commit of the same line.
   assign parse_failed = !line_first_commit && error_s1;
   assign commit_stop = (state == ST_COMMIT) && record_free &&
       (parse_failed || words_past_end || pad_stop) && !aborting;
@@ -412,7 +412,7 @@ module hsr_dec_front
         line_parity      <= chunk_parity;
         line_row_first   <= chunk_row_first;
         line_frame_first <= chunk_frame_first;
-        line_bits        <= chunk_line_bits;
+        line_bits        <= chunk_end_bits;
         line_open        <= 1'b1;
         group_index      <= '0;
         word_bits        <= '0;

@@ -18,7 +18,7 @@ module hsr_dec_rxbuf
     input  logic                       wr_damaged,            // framing error of the beat before
     // head chunk, to the front
     output logic                       chunk_valid,
-    output logic     [LINE_BITS_W-1:0] chunk_line_bits,
+    output logic     [LINE_BITS_W-1:0] chunk_end_bits,        // B(L), less the CRC field
     output logic                       chunk_row_first,
     output logic                       chunk_frame_first,
     output logic                       chunk_parity,
@@ -185,10 +185,16 @@ module hsr_dec_rxbuf
   logic [LINE_BITS_W-1:0]      pad_last_new;
   logic [            7:0]      pad_one_last;
 
+  // With the CRC on, the field is neither padding nor data, so the search stops at B(L) - 32 and
+  // a beat can hold none of the searched bits.
+  logic [LINE_BITS_W-1:0]      wr_end_bits;
+
+  assign wr_end_bits = cfg_bank[wr_parity].crc_en ? wr_line_bits - LINE_BITS_W'(CRC_W) :
+      wr_line_bits;
   assign wr_beat_index = wr_chunk_first ? '0 : wr_beat_count;
   assign wr_beat_start = LINE_BITS_W'(wr_beat_index) << 8;
-  assign wr_beat_valid = (wr_line_bits >= wr_beat_start + LINE_BITS_W'(256)) ? 9'd256 :
-      9'(wr_line_bits - wr_beat_start);
+  assign wr_beat_valid = (wr_end_bits >= wr_beat_start + LINE_BITS_W'(256)) ? 9'd256 :
+      (wr_end_bits <= wr_beat_start) ? 9'd0 : 9'(wr_end_bits - wr_beat_start);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,7 +390,8 @@ module hsr_dec_rxbuf
 
   // HEAD CHUNK
   assign chunk_valid = (desc_count != '0);
-  assign chunk_line_bits = desc_head.line_bits;
+  assign chunk_end_bits = cfg_bank[desc_head.parity].crc_en ?
+      desc_head.line_bits - LINE_BITS_W'(CRC_W) : desc_head.line_bits;
   assign chunk_row_first = desc_head.row_first;
   assign chunk_frame_first = desc_head.frame_first;
   assign chunk_parity = desc_head.parity;

@@ -41,7 +41,14 @@ module hsr_dec_rxbuf_chk
     input logic                          pad_valid_s1,
     input logic        [            1:0] pad_index_s1,
     input logic                          pad_valid_s2,
-    input logic        [            1:0] pad_index_s2
+    input logic        [            1:0] pad_index_s2,
+    input logic                          wr_crc_en,
+    input logic        [LINE_BITS_W-1:0] wr_line_bits,
+    input logic        [LINE_BITS_W-1:0] wr_beat_start,
+    input logic        [            8:0] wr_beat_valid,
+    input logic                          pad_write,
+    input logic        [LINE_BITS_W-1:0] pad_last_new,
+    input logic        [LINE_BITS_W-1:0] pad_end_s2
 );
 
   // The reset is asynchronous in the design and only disables the properties here.
@@ -146,47 +153,70 @@ module hsr_dec_rxbuf_chk
       chunk_complete |-> !(pad_valid_s1 && pad_index_s1 == desc_rd_index) &&
                          !(pad_valid_s2 && pad_index_s2 == desc_rd_index));
 
+  // With the CRC on, the search covers the chunk's bits below B(L) - 32 and no field bit.
+  crc_budget_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && wr_chunk_first && wr_crc_en |-> wr_line_bits > LINE_BITS_W'(CRC_W));
+
+  pad_search_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && wr_ready |-> wr_beat_valid <= 9'd256 &&
+      (17'(wr_beat_start) + 17'(wr_beat_valid) <=
+       17'(wr_line_bits) - (wr_crc_en ? 17'(CRC_W) : 17'd0) || wr_beat_valid == '0));
+
+  pad_last_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pad_write |-> pad_last_new < pad_end_s2);
+
 endmodule
 
 bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .wr_valid        (wr_valid),
-    .wr_ready        (wr_ready),
-    .wr_data         (wr_data),
-    .wr_chunk_first  (wr_chunk_first),
-    .beat_req        (beat_req),
-    .beat_fetch      (beat_fetch),
-    .beat_avail      (beat_avail),
-    .next_beat_avail (next_beat_avail),
-    .chunk_done      (chunk_done),
-    .chunk_valid     (chunk_valid),
-    .held            (held),
-    .buffer_full     (buffer_full),
-    .desc_full       (desc_full),
-    .desc_push       (desc_push),
-    .desc_count      (desc_count),
-    .wq_full         (wq_full),
-    .bank_read       (bank_read),
-    .bank_write      (bank_write),
-    .bank_prefetch   (bank_prefetch),
-    .head_end        (head_end),
-    .head_base       (desc_head.base),
-    .head_beats      (head_beats),
-    .chunk_complete  (chunk_complete),
-    .flush           (flush),
-    .wq_count_match  (10'(wq_count) == alloc_ptr - write_ptr),
-    .read_lag        (signed'(write_ptr - read_ptr)),
-    .prefetch_issue  (prefetch_issue),
+    .clk(clk),
+    .rst_n(rst_n),
+    .wr_valid(wr_valid),
+    .wr_ready(wr_ready),
+    .wr_data(wr_data),
+    .wr_chunk_first(wr_chunk_first),
+    .beat_req(beat_req),
+    .beat_fetch(beat_fetch),
+    .beat_avail(beat_avail),
+    .next_beat_avail(next_beat_avail),
+    .chunk_done(chunk_done),
+    .chunk_valid(chunk_valid),
+    .held(held),
+    .buffer_full(buffer_full),
+    .desc_full(desc_full),
+    .desc_push(desc_push),
+    .desc_count(desc_count),
+    .wq_full(wq_full),
+    .bank_read(bank_read),
+    .bank_write(bank_write),
+    .bank_prefetch(bank_prefetch),
+    .head_end(head_end),
+    .head_base(desc_head.base),
+    .head_beats(head_beats),
+    .chunk_complete(chunk_complete),
+    .flush(flush),
+    .wq_count_match(10'(wq_count) == alloc_ptr - write_ptr),
+    .read_lag(signed'(write_ptr - read_ptr)),
+    .prefetch_issue(prefetch_issue),
     .prefetch_at_next({prefetch_addr, prefetch_bank} == next_base[7:0]),
-    .prefetch_lag    (signed'(write_ptr - next_base)),
-    .head_match      (desc_head == desc_entry[desc_rd_index]),
-    .desc_rd_index   (desc_rd_index),
-    .desc_wr_index   (desc_wr_index),
-    .read_ptr        (read_ptr),
-    .release_ptr     (release_ptr),
-    .pad_valid_s1    (pad_valid_s1),
-    .pad_index_s1    (pad_index_s1),
-    .pad_valid_s2    (pad_valid_s2),
-    .pad_index_s2    (pad_index_s2)
+    .prefetch_lag(signed'(write_ptr - next_base)),
+    .head_match(desc_head == desc_entry[desc_rd_index]),
+    .desc_rd_index(desc_rd_index),
+    .desc_wr_index(desc_wr_index),
+    .read_ptr(read_ptr),
+    .release_ptr(release_ptr),
+    .pad_valid_s1(pad_valid_s1),
+    .pad_index_s1(pad_index_s1),
+    .pad_valid_s2(pad_valid_s2),
+    .pad_index_s2(pad_index_s2),
+    .wr_crc_en(cfg_bank[wr_parity].crc_en),
+    .wr_line_bits(wr_line_bits),
+    .wr_beat_start(wr_beat_start),
+    .wr_beat_valid(wr_beat_valid),
+    .pad_write(pad_write),
+    .pad_last_new(pad_last_new),
+    .pad_end_s2      (cfg_bank[desc_entry[pad_index_s2].parity].crc_en ?
+                      desc_entry[pad_index_s2].line_bits - LINE_BITS_W'(CRC_W) :
+                      desc_entry[pad_index_s2].line_bits)
 );

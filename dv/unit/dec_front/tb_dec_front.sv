@@ -72,7 +72,7 @@ module tb_dec_front
   logic                                          rx_parity;
 
   logic       [NUM_ENGINES-1:0]                  chunk_valid;
-  logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_line_bits;
+  logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_end_bits;
   logic       [NUM_ENGINES-1:0]                  chunk_row_first;
   logic       [NUM_ENGINES-1:0]                  chunk_frame_first;
   logic       [NUM_ENGINES-1:0]                  chunk_parity;
@@ -208,7 +208,7 @@ module tb_dec_front
         .wr_parity        (rx_parity),
         .wr_damaged       (demux_slice_err[engine]),
         .chunk_valid      (chunk_valid[engine]),
-        .chunk_line_bits  (chunk_line_bits[engine]),
+        .chunk_end_bits   (chunk_end_bits[engine]),
         .chunk_row_first  (chunk_row_first[engine]),
         .chunk_frame_first(chunk_frame_first[engine]),
         .chunk_parity     (chunk_parity[engine]),
@@ -233,7 +233,7 @@ module tb_dec_front
         .cfg_bank         (cfg_bank),
         .flush            (frame_abort),
         .chunk_valid      (chunk_valid[engine]),
-        .chunk_line_bits  (chunk_line_bits[engine]),
+        .chunk_end_bits   (chunk_end_bits[engine]),
         .chunk_row_first  (chunk_row_first[engine]),
         .chunk_frame_first(chunk_frame_first[engine]),
         .chunk_parity     (chunk_parity[engine]),
