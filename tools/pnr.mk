@@ -16,7 +16,7 @@ PNR_SYNTH_THREADS ?= 2
 PNR_STOP ?= finish
 PNR_ENC_UNITS ?= hsr_enc_core hsr_enc_infifo hsr_enc_ssenc hsr_enc_balance hsr_enc_muxmodel \
   hsr_enc_ratebuf
-PNR_DEC_UNITS ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf
+PNR_DEC_UNITS ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf hsr_chunk_demux
 PNR_UNITS ?= $(PNR_ENC_UNITS) $(PNR_DEC_UNITS)
 PNR_FIRST_NETLIST = $(PNR_DIR)/$(firstword $(PNR_UNITS))/synth/$(firstword $(PNR_UNITS)).v
 # Copies of a unit in one engine, for the engine totals of the summary.
