@@ -688,6 +688,20 @@ cover property                            block  hit when
                                                  end
 ``c_dec_error_early_sof``                 dec    ``SHORT_FRAME`` set
 ``c_dec_error_stray_beat``                dec    ``EXTRA_CHUNKS`` set
+``c_dec_crc_en_0``, ``c_dec_crc_en_1``    dec    a frame with each value of
+                                                 ``CRC_EN``
+``c_dec_crc_pass``                        dec    a chunk whose CRC is checked and
+                                                 matches
+``c_dec_crc_fail``                        dec    ``CRC_ERR`` set
+``c_dec_crc_fail_row_last``               dec    a CRC failure in a slice row's
+                                                 last line
+``c_dec_crc_fail_syntax``                 dec    a CRC failure and a syntax error
+                                                 of one slice within 4,096 cycles
+``c_dec_crc_framing_unchecked``           dec    a chunk with ``CRC_EN = 1`` and a
+                                                 ``tlast`` or ``tkeep`` error,
+                                                 not checked
+``c_dec_crc_cut_unchecked``               dec    a chunk with ``CRC_EN = 1`` cut
+                                                 by a frame start, not checked
 ``c_*_reset_mid_frame``                   both   ``rst_n`` low while a frame was
                                                  open
 ========================================  =====  =================================

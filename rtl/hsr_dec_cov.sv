@@ -18,9 +18,12 @@ module hsr_dec_cov #(
     input logic                  sof_early,
     input logic                  stray_beat,
     input logic [NUM_SLICES-1:0] demux_slice_err,
+    input logic [NUM_SLICES-1:0] demux_crc_fail,
     input logic [NUM_SLICES-1:0] front_slice_err,
     input logic [NUM_SLICES-1:0] back_slice_err
 );
+
+  localparam int unsigned MEET_WINDOW = 4096;  // two lines of the widest slice
 
   // FRAME AND CHUNK STATE
   logic in_frame;
@@ -73,6 +76,43 @@ module hsr_dec_cov #(
   c_dec_reset_mid_frame :
   cover property (@(posedge clk) frame_open_seen && !rst_n);
 
+  // CRC FAILURE MEETING A SYNTAX ERROR
+  // The front may work on a chunk before or after its CRC is checked, so the two events of one
+  // slice are paired when they fall within two lines of the widest slice.
+  logic [NUM_SLICES-1:0][12:0] since_crc_fail;
+  logic [NUM_SLICES-1:0][12:0] since_front_err;
+  logic                        crc_meets_syntax;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_crc_fail  <= '1;
+      since_front_err <= '1;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (demux_crc_fail[s]) since_crc_fail[s] <= '0;
+        else if (since_crc_fail[s] != '1) since_crc_fail[s] <= since_crc_fail[s] + 1'b1;
+        if (front_slice_err[s]) since_front_err[s] <= '0;
+        else if (since_front_err[s] != '1) since_front_err[s] <= since_front_err[s] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    crc_meets_syntax = 1'b0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if ((demux_crc_fail[s] && 32'(since_front_err[s]) < MEET_WINDOW) ||
+          (front_slice_err[s] && 32'(since_crc_fail[s]) < MEET_WINDOW)) begin
+        crc_meets_syntax = 1'b1;
+      end
+    end
+  end
+
+  c_dec_crc_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) |demux_crc_fail);
+
+  c_dec_crc_fail_syntax :
+  cover property (@(posedge clk) disable iff (!rst_n) crc_meets_syntax);
+
 endmodule
 
 bind hsr_dec hsr_dec_cov #(
@@ -94,6 +134,7 @@ bind hsr_dec hsr_dec_cov #(
     .sof_early      (sof_early),
     .stray_beat     (stray_beat),
     .demux_slice_err(demux_slice_err),
+    .demux_crc_fail (demux_crc_fail),
     .front_slice_err(front_slice_err),
     .back_slice_err (back_slice_err)
 );
@@ -107,7 +148,17 @@ module hsr_chunk_demux_cov
     input logic                    beat_last,
     input logic                    s_axis_tlast,
     input logic [CHUNK_KEEP_W-1:0] s_axis_tkeep,
-    input logic [CHUNK_KEEP_W-1:0] keep_last
+    input logic [CHUNK_KEEP_W-1:0] keep_last,
+    input logic                    row_last,         // beat_last in a slice row's last line
+    input logic                    beat_take_s1,
+    input logic                    chunk_last_s1,
+    input logic                    crc_en_s1,
+    input logic                    crc_check_s1,
+    input logic                    crc_mismatch_s1,
+    input logic                    frame_load,
+    input logic                    frame_crc_en,
+    input logic                    start_early,
+    input logic                    chunk_open        // a chunk is partly accepted
 );
 
   logic [CHUNK_KEEP_W-1:0] keep_expected;
@@ -127,16 +178,80 @@ module hsr_chunk_demux_cov
   c_dec_error_tkeep_hole :
   cover property (@(posedge clk) disable iff (!rst_n) beat_accept && (|(~s_axis_tkeep & keep_expected)));
 
+  // CHUNK CRC
+  // The row-last flag of each beat follows it through the demux's two-entry input FIFO.
+  logic [1:0] row_last_q;
+  logic [1:0] row_last_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_last_q     <= '0;
+      row_last_count <= '0;
+    end else begin
+      case ({
+        beat_accept, beat_take_s1
+      })
+        2'b10: begin
+          row_last_q[row_last_count[0]] <= row_last;
+          row_last_count                <= row_last_count + 1'b1;
+        end
+        2'b01: begin
+          row_last_q[0]  <= row_last_q[1];
+          row_last_count <= row_last_count - 1'b1;
+        end
+        2'b11: begin
+          if (row_last_count == 2'd1) begin
+            row_last_q[0] <= row_last;
+          end else begin
+            row_last_q[0] <= row_last_q[1];
+            row_last_q[1] <= row_last;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  c_dec_crc_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_take_s1 && crc_check_s1 && !crc_mismatch_s1);
+
+  c_dec_crc_fail_row_last :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat_take_s1 && crc_mismatch_s1 && row_last_q[0]);
+
+  c_dec_crc_framing_unchecked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat_take_s1 && chunk_last_s1 && crc_en_s1 && !crc_check_s1);
+
+  c_dec_crc_cut_unchecked :
+  cover property (@(posedge clk) disable iff (!rst_n) start_early && chunk_open && frame_crc_en);
+
+  c_dec_crc_en_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_load && !frame_crc_en);
+
+  c_dec_crc_en_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_load && frame_crc_en);
+
 endmodule
 
 bind hsr_chunk_demux hsr_chunk_demux_cov u_hsr_chunk_demux_cov (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .beat_accept (beat_accept),
-    .beat_last   (beat_last),
-    .s_axis_tlast(s_axis_tlast),
-    .s_axis_tkeep(s_axis_tkeep),
-    .keep_last   (keep_last)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .beat_accept    (beat_accept),
+    .beat_last      (beat_last),
+    .s_axis_tlast   (s_axis_tlast),
+    .s_axis_tkeep   (s_axis_tkeep),
+    .keep_last      (keep_last),
+    .row_last       (beat_last && line_last_of_row),
+    .beat_take_s1   (beat_take_s1),
+    .chunk_last_s1  (beat_s1.chunk_last),
+    .crc_en_s1      (beat_s1.crc_en),
+    .crc_check_s1   (crc_check_s1),
+    .crc_mismatch_s1(crc_mismatch_s1),
+    .frame_load     (state == ST_LOAD),
+    .frame_crc_en   (cfg.crc_en),
+    .start_early    (start_early),
+    .chunk_open     (beat_count != '0)
 );
 
 module hsr_dec_back_cov
