@@ -100,24 +100,35 @@ module hsr_chunk_demux
     logic                   damaged;      // tlast or tkeep against B(L)
     logic                   chunk_last;
     logic                   crc_en;
-    logic [HEIGHT_W-1:0]    frame_line;   // y of the CRC seed
-    logic [BEAT_BITS_W-1:0] crc_bits;     // chunk bits of the beat below B(L) - 32
-    logic [BEAT_BITS_W-1:0] field_end;    // last beat: B(L) - 256 x beat, 1 to 256
+    logic [CRC_W-1:0]       crc_term;     // step(seed or 0, message bits of the beat)
+    logic [CRC_W-1:0]       crc_diff;     // last beat: field against crc_term alone
   } beat_t;
 
-  logic [LINE_BITS_W-1:0] beat_rest;  // B(L) less the bits of the chunk's earlier beats
-  logic [BEAT_BITS_W-1:0] beat_crc_bits;
+  logic  [BEAT_BITS_W-1:0] last_bits;  // chunk bits of the last beat, 1 to 256
+  logic  [BEAT_BITS_W-1:0] last_crc_bits;  // message bits of the last beat
+  logic  [BEAT_BITS_W-1:0] prev_crc_bits;  // message bits of the beat before it
+  logic  [ BEAT_CNT_W-1:0] beat_count_next;
+  logic  [BEAT_BITS_W-1:0] beat_crc_bits;  // chunk bits of the beat below B(L) - 32
+  logic  [BEAT_BITS_W-1:0] beat_field_end;  // B(L) - 256 x beat on the last beat, 1 to 256
+  logic  [CHUNK_BUS_W-1:0] beat_chunk_order;  // chunk bit i at index i
+  logic  [CHUNK_BUS_W-1:0] beat_message;
+  logic  [      CRC_W-1:0] beat_crc_message;  // step(0, message bits)
+  logic  [      CRC_W-1:0] beat_crc_seed;  // step(~seed, 0)
+  logic  [      CRC_W-1:0] beat_crc_term;
+  logic  [      CRC_W-1:0] beat_tail;  // chunk bits 224 to 255 of the beat before
+  logic  [      CRC_W-1:0] beat_field;  // field bit j at index j
+  logic  [      CRC_W-1:0] beat_crc_diff;
 
-  logic start_in_frame;  // frame-start beat inside a frame, held
-  beat_t beat_next;
-  beat_t beat_s1;  // oldest beat of the input FIFO
-  logic beat_valid_s1;
-  logic target_ready_s1;  // buffer of beat_s1 has room
-  logic beat_take_s1;
-  logic input_full;
-  logic input_empty;
+  logic                    start_in_frame;  // frame-start beat inside a frame, held
+  beat_t                   beat_next;
+  beat_t                   beat_s1;  // oldest beat of the input FIFO
+  logic                    beat_valid_s1;
+  logic                    target_ready_s1;  // buffer of beat_s1 has room
+  logic                    beat_take_s1;
+  logic                    input_full;
+  logic                    input_empty;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] input_count;  // read by the checker
+  logic  [            1:0] input_count;  // read by the checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg = cfg_bank[frame_parity];
@@ -217,15 +228,86 @@ module hsr_chunk_demux
           damaged: err_last || err_keep,
           chunk_last: beat_last,
           crc_en: cfg.crc_en,
-          frame_line: frame_line,
-          crc_bits: beat_crc_bits,
-          field_end: beat_last ? beat_rest[BEAT_BITS_W-1:0] : '0
+          crc_term: beat_crc_term,
+          crc_diff: beat_crc_diff
       };
 
-  // Message bits of the beat: those of the chunk below B(L) - 32
-  assign beat_rest = bits_line - (LINE_BITS_W'(beat_count) << 8);
-  assign beat_crc_bits = (beat_rest >= LINE_BITS_W'(CHUNK_BUS_W + CRC_W)) ? BEAT_BITS_W'(CHUNK_BUS_W) :
-      (beat_rest > LINE_BITS_W'(CRC_W)) ? BEAT_BITS_W'(beat_rest - LINE_BITS_W'(CRC_W)) : '0;
+  // CHUNK CRC, LINK SIDE
+  // The CRC is linear, step(state, beat) = step(state, 0) ^ step(0, beat), so everything but the
+  // chained state term is formed as the port accepts the beat: the beat's message term, the seed
+  // term on a chunk's first beat, and on the last beat the received field against these terms.
+  // Behind the input FIFO only the 32-bit state step and the compare remain.
+
+  // Only the last two beats of a chunk can hold bits from B(L) - 32 on. Their counts are
+  // registered for the beat that comes next, so the mask starts at flops. The first two beats of
+  // a line may see the previous line's beat count, which is harmless because a line has at least
+  // six beats.
+  always_comb begin
+    beat_count_next = beat_count;
+    if (state == ST_LOAD) begin
+      beat_count_next = '0;
+    end else if (beat_accept) begin
+      beat_count_next = beat_last ? '0 : beat_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_crc_bits  <= BEAT_BITS_W'(CHUNK_BUS_W);
+      beat_field_end <= '0;
+    end else begin
+      beat_field_end <= last_bits;
+      if (beat_count_next == beats_line - 1'b1) begin
+        beat_crc_bits <= last_crc_bits;
+      end else if (beat_count_next == beats_line - BEAT_CNT_W'(2)) begin
+        beat_crc_bits <= prev_crc_bits;
+      end else begin
+        beat_crc_bits <= BEAT_BITS_W'(CHUNK_BUS_W);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
+      beat_chunk_order[bit_index] = s_axis_tdata[8*(bit_index/8)+7-(bit_index%8)];
+      beat_message[8*(bit_index/8)+7-(bit_index%8)] =
+          s_axis_tdata[8*(bit_index/8)+7-(bit_index%8)] &&
+          (BEAT_BITS_W'(bit_index) < beat_crc_bits);
+    end
+  end
+
+  hsr_crc_step u_crc_message_step (
+      .crc_step_state('0),
+      .crc_step_beat (beat_message),
+      .crc_step_next (beat_crc_message)
+  );
+
+  // Seed 16 x y + s, with y the line's index within the frame
+  hsr_crc_step u_crc_seed_step (
+      .crc_step_state(~((CRC_W'(frame_line) << 4) | CRC_W'(slice_index))),
+      .crc_step_beat ('0),
+      .crc_step_next (beat_crc_seed)
+  );
+
+  assign beat_crc_term = beat_crc_message ^ ((beat_count == '0) ? beat_crc_seed : '0);
+
+  // The field may straddle the last two beats.
+  assign beat_field = CRC_W'({beat_chunk_order, beat_tail} >> beat_field_end);
+
+  // Chunk bit B(L) - 32 + j carries r[31 - j], most significant first.
+  always_comb begin
+    for (int j = 0; j < CRC_W; j++) begin
+      beat_crc_diff[j] = beat_field[j] ^ beat_crc_term[CRC_W-1-j];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_tail <= '0;
+    end else if (beat_accept && cfg.crc_en) begin
+      beat_tail <= beat_chunk_order[CHUNK_BUS_W-1-:CRC_W];
+    end
+  end
 
   hsr_fifo #(
       .WIDTH($bits(beat_t)),
@@ -317,79 +399,67 @@ module hsr_chunk_demux
     end
   end
 
-  // Beat count and last-beat lanes follow bits_line one cycle later.
+  // Beat count, last-beat lanes and the CRC's bit counts of the last two beats follow bits_line
+  // one cycle later.
   assign bits_line_minus_one = bits_line - 1'b1;
+  assign last_bits = BEAT_BITS_W'(bits_line_minus_one[7:0]) + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beats_line <= '0;
-      keep_last  <= '0;
+      beats_line    <= '0;
+      keep_last     <= '0;
+      last_crc_bits <= '0;
+      prev_crc_bits <= '0;
     end else begin
       beats_line <= BEAT_CNT_W'((bits_line + LINE_BITS_W'(255)) >> 8);
+      last_crc_bits <= (last_bits > BEAT_BITS_W'(CRC_W)) ? last_bits - BEAT_BITS_W'(CRC_W) : '0;
+      prev_crc_bits <= (last_bits >= BEAT_BITS_W'(CRC_W)) ? BEAT_BITS_W'(CHUNK_BUS_W) :
+          last_bits + BEAT_BITS_W'(CHUNK_BUS_W - CRC_W);
       for (int lane = 0; lane < CHUNK_KEEP_W; lane++) begin
         keep_last[lane] <= (lane <= 32'(bits_line_minus_one[7:3]));
       end
     end
   end
 
-  // CHUNK CRC
+  // CHUNK CRC, BUFFER SIDE
   // The CRC steps over each beat as its receive buffer takes it, so a mismatch found on the
   // chunk's last beat marks the chunk damaged through the same flag and at the same time as a
-  // framing error of that beat. The field may straddle the last two beats, so the top 32 chunk
-  // bits of every beat are kept for the compare.
-  logic [      CHUNK_BUS_W-1:0] crc_chunk_order_s1;  // chunk bit i at index i
-  logic [      CHUNK_BUS_W-1:0] crc_message_s1;
-  logic [            CRC_W-1:0] crc_state;
-  logic [            CRC_W-1:0] crc_start_s1;
-  logic [            CRC_W-1:0] crc_next_s1;
-  logic [            CRC_W-1:0] crc_tail;  // chunk bits 224 to 255 of the beat before
-  logic [CHUNK_BUS_W+CRC_W-1:0] crc_window_s1;
-  logic [            CRC_W-1:0] crc_field_s1;  // field bit j at index j
-  logic [            CRC_W-1:0] crc_expect_s1;
-  logic                         crc_framing;  // a beat of the chunk broke framing
-  logic                         crc_check_s1;
-  logic                         crc_mismatch_s1;
+  // framing error of that beat.
+  logic [CRC_W-1:0] crc_state;
+  logic [CRC_W-1:0] crc_state_shift;  // step(crc_state, 0)
+  logic [CRC_W-1:0] crc_chain_s1;  // state term of the beat, zero on a chunk's first beat
+  logic [CRC_W-1:0] crc_next_s1;
+  logic [CRC_W-1:0] crc_miss_s1;
+  logic             crc_framing;  // a beat of the chunk broke framing
+  logic             crc_check_s1;
+  logic             crc_mismatch_s1;
 
-  always_comb begin
-    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
-      crc_chunk_order_s1[bit_index] = beat_s1.data[8*(bit_index/8)+7-(bit_index%8)];
-      crc_message_s1[8*(bit_index/8)+7-(bit_index%8)] =
-          beat_s1.data[8*(bit_index/8)+7-(bit_index%8)] &&
-          (BEAT_BITS_W'(bit_index) < beat_s1.crc_bits);
-    end
-  end
-
-  assign crc_start_s1 = beat_s1.chunk_first ?
-      ~((CRC_W'(beat_s1.frame_line) << 4) | CRC_W'(beat_s1.slice)) : crc_state;
-
-  hsr_crc_step u_crc_step (
-      .crc_step_state(crc_start_s1),
-      .crc_step_beat (crc_message_s1),
-      .crc_step_next (crc_next_s1)
+  hsr_crc_step u_crc_state_step (
+      .crc_step_state(crc_state),
+      .crc_step_beat ('0),
+      .crc_step_next (crc_state_shift)
   );
 
-  assign crc_window_s1 = {crc_chunk_order_s1, crc_tail};
-  assign crc_field_s1  = CRC_W'(crc_window_s1 >> beat_s1.field_end);
+  assign crc_chain_s1 = beat_s1.chunk_first ? '0 : crc_state_shift;
+  assign crc_next_s1  = crc_chain_s1 ^ beat_s1.crc_term;
 
-  // Chunk bit B(L) - 32 + j carries r[31 - j], most significant first.
+  // Field bit j against r[31 - j] = ~crc_next_s1[31 - j]
   always_comb begin
     for (int j = 0; j < CRC_W; j++) begin
-      crc_expect_s1[j] = !crc_next_s1[CRC_W-1-j];
+      crc_miss_s1[j] = !(beat_s1.crc_diff[j] ^ crc_chain_s1[CRC_W-1-j]);
     end
   end
 
   assign crc_check_s1 = beat_s1.crc_en && beat_s1.chunk_last && !beat_s1.damaged &&
       !(crc_framing && !beat_s1.chunk_first);
-  assign crc_mismatch_s1 = crc_check_s1 && (crc_field_s1 != crc_expect_s1);
+  assign crc_mismatch_s1 = crc_check_s1 && (|crc_miss_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_state   <= '0;
-      crc_tail    <= '0;
       crc_framing <= 1'b0;
     end else if (beat_take_s1 && beat_s1.crc_en) begin
       crc_state   <= crc_next_s1;
-      crc_tail    <= crc_chunk_order_s1[CHUNK_BUS_W-1-:CRC_W];
       crc_framing <= beat_s1.damaged || (crc_framing && !beat_s1.chunk_first);
     end
   end

@@ -33,8 +33,11 @@ module hsr_chunk_demux_chk
     input logic                    chunk_last_s1,
     input logic                    damaged_s1,
     input logic                    crc_en_s1,
-    input logic [             8:0] crc_bits_s1,
-    input logic [             8:0] field_end_s1,
+    input logic                    beat_last,
+    input logic                    second_last,
+    input logic                    frame_crc_en,
+    input logic [             8:0] crc_bits,
+    input logic [             8:0] field_end,
     input logic                    crc_check_s1,
     input logic                    input_full,
     input logic [             1:0] input_count
@@ -154,11 +157,16 @@ module hsr_chunk_demux_chk
 
   // The message is never wider than a beat, and the field of a last beat ends inside it.
   crc_bits_a :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_s1 |-> crc_bits_s1 <= 9'd256);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_accept |-> crc_bits <= 9'd256);
+
+  // The registered count of message bits is that of a full beat except on the last two beats.
+  crc_bits_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_accept && !beat_last && !second_last |-> crc_bits == 9'd256);
 
   crc_field_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid_s1 && chunk_last_s1 && crc_en_s1 |-> field_end_s1 >= 9'd1 && field_end_s1 <= 9'd256);
+      beat_accept && beat_last && frame_crc_en |-> field_end >= 9'd1 && field_end <= 9'd256);
 
   // A chunk with a tlast or tkeep error is not checked. The flag is kept here apart from the
   // design's own.
@@ -216,8 +224,11 @@ bind hsr_chunk_demux hsr_chunk_demux_chk #(
     .chunk_last_s1(beat_s1.chunk_last),
     .damaged_s1(beat_s1.damaged),
     .crc_en_s1(beat_s1.crc_en),
-    .crc_bits_s1(beat_s1.crc_bits),
-    .field_end_s1(beat_s1.field_end),
+    .beat_last(beat_last),
+    .second_last(beat_count == beats_line - 8'd2),
+    .frame_crc_en(cfg.crc_en),
+    .crc_bits(beat_crc_bits),
+    .field_end(beat_field_end),
     .crc_check_s1(crc_check_s1),
     .input_full(input_full),
     .input_count(input_count)
