@@ -136,6 +136,7 @@ module hsr_cfg_bank
       .bank_derive_bpp_x16          (bank_q[parity_q].bpp_x16),
       .bank_derive_depth            (bank_q[parity_q].depth),
       .bank_derive_ycbcr            (bank_q[parity_q].ycbcr),
+      .bank_derive_crc_en           (bank_q[parity_q].crc_en),
       .derive_bank_done             (derive_bank_done),
       .derive_bank_groups           (derive_bank_groups),
       .derive_bank_last_group_pixels(derive_bank_last_group_pixels),
@@ -163,8 +164,11 @@ module hsr_cfg_bank
       .bank_check_depth        (bank_q[parity_q].depth),
       .bank_check_model_size   (bank_q[parity_q].model_size),
       .bank_check_init_offset  (bank_q[parity_q].init_offset),
+      .bank_check_crc_en       (bank_q[parity_q].crc_en),
       .derive_check_flush_bound(derive_bank_flush_bound),
       .derive_check_worst_group(derive_bank_worst_group),
+      .derive_check_groups     (derive_bank_groups),
+      .derive_check_width_bpp  (derive_bank_width_bpp),
       .check_bank_done         (check_bank_done),
       .check_bank_reasons      (check_bank_reasons)
   );

@@ -18,8 +18,11 @@ module hsr_cfg_check
     input hsr_depth_e bank_check_depth,
     input logic [FULL_W-1:0] bank_check_model_size,
     input logic [FULL_W-1:0] bank_check_init_offset,
-    input logic [9:0] derive_check_flush_bound,  // f of the same bank
+    input logic bank_check_crc_en,
+    input logic [9:0] derive_check_flush_bound,  // f of the same bank, f + 32 with CRC_EN
     input logic [GROUP_BITS_W-1:0] derive_check_worst_group,  // X of the same bank
+    input logic [GROUP_IDX_W-1:0] derive_check_groups,  // G of the same bank
+    input logic [WIDTH_W+BPP_W-1:0] derive_check_width_bpp,  // W x bpp_x16 of the same bank
     output logic check_bank_done,  // held until the next start
     output logic [REFUSAL_W-1:0] check_bank_reasons  // valid with both done flags
 );
@@ -27,6 +30,7 @@ module hsr_cfg_check
   localparam int unsigned STEP_W = $clog2(HEIGHT_W + 1);
   localparam int unsigned MODEL_W = FULL_W + 1;
   localparam int unsigned MODEL_LIMIT = 32767;
+  localparam int unsigned SLACK_W = WIDTH_W + BPP_W - 4 + 1;
 
   // BUILD LIMITS
   if (PIXELS_PER_BEAT == 0 || (PIXELS_PER_BEAT & (PIXELS_PER_BEAT - 1)) != 0) begin : g_beat_error
@@ -51,6 +55,7 @@ module hsr_cfg_check
   hsr_depth_e depth_s0;
   logic [FULL_W-1:0] model_size_s0;
   logic [FULL_W-1:0] init_offset_s0;
+  logic crc_en_s0;
 
   logic [HEIGHT_W-1:0] dividend_q;
   logic [HEIGHT_W-1:0] remainder_q;
@@ -58,6 +63,11 @@ module hsr_cfg_check
 
   logic [MODEL_W-1:0] offset_floor;
   logic [MODEL_W-1:0] model_floor;
+
+  logic [GROUP_IDX_W-1:0] groups_after_first;
+  logic [SLACK_W-1:0] first_free_cost;
+  logic [SLACK_W-1:0] budget_min;
+  logic first_group_coarse_q;
 
   // SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,6 +99,7 @@ module hsr_cfg_check
       depth_s0 <= DEPTH_8;
       model_size_s0 <= '0;
       init_offset_s0 <= '0;
+      crc_en_s0 <= 1'b0;
     end else if (bank_check_start) begin
       slices_s0 <= bank_check_slices;
       width_s0 <= bank_check_width;
@@ -98,6 +109,7 @@ module hsr_cfg_check
       depth_s0 <= bank_check_depth;
       model_size_s0 <= bank_check_model_size;
       init_offset_s0 <= bank_check_init_offset;
+      crc_en_s0 <= bank_check_crc_en;
     end
   end
 
@@ -122,6 +134,24 @@ module hsr_cfg_check
     end
   end
 
+  // FIRST GROUP FREE
+  // With CRC_EN, group 0 must be free, X + c x (G - 1) + f' <= Bmin. The derived operands settle
+  // within the derive sequence, which ends before this one, so the flag is taken on every cycle of
+  // the run and its last value is the one that counts.
+  assign groups_after_first = derive_check_groups - 1'b1;
+  assign first_free_cost = SLACK_W'(derive_check_worst_group) +
+      (SLACK_W'(groups_after_first) << 4) + (SLACK_W'(groups_after_first) << 1) +
+      SLACK_W'(derive_check_flush_bound);
+  assign budget_min = SLACK_W'(derive_check_width_bpp >> 4);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_group_coarse_q <= 1'b0;
+    end else if (running_q) begin
+      first_group_coarse_q <= crc_en_s0 && (first_free_cost > budget_min);
+    end
+  end
+
   // REASONS
   assign offset_floor = MODEL_W'(derive_check_flush_bound) + MODEL_W'(COARSE_COST);
   assign model_floor  = MODEL_W'(init_offset_s0) + MODEL_W'(derive_check_worst_group);
@@ -131,7 +161,7 @@ module hsr_cfg_check
     check_bank_reasons[REFUSAL_SLICES] = (slices_s0 == '0) ||
         (slices_s0 > SLICE_CNT_W'(NUM_SLICES));
     check_bank_reasons[REFUSAL_WIDTH] = (width_s0 < WIDTH_W'(MIN_SLICE_WIDTH)) ||
-        (width_s0 > WIDTH_W'(MAX_SLICE_WIDTH));
+        (width_s0 > WIDTH_W'(MAX_SLICE_WIDTH)) || first_group_coarse_q;
     check_bank_reasons[REFUSAL_WIDTH_BEAT] = (width_s0 & WIDTH_W'(PIXELS_PER_BEAT - 1)) != '0;
     check_bank_reasons[REFUSAL_BPP] = (bpp_s0 < BPP_W'(BPP_X16_MIN)) ||
         (bpp_s0 > BPP_W'(BPP_X16_MAX));

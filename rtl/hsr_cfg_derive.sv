@@ -9,6 +9,7 @@ module hsr_cfg_derive
     input logic [BPP_W-1:0] bank_derive_bpp_x16,
     input hsr_depth_e bank_derive_depth,
     input logic bank_derive_ycbcr,
+    input logic bank_derive_crc_en,
     output logic derive_bank_done,  // held until the next start
     output logic [GROUP_IDX_W-1:0] derive_bank_groups,
     output logic [1:0] derive_bank_last_group_pixels,
@@ -31,6 +32,9 @@ module hsr_cfg_derive
   // f adds one mux word less a bit per substream to the longest elements
   localparam logic [9:0] FLUSH_WORDS = 10'(NUM_SUBSTREAMS * (MUX_WORD_W - 1));
 
+  // The chunk CRC field is coded as part of the flush, f' = f + 32.
+  localparam logic [9:0] FLUSH_CRC = 10'(CRC_W);
+
   logic running_q;
   logic done_q;
   logic [STEP_W-1:0] step_q;
@@ -38,6 +42,7 @@ module hsr_cfg_derive
   logic [WIDTH_W-1:0] width_s0;
   hsr_depth_e depth_s0;
   logic ycbcr_s0;
+  logic crc_en_s0;
 
   logic [PRODUCT_W-1:0] multiplicand_q;
   logic [BPP_W-1:0] multiplier_q;
@@ -82,13 +87,15 @@ module hsr_cfg_derive
   // OPERANDS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      width_s0 <= '0;
-      depth_s0 <= DEPTH_8;
-      ycbcr_s0 <= 1'b0;
+      width_s0  <= '0;
+      depth_s0  <= DEPTH_8;
+      ycbcr_s0  <= 1'b0;
+      crc_en_s0 <= 1'b0;
     end else if (bank_derive_start) begin
-      width_s0 <= bank_derive_width;
-      depth_s0 <= bank_derive_depth;
-      ycbcr_s0 <= bank_derive_ycbcr;
+      width_s0  <= bank_derive_width;
+      depth_s0  <= bank_derive_depth;
+      ycbcr_s0  <= bank_derive_ycbcr;
+      crc_en_s0 <= bank_derive_crc_en;
     end
   end
 
@@ -150,7 +157,8 @@ module hsr_cfg_derive
       lmax_s1 <= lmax_comb;
       worst_group_s1 <= worst_group_comb;
       qp_max_s1 <= QP_W'({comp_bits_comb[0], 1'b0} - 5'd1);
-      flush_bound_s2 <= 10'(lmax_s1[0]) + 10'(lmax_s1[1]) + 10'(lmax_s1[2]) + FLUSH_WORDS;
+      flush_bound_s2 <= 10'(lmax_s1[0]) + 10'(lmax_s1[1]) + 10'(lmax_s1[2]) + FLUSH_WORDS +
+          (crc_en_s0 ? FLUSH_CRC : 10'd0);
     end
   end
 

@@ -95,6 +95,7 @@ package hsr_pkg;
     logic                                      pq_en;
     logic                                      bp_en;
     logic                                      ich_en;
+    logic                                      crc_en;
     logic [SLICE_CNT_W-1:0]                    slices;
     logic [WIDTH_W-1:0]                        slice_width;
     logic [HEIGHT_W-1:0]                       slice_height;

@@ -21,6 +21,7 @@ package hsr_regs_pkg;
   localparam logic [WORD_ADDR_W-1:0] WORD_FRAME_COUNT = 10'h008;
   localparam logic [WORD_ADDR_W-1:0] WORD_SLICE_ERR = 10'h009;
   localparam logic [WORD_ADDR_W-1:0] WORD_CFG_REFUSAL = 10'h00A;
+  localparam logic [WORD_ADDR_W-1:0] WORD_CRC_ERR = 10'h00B;
   localparam logic [WORD_ADDR_W-1:0] WORD_FORMAT = 10'h010;  // first shadowed word
   localparam logic [WORD_ADDR_W-1:0] WORD_RC_TH = 10'h020;  // first table word
 
@@ -66,7 +67,7 @@ package hsr_regs_pkg;
     32'h0000_01FF,  // RATE
     32'h1FFF_1FFF,  // HEIGHT
     32'h07FF_000F,  // GEOMETRY
-    32'h0000_003F  // FORMAT
+    32'h0000_007F  // FORMAT
   };
 
   // 8-bit RGB at 8 bpp, one slice of 288 pixels, eight lines
@@ -95,15 +96,16 @@ package hsr_regs_pkg;
     32'h0000_0080,  // BPP_X16 128
     32'h0008_0008,  // FRAME_HEIGHT 8, SLICE_HEIGHT 8
     32'h0120_0001,  // SLICE_WIDTH 288, SLICES 1
-    32'h0000_0030  // ICH_EN, BP_EN
+    32'h0000_0070  // CRC_EN, ICH_EN, BP_EN
   };
 
   // STATUS BITS
   localparam int unsigned STATUS_W = 6;
   localparam int unsigned STATUS_FRAME_DONE = 0;
   localparam int unsigned STATUS_CFG_REFUSED = 1;
+  localparam int unsigned STATUS_CRC_ERROR = 5;  // decoder; EXTRA_LINES in the encoder
   localparam logic [STATUS_W-1:0] STATUS_MASK_ENCODER = 6'b11_1111;
-  localparam logic [STATUS_W-1:0] STATUS_MASK_DECODER = 6'b01_1111;
+  localparam logic [STATUS_W-1:0] STATUS_MASK_DECODER = 6'b11_1111;
 
   // CTRL BITS
   localparam int unsigned CTRL_ENABLE = 0;
@@ -136,6 +138,7 @@ package hsr_regs_pkg;
     cfg.pq_en = word[SHADOW_FORMAT][3];
     cfg.bp_en = word[SHADOW_FORMAT][4];
     cfg.ich_en = word[SHADOW_FORMAT][5];
+    cfg.crc_en = word[SHADOW_FORMAT][6];
     cfg.slices = word[SHADOW_GEOMETRY][3:0];
     cfg.slice_width = word[SHADOW_GEOMETRY][26:16];
     cfg.slice_height = word[SHADOW_HEIGHT][12:0];
@@ -180,7 +183,7 @@ package hsr_regs_pkg;
       cfg.lmax[s] = elem_len_max(cfg.comp_bits[s], s == 0);
     end
     cfg.worst_group = GROUP_BITS_W'(155);
-    cfg.flush_bound = 10'd303;
+    cfg.flush_bound = 10'd335;  // f + 32 with CRC_EN
     cfg.qp_max = QP_W'(15);
     return cfg;
   endfunction
