@@ -68,8 +68,8 @@ Registers
 ---------
 
 Both blocks contain the same register block. Its registers are 32 bits wide
-at word addresses, and only ``ID``, ``STATUS``, ``IRQ_ENABLE`` and
-``SLICE_ERR`` differ between the encoder and the decoder.
+at word addresses, and only ``ID``, ``STATUS``, ``IRQ_ENABLE``, ``SLICE_ERR``
+and ``CRC_ERR`` differ between the encoder and the decoder.
 
 We use these access types:
 
@@ -115,7 +115,8 @@ address     register         access  reset value
 0x020       ``FRAME_COUNT``  RO      ``0x00000000``
 0x024       ``SLICE_ERR``    W1C     ``0x00000000``
 0x028       ``CFG_REFUSAL``  RO      ``0x00000000``
-0x040       ``FORMAT``       SH      ``0x00000030``
+0x02C       ``CRC_ERR``      W1C     ``0x00000000``
+0x040       ``FORMAT``       SH      ``0x00000070``
 0x044       ``GEOMETRY``     SH      ``0x01200001``
 0x048       ``HEIGHT``       SH      ``0x00080008``
 0x04C       ``RATE``         SH      ``0x00000080``
@@ -129,12 +130,12 @@ address     register         access  reset value
 0x0B0+4j    ``PQ_THR[j]``    SH      j = 0..3, below
 ==========  ===============  ======  ==========================================
 
-Every other address in 0x000 to 0xFFC is outside the map (0x00C, 0x02C to
+Every other address in 0x000 to 0xFFC is outside the map (0x00C, 0x030 to
 0x03C, 0x064 to 0x07C and 0x0C0 upwards).
 
 The shadowed registers reset to 8-bit RGB at 8 bpp with the default tables of
 ``rate_control.rst``, one slice of 288 pixels, a slice height and frame height
-of 8 lines, ``BP_EN`` and ``ICH_EN`` set and ``PQ_EN`` clear. The table
+of 8 lines, ``BP_EN``, ``ICH_EN`` and ``CRC_EN`` set and ``PQ_EN`` clear. The table
 registers reset to:
 
 =====  ==============  ==============  ==============
@@ -168,21 +169,23 @@ register         bits       field                access  reset       meaning
                                                                      set
 \                [1]        ``UPDATE_HOLD``      RW      0           frame starts reuse the
                                                                      previous settings
-``STATUS``       [5:0]      events               W1C     0           tables below, decoder bit 5
-                                                                     reads zero
-``IRQ_ENABLE``   [5:0]      enables              RW      0           one per ``STATUS`` bit,
-                                                                     decoder bit 5 reads zero
+``STATUS``       [5:0]      events               W1C     0           tables below
+``IRQ_ENABLE``   [5:0]      enables              RW      0           one per ``STATUS`` bit
 ``IRQ_PENDING``  [5:0]      pending              RO      0           ``STATUS & IRQ_ENABLE``
 ``FRAME_COUNT``  [31:0]     ``FRAME_COUNT``      RO      0           frames completed, wrapping
 ``SLICE_ERR``    [S-1:0]    ``SLICE_ERR``        W1C     0           decoder: bit s for slice s
                                                                      (``S = NUM_SLICES``),
                                                                      encoder: reads zero
 ``CFG_REFUSAL``  [6:0]      reasons              RO      0           table below
+``CRC_ERR``      [S-1:0]    ``CRC_ERR``          W1C     0           decoder: bit s for slice s,
+                                                                     encoder: reads zero
 ``FORMAT``       [1:0]      ``BIT_DEPTH``        SH      0           0: 8, 1: 10, 2: 12 bits
 \                [2]        ``YCBCR``            SH      0           YCbCr input, else RGB
 \                [3]        ``PQ_EN``            SH      0           PQ flatness table
 \                [4]        ``BP_EN``            SH      1           block prediction allowed
 \                [5]        ``ICH_EN``           SH      1           colour history allowed
+\                [6]        ``CRC_EN``           SH      1           chunk CRC in the last 32
+                                                                     bits of every chunk
 ``GEOMETRY``     [3:0]      ``SLICES``           SH      1           slices per line ``S``
 \                [26:16]    ``SLICE_WIDTH``      SH      288         ``W`` in pixels
 ``HEIGHT``       [12:0]     ``SLICE_HEIGHT``     SH      8           lines per slice row
@@ -209,6 +212,13 @@ register         bits       field                access  reset       meaning
 ``ENABLE`` gates the input stream (``s_axis_tready`` is low while it is
 clear). Clearing it pauses the input between beats and does not abort a
 frame. The meaning of the rate-control fields is in ``rate_control.rst``.
+
+``CRC_EN`` places a CRC-32C of the chunk in the last 32 bits of every chunk's
+budget. The encoder writes it and the decoder checks it, and both blocks must
+be set alike. Like every shadowed field it changes only at an accepted frame
+start. With ``CRC_EN`` clear every chunk is bit for bit that of release 1.0
+and every check of the configuration is as in that release. The field's bit
+order, seed and check value are in ``bitstream.rst``.
 
 Status
 ------
@@ -248,12 +258,18 @@ bit    name                set when
                            chunks
 4      ``EXTRA_CHUNKS``    chunks came after the frame's last chunk, or without
                            a frame start
-5      unused              reads zero
+5      ``CRC_ERROR``       a chunk failed its CRC check (set with any
+                           ``CRC_ERR`` bit)
 =====  ==================  ====================================================
 
 ``SLICE_ERR`` is set per slice by the same events that set ``SLICE_ERROR``
 and is cleared per bit by software. Clearing ``SLICE_ERR`` does not clear
 ``SLICE_ERROR`` and the reverse.
+
+A chunk that fails its CRC check is a slice error. It sets ``SLICE_ERR[s]``
+and ``SLICE_ERROR`` as every slice error does, and also ``CRC_ERR[s]`` and
+``CRC_ERROR``, which name the cause. ``CRC_ERR`` and ``CRC_ERROR`` are cleared
+apart from each other and from ``SLICE_ERR`` and ``SLICE_ERROR``.
 
 ``FRAME_COUNT`` counts ``FRAME_DONE`` events, whether or not the bit was
 already set. It wraps from ``0xFFFFFFFF`` to zero and only a reset clears it.
@@ -322,17 +338,25 @@ bit    reason
 =====  ===================================================================
 0      ``SLICES`` is 0 or above ``NUM_SLICES``
 1      ``SLICE_WIDTH`` below ``MIN_SLICE_WIDTH`` (288) or above
-       ``MAX_SLICE_WIDTH``
+       ``MAX_SLICE_WIDTH``, or with ``CRC_EN`` set,
+       ``X + 18 x (G - 1) + f' > Bmin``
 2      ``SLICE_WIDTH`` not a multiple of ``PIXELS_PER_BEAT``
 3      ``BPP_X16`` outside 128 to 288
 4      ``SLICE_HEIGHT`` is 0, or ``FRAME_HEIGHT`` is not a positive multiple
        of it
 5      ``BIT_DEPTH`` is 3
-6      ``I < f + 18``, ``M < I + X`` or ``M > 32767`` (``rate_control.rst``)
+6      ``I < f' + 18``, ``M < I + X`` or ``M > 32767`` (``rate_control.rst``)
 =====  ===================================================================
 
-``X`` and ``f`` in bit 6 are those of ``bitstream.rst`` for the frame's
-``BIT_DEPTH`` and ``YCBCR``. With ``BIT_DEPTH`` 3 the 8-bit values are used.
+``X`` and ``f`` are those of ``bitstream.rst`` for the frame's ``BIT_DEPTH``
+and ``YCBCR``. With ``BIT_DEPTH`` 3 the 8-bit values are used. ``f'`` is
+``f`` with ``CRC_EN`` clear and ``f + 32`` with it set, because the CRC field
+is coded as part of the line-end flush. ``G`` is the number of groups per line
+and ``Bmin = floor(W x bpp_x16 / 16)``. The width check of bit 1 keeps group 0
+of a line free of the coarse rule. With ``CRC_EN`` set at 8 bpp it raises the
+smallest accepted width to 296 on the large build and 294 on the small build
+for 12-bit RGB, and leaves it at 288 for every other format. The reset values
+form an accepted configuration with either value of ``CRC_EN``.
 
 Update hold
 ~~~~~~~~~~~

@@ -69,6 +69,7 @@ module hsr_dec
   logic frame_done;
   logic [5:2] status_set;
   logic [NUM_SLICES-1:0] slice_err_set;
+  logic [NUM_SLICES-1:0] crc_err_set;
 
   hsr_regs #(
       .IS_DECODER     (1'b1),
@@ -98,7 +99,8 @@ module hsr_dec
       .bank_release (bank_release),
       .frame_done   (frame_done),
       .status_set   (status_set),
-      .slice_err_set(slice_err_set)
+      .slice_err_set(slice_err_set),
+      .crc_err_set  (crc_err_set)
   );
 
   // FRAME ABORT
@@ -352,5 +354,6 @@ module hsr_dec
   assign status_set[3] = sof_early;
   assign status_set[4] = stray_beat;
   assign status_set[5] = 1'b0;
+  assign crc_err_set   = '0;
 
 endmodule

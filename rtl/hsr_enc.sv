@@ -94,7 +94,8 @@ module hsr_enc
       .bank_release (bank_release),
       .frame_done   (frame_done),
       .status_set   (status_set),
-      .slice_err_set('0)
+      .slice_err_set('0),
+      .crc_err_set  ('0)
   );
 
   // SPLITTER

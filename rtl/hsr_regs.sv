@@ -33,7 +33,8 @@ module hsr_regs
     // status events
     input  logic                      frame_done,
     input  logic     [           5:2] status_set,
-    input  logic     [NUM_SLICES-1:0] slice_err_set
+    input  logic     [NUM_SLICES-1:0] slice_err_set,
+    input  logic     [NUM_SLICES-1:0] crc_err_set
 );
 
   localparam logic [STATUS_W-1:0] STATUS_MASK = IS_DECODER ? STATUS_MASK_DECODER :
@@ -70,6 +71,8 @@ module hsr_regs
   logic [31:0] frame_count_q;
   logic [NUM_SLICES-1:0] slice_err_q;
   logic [NUM_SLICES-1:0] slice_err_clear;
+  logic [NUM_SLICES-1:0] crc_err_q;
+  logic [NUM_SLICES-1:0] crc_err_clear;
   logic [REFUSAL_W-1:0] refusal_q;
   logic irq_q;
   logic control_hit;
@@ -79,6 +82,7 @@ module hsr_regs
   logic status_write;
   logic irq_enable_write;
   logic slice_err_write;
+  logic crc_err_write;
   logic refused_event;
 
   hsr_apb_slave u_apb (
@@ -144,6 +148,7 @@ module hsr_regs
   assign status_write = apb_regs_write && (apb_regs_word == WORD_STATUS);
   assign irq_enable_write = apb_regs_write && (apb_regs_word == WORD_IRQ_ENABLE);
   assign slice_err_write = apb_regs_write && (apb_regs_word == WORD_SLICE_ERR);
+  assign crc_err_write = apb_regs_write && (apb_regs_word == WORD_CRC_ERR);
 
   // CTRL AND IRQ_ENABLE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,22 +174,36 @@ module hsr_regs
   assign refused_event = sof_ack && sof_refused;
 
   if (IS_DECODER) begin : g_decoder_events
+    logic [NUM_SLICES-1:0] slice_err_event;
     logic unused_status_set;
 
+    // A CRC failure is a slice error as well, so it sets SLICE_ERR and SLICE_ERROR too.
+    assign slice_err_event = slice_err_set | crc_err_set;
+
     always_comb begin
-      status_event = {1'b0, status_set[4:3], status_set[2] || (|slice_err_set), 2'b00};
+      status_event = {|crc_err_set, status_set[4:3], status_set[2] || (|slice_err_event), 2'b00};
       status_event[STATUS_FRAME_DONE] = frame_done;
       status_event[STATUS_CFG_REFUSED] = refused_event;
     end
     assign slice_err_clear = slice_err_write ?
+        apb_regs_wdata[NUM_SLICES-1:0] & apb_regs_wmask[NUM_SLICES-1:0] : '0;
+    assign crc_err_clear = crc_err_write ?
         apb_regs_wdata[NUM_SLICES-1:0] & apb_regs_wmask[NUM_SLICES-1:0] : '0;
     assign unused_status_set = status_set[5];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slice_err_q <= '0;
-      end else if (slice_err_write || (|slice_err_set)) begin
-        slice_err_q <= (slice_err_q & ~slice_err_clear) | slice_err_set;
+      end else if (slice_err_write || (|slice_err_event)) begin
+        slice_err_q <= (slice_err_q & ~slice_err_clear) | slice_err_event;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        crc_err_q <= '0;
+      end else if (crc_err_write || (|crc_err_set)) begin
+        crc_err_q <= (crc_err_q & ~crc_err_clear) | crc_err_set;
       end
     end
   end else begin : g_encoder_events
@@ -197,7 +216,9 @@ module hsr_regs
     end
     assign slice_err_clear = '0;
     assign slice_err_q = '0;
-    assign unused_slice_err = ^{slice_err_set, slice_err_write};
+    assign crc_err_clear = '0;
+    assign crc_err_q = '0;
+    assign unused_slice_err = ^{slice_err_set, slice_err_write, crc_err_set, crc_err_write};
   end
 
   assign status_clear = status_write ?
@@ -255,6 +276,7 @@ module hsr_regs
       WORD_FRAME_COUNT: control_rdata = frame_count_q;
       WORD_SLICE_ERR: control_rdata = 32'(slice_err_q);
       WORD_CFG_REFUSAL: control_rdata = 32'(refusal_q);
+      WORD_CRC_ERR: control_rdata = 32'(crc_err_q);
       default: control_hit = 1'b0;
     endcase
   end

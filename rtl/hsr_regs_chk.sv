@@ -35,6 +35,9 @@ module hsr_regs_chk
     input logic     [NUM_SLICES-1:0] slice_err_q,
     input logic     [NUM_SLICES-1:0] slice_err_set,
     input logic     [NUM_SLICES-1:0] slice_err_clear,
+    input logic     [NUM_SLICES-1:0] crc_err_q,
+    input logic     [NUM_SLICES-1:0] crc_err_set,
+    input logic     [NUM_SLICES-1:0] crc_err_clear,
     input logic                      frame_done,
     input logic     [          31:0] frame_count_q
 );
@@ -160,6 +163,34 @@ module hsr_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         slice_err_q[s] && !slice_err_clear[s] |=> slice_err_q[s])
     else $error("SLICE_ERR bit %0d cleared without a write", s);
+  end
+
+  // CRC ERRORS
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_crc_err
+    if (IS_DECODER) begin : g_decoder
+      a_event_sets :
+      assert property (@(posedge clk) disable iff (!rst_n) crc_err_set[s] |=> crc_err_q[s])
+      else $error("CRC_ERR bit %0d not set by its event", s);
+
+      a_slice_error_too :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          crc_err_set[s] |=> slice_err_q[s] && status_q[STATUS_CRC_ERROR] && status_q[2])
+      else $error("CRC failure of slice %0d without SLICE_ERR, CRC_ERROR and SLICE_ERROR", s);
+    end else begin : g_encoder
+      a_zero :
+      assert property (@(posedge clk) disable iff (!rst_n) !crc_err_q[s])
+      else $error("CRC_ERR bit %0d set in the encoder", s);
+    end
+
+    a_write_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        crc_err_clear[s] && !crc_err_set[s] |=> !crc_err_q[s])
+    else $error("CRC_ERR bit %0d not cleared by a write of one", s);
+
+    a_set_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        crc_err_q[s] && !crc_err_clear[s] |=> crc_err_q[s])
+    else $error("CRC_ERR bit %0d cleared without a write", s);
   end
 
   // COUNTER AND INTERRUPT
