@@ -351,11 +351,12 @@ module hsr_dec
   assign m_axis_tvalid = raster_tvalid && port_open;
 
   // STATUS EVENTS
-  assign slice_err_set = demux_slice_err | demux_crc_fail | front_slice_err | back_slice_err;
+  // A CRC failure sets SLICE_ERR and SLICE_ERROR through crc_err_set in the registers.
+  assign slice_err_set = demux_slice_err | front_slice_err | back_slice_err;
   assign status_set[2] = |slice_err_set;
   assign status_set[3] = sof_early;
   assign status_set[4] = stray_beat;
   assign status_set[5] = 1'b0;
-  assign crc_err_set   = '0;
+  assign crc_err_set   = demux_crc_fail;
 
 endmodule
