@@ -694,11 +694,14 @@ class SliceEncoder {
     }
 
     const size_t mux_bits = words.size() * kWordBits;
-    HSR_REQUIRE(mux_bits <= budget, "mux words " + std::to_string(mux_bits) + " exceed B(L) " +
-                                    std::to_string(budget) + where(line, slice_, derived_.groups - 1));
-    HSR_REQUIRE(mux_bits - content < size_t(derived_.flush), "line-end excess not below f");
-    const int padding = int(budget - mux_bits);
-    HSR_REQUIRE(padding >= 0 && mux_bits + size_t(padding) == budget, "padding does not close B(L)");
+    const uint32_t coded = coded_budget(cfg_, l);
+    const int field = cfg_.crc_en ? kCrcBits : 0;
+    HSR_REQUIRE(mux_bits <= coded, "mux words " + std::to_string(mux_bits) + " exceed the coded budget " +
+                                   std::to_string(coded) + where(line, slice_, derived_.groups - 1));
+    HSR_REQUIRE(mux_bits - content < size_t(derived_.flush - field), "line-end excess not below f");
+    const int padding = int(coded - mux_bits);
+    HSR_REQUIRE(padding >= 0 && mux_bits + size_t(padding) + size_t(field) == budget,
+                "padding does not close B(L)");
     result_.min_padding = std::min(result_.min_padding, padding);
 
     Chunk chunk = make_chunk(line, slice_, budget);
@@ -707,11 +710,19 @@ class SliceEncoder {
       for (int b = 0; b < kWordBits; ++b, ++position)
         if (streams_[word.first].at(word.second + size_t(b))) set_chunk_bit(chunk, position);
     }
+    if (cfg_.crc_en) {
+      const uint32_t crc = chunk_crc(chunk);
+      for (int j = 0; j < kCrcBits; ++j)
+        if (crc >> (kCrcBits - 1 - j) & 1) set_chunk_bit(chunk, coded + uint32_t(j));
+    }
     result_.chunks.push_back(std::move(chunk));
   }
 };
 
 // DECODER
+const char* const kFramingReason = "tlast or tkeep against B(L)";
+const char* const kCrcReason = "CRC mismatch";
+
 struct SliceError {
   std::string reason;
   bool lenient = false;
@@ -890,8 +901,9 @@ class RowHistory {
 class SliceDecoder {
  public:
   SliceDecoder(const Config& cfg, const Derived& derived, int slice,
-               const std::map<std::pair<int, int>, const Chunk*>& chunks, DecodeResult& result, bool trace)
-      : cfg_(cfg), derived_(derived), slice_(slice), chunks_(chunks), result_(result),
+               const std::map<std::pair<int, int>, const Chunk*>& chunks,
+               const std::map<std::pair<int, int>, bool>& crc_failed, DecodeResult& result, bool trace)
+      : cfg_(cfg), derived_(derived), slice_(slice), chunks_(chunks), crc_failed_(crc_failed), result_(result),
         rate_(cfg, derived), trace_(trace) {
     for (Funnel& funnel : funnel_) funnel.trace(trace);
   }
@@ -922,7 +934,7 @@ class SliceDecoder {
       damaged_before_ = false;
       const int line = (row + 1) * derived_.slice_height - 1;
       result_.slice_error_rows[size_t(row * derived_.slices + slice_)] = true;
-      result_.faults.push_back({line, slice_, derived_.groups, false, "tlast or tkeep against B(L)"});
+      result_.faults.push_back({line, slice_, derived_.groups, false, damage_reason_});
     }
   }
 
@@ -931,6 +943,7 @@ class SliceDecoder {
   const Derived& derived_;
   int slice_;
   const std::map<std::pair<int, int>, const Chunk*>& chunks_;
+  const std::map<std::pair<int, int>, bool>& crc_failed_;
   DecodeResult& result_;
   StreamRate rate_;
   RowHistory history_;
@@ -939,7 +952,8 @@ class SliceDecoder {
   const Chunk* chunk_ = nullptr;
   uint32_t chunk_limit_ = 0, chunk_position_ = 0;
   int group_ = 0, line_in_row_ = 0, line_ = 0;
-  bool damaged_before_ = false;  // the slice's previous chunk had a wrong tlast or tkeep
+  bool damaged_before_ = false;  // the slice's previous chunk had a wrong tlast or tkeep, or failed its CRC
+  std::string damage_reason_;
   int size_last_[3] = {0, 0, 0}, shift_last_[3] = {0, 0, 0};
   bool trace_ = false;
 
@@ -1013,11 +1027,13 @@ class SliceDecoder {
     // from the beats as they came, so the next line of the slice fails at its first group.
     if (damaged_before_) {
       damaged_before_ = false;
-      throw SliceError{"tlast or tkeep against B(L)"};
+      throw SliceError{damage_reason_};
     }
-    damaged_before_ = chunk_ && chunk_->damaged;
+    damaged_before_ = chunk_ && (chunk_->damaged || crc_failed_.count({line, slice_}) != 0);
+    if (damaged_before_) damage_reason_ = chunk_->damaged ? kFramingReason : kCrcReason;
     rate_.start_line(l);
-    chunk_limit_ = chunk_ ? std::min(chunk_->bits, uint32_t(rate_.budget())) : 0;
+    // The padding check and the check for a word past the end stop at the CRC field.
+    chunk_limit_ = chunk_ ? std::min(chunk_->bits, coded_budget(cfg_, l)) : 0;
     chunk_position_ = 0;
     for (Funnel& funnel : funnel_) funnel.clear();
     current_.assign(3 * groups, Pixel{});
@@ -1114,6 +1130,11 @@ class SliceDecoder {
       result_.fields.push_back(std::move(padding));
       for (int s = 0; s < 3; ++s)
         result_.fields.push_back({line, slice_, groups - 1, kFieldSubstreamPadding, funnel_[s].rest()});
+      if (cfg_.crc_en && chunk_) {
+        FieldBits field{line, slice_, groups - 1, kFieldCrc, {}};
+        for (uint32_t i = chunk_limit_; i < chunk_->bits; ++i) field.bits.push_back(i);
+        result_.fields.push_back(std::move(field));
+      }
     }
 
     // padding check, failing at the line's last group
@@ -1162,6 +1183,13 @@ uint32_t Config::refusal(const Build& build) const {
   const int worst = worst_group(judged);
   if (init_offset < flush + kCoarseCost || model_size < init_offset + worst || model_size > kMaxModelSize)
     reasons |= kRefuseRateModel;
+
+  // With the CRC field group 0 must still be free. A rate out of range is reported alone.
+  if (crc_en && (reasons & kRefuseRate) == 0) {
+    const long long budget_min = (long long)slice_width * bpp_x16 / 16;
+    const int groups = (slice_width + 2) / 3;
+    if (worst + kCoarseCost * (groups - 1) + flush > budget_min) reasons |= kRefuseWidth;
+  }
   return reasons;
 }
 
@@ -1192,9 +1220,13 @@ int worst_group(const Config& cfg) {
 }
 
 int flush_bound(const Config& cfg) {
-  int total = 0;
+  int total = cfg.crc_en ? kCrcBits : 0;
   for (int s = 0; s < 3; ++s) total += elem_len_max(cfg, s) + 47;
   return total;
+}
+
+uint32_t coded_budget(const Config& cfg, int line_in_row) {
+  return line_budget(cfg, line_in_row) - (cfg.crc_en ? uint32_t(kCrcBits) : 0u);
 }
 
 int qp_max(const Config& cfg) { return 2 * comp_bits(cfg, 0) - 1; }
@@ -1249,6 +1281,33 @@ uint64_t color_inverse(const Config& cfg, uint64_t coded_pixel) {
   return uint64_t(f0) | uint64_t(f1) << 12 | uint64_t(f2) << 24;
 }
 
+// CHUNK CRC
+uint32_t crc32c(const uint8_t* bytes, size_t count, uint32_t seed) {
+  uint32_t crc = ~seed;
+  for (size_t i = 0; i < count; ++i) {
+    crc ^= bytes[i];
+    for (int b = 0; b < 8; ++b) crc = crc & 1 ? (crc >> 1) ^ 0x82F63B78u : crc >> 1;
+  }
+  return ~crc;
+}
+
+uint32_t crc_seed(int line, int slice) { return 16u * uint32_t(line) + uint32_t(slice); }
+
+uint32_t chunk_crc(const Chunk& chunk) {
+  std::vector<uint8_t> message(size_t(chunk_beats(chunk.bits)) * 32, 0);
+  std::copy(chunk.bytes.begin(), chunk.bytes.end(), message.begin());
+  const uint32_t field = chunk.bits - kCrcBits;
+  message[field >> 3] &= uint8_t(0xff00 >> (field & 7));
+  std::fill(message.begin() + long(field >> 3) + 1, message.end(), 0);
+  return crc32c(message.data(), message.size(), crc_seed(chunk.line, chunk.slice));
+}
+
+uint32_t chunk_crc_field(const Chunk& chunk) {
+  uint32_t value = 0;
+  for (uint32_t i = chunk.bits - kCrcBits; i < chunk.bits; ++i) value = value << 1 | uint32_t(chunk_bit(chunk, i));
+  return value;
+}
+
 // ENCODE AND DECODE
 EncodeResult encode(const Config& cfg, const Frame& src) {
   check_config(cfg);
@@ -1297,8 +1356,17 @@ DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks, bool tr
   std::map<std::pair<int, int>, const Chunk*> index;
   for (const Chunk& chunk : chunks) index.emplace(std::make_pair(chunk.line, chunk.slice), &chunk);
 
+  // A chunk with a framing error is not CRC-checked.
+  std::map<std::pair<int, int>, bool> crc_failed;
+  if (cfg.crc_en)
+    for (const Chunk& chunk : chunks)
+      if (!chunk.damaged && chunk_crc(chunk) != chunk_crc_field(chunk)) {
+        crc_failed[{chunk.line, chunk.slice}] = true;
+        result.crc_failures.push_back({chunk.line, chunk.slice});
+      }
+
   for (int s = 0; s < derived.slices; ++s) {
-    SliceDecoder decoder(cfg, derived, s, index, result, trace);
+    SliceDecoder decoder(cfg, derived, s, index, crc_failed, result, trace);
     for (int row = 0; row < derived.rows; ++row) decoder.decode_row(row);
   }
   return result;

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -14,6 +15,7 @@ constexpr Build kLargeBuild{8, 8, 960};
 constexpr Build kSmallBuild{2, 2, 1280};
 
 constexpr int kMinSliceWidth = 288;  // MIN_SLICE_WIDTH
+constexpr int kCrcBits = 32;          // chunk CRC field with CRC_EN
 
 // CFG_REFUSAL bits
 enum : uint32_t {
@@ -29,6 +31,7 @@ enum : uint32_t {
 struct Config {
   int bit_depth = 8;  // 8, 10 or 12; any other value is the BIT_DEPTH code 3
   bool ycbcr = false, pq_en = false, bp_en = true, ich_en = true;
+  bool crc_en = true;
   int slices = 1, slice_width = 288, slice_height = 8, frame_height = 8, bpp_x16 = 128;
   int model_size = 8192, init_offset = 6144, qp_base = 5, flat_delta = 5, act_delta = 1,
       act_th = 16, ich_shift = 1, flat_th = 2, ramp_step = 32, start_extra = 0;
@@ -85,6 +88,7 @@ enum FieldKind {
   kFieldStuffing,
   kFieldPadding,           // chunk bits after the last requested word
   kFieldSubstreamPadding,  // bits of a substream's words behind its last element
+  kFieldCrc,               // the chunk CRC field, B(L) - 32 .. B(L) - 1
 };
 
 struct FieldBits {
@@ -101,14 +105,21 @@ struct SliceFault {
   std::string reason;
 };
 
+struct ChunkPlace {
+  int line, slice;
+};
+
 struct DecodeResult {
   Frame decoded;
   std::vector<bool> slice_error_rows;  // index row * slices + slice
   std::vector<SliceFault> faults;
   std::vector<FieldBits> fields;       // with trace set
+  std::vector<ChunkPlace> crc_failures;  // chunks whose CRC check failed, in arrival order
 };
 
 // A slice error stops that slice for the rest of its slice row, whose pixels are then zero.
+// With crc_en every chunk that arrived whole and without a framing error is CRC-checked against
+// the seed of its place, and a failure damages the chunk as a wrong tlast or tkeep does.
 DecodeResult decode(const Config& cfg, const std::vector<Chunk>& chunks, bool trace = false);
 
 // HELPERS
@@ -117,10 +128,20 @@ int chunk_beats(uint32_t bits);                             // ceil(bits/256)
 int comp_bits(const Config& cfg, int k);                    // b_k
 int elem_len_max(const Config& cfg, int substream);         // Lmax_s
 int worst_group(const Config& cfg);                         // X
-int flush_bound(const Config& cfg);                         // f
+int flush_bound(const Config& cfg);                         // f, or f' = f + 32 with crc_en
+uint32_t coded_budget(const Config& cfg, int line_in_row);  // B(L), less the CRC field with crc_en
 int qp_max(const Config& cfg);
 int qp_shift(const Config& cfg, int qp, int k);             // q_k
 uint64_t color_forward(const Config& cfg, uint64_t bus_pixel);   // bus pixel to hsr_cpix_t
 uint64_t color_inverse(const Config& cfg, uint64_t coded_pixel); // hsr_cpix_t to bus pixel
+
+// CHUNK CRC
+// CRC-32C, reflected, over bytes each taken least significant bit first; seed 0 gives the
+// standard check value 0xE3069283 over "123456789".
+uint32_t crc32c(const uint8_t* bytes, size_t count, uint32_t seed = 0);
+uint32_t crc_seed(int line, int slice);  // 16 x line + slice, line counted within the frame
+// CRC of a chunk's whole beats with every bit from B(L) - 32 on taken as zero
+uint32_t chunk_crc(const Chunk& chunk);
+uint32_t chunk_crc_field(const Chunk& chunk);  // the value the chunk carries in its last 32 bits
 
 }  // namespace hsr

@@ -116,6 +116,18 @@ double psnr(const hsr::Frame& a, const hsr::Frame& b, int depth) {
   return mse == 0 ? 99.0 : 10.0 * std::log10(top * top / mse);
 }
 
+// The chunk CRC as the specification writes it: bit by bit over the tdata bits of whole beats.
+uint32_t serial_chunk_crc(const hsr::Chunk& chunk) {
+  uint32_t crc = ~hsr::crc_seed(chunk.line, chunk.slice);
+  for (int beat = 0; beat < hsr::chunk_beats(chunk.bits); ++beat)
+    for (int bit_index = 0; bit_index < 256; ++bit_index) {
+      const uint32_t i = uint32_t(256 * beat + 8 * (bit_index >> 3) + 7 - (bit_index & 7));
+      const uint32_t d = i < chunk.bits - 32 ? chunk.bytes[i >> 3] >> (7 - (i & 7)) & 1 : 0;
+      crc = (crc ^ d) & 1 ? (crc >> 1) ^ 0x82F63B78u : crc >> 1;
+    }
+  return ~crc;
+}
+
 // ROUND TRIP
 struct Outcome {
   bool ok = true;
@@ -158,6 +170,10 @@ Outcome round_trip(const hsr::Config& cfg, const hsr::Frame& frame) {
     // pixels
     check(dec.decoded.pix.size() == frame.pix.size(), "decoded size");
     for (bool error : dec.slice_error_rows) check(!error, "slice error on a clean stream");
+    check(dec.crc_failures.empty(), "CRC failure on a clean stream");
+    if (cfg.crc_en)
+      for (const hsr::Chunk& chunk : enc.chunks)
+        check(hsr::chunk_crc_field(chunk) == serial_chunk_crc(chunk), "CRC field differs from the serial CRC");
     for (size_t i = 0; i < frame.pix.size() && out.ok; ++i) {
       if (dec.decoded.pix[i] != enc.decoded.pix[i]) {
         out.ok = false;
@@ -185,9 +201,9 @@ Outcome round_trip(const hsr::Config& cfg, const hsr::Frame& frame) {
 
 std::string describe(const hsr::Config& cfg, Image image) {
   char text[160];
-  std::snprintf(text, sizeof text, "%s bd%d %s bpp%d W%d S%d SH%d H%d bp%d ich%d pq%d", kImageName[image],
+  std::snprintf(text, sizeof text, "%s bd%d %s bpp%d W%d S%d SH%d H%d bp%d ich%d pq%d crc%d", kImageName[image],
                 cfg.bit_depth, cfg.ycbcr ? "ycbcr" : "rgb", cfg.bpp_x16, cfg.slice_width, cfg.slices,
-                cfg.slice_height, cfg.frame_height, cfg.bp_en, cfg.ich_en, cfg.pq_en);
+                cfg.slice_height, cfg.frame_height, cfg.bp_en, cfg.ich_en, cfg.pq_en, cfg.crc_en);
   return text;
 }
 
@@ -210,10 +226,13 @@ void test_tables() {
                       {12, false, 73, 71, 356, 215}, {8, true, 54, 54, 303, 145},
                       {10, true, 63, 56, 316, 175},  {12, true, 73, 66, 346, 205}};
   for (const Row& row : rows) {
-    const hsr::Config cfg = hsr::Config::defaults(row.depth, row.ycbcr, 128);
+    hsr::Config cfg = hsr::Config::defaults(row.depth, row.ycbcr, 128);
+    cfg.crc_en = false;
+    hsr::Config with_crc = cfg;
+    with_crc.crc_en = true;
     const bool ok = hsr::elem_len_max(cfg, 0) == row.lmax0 && hsr::elem_len_max(cfg, 1) == row.lmax1 &&
                     hsr::elem_len_max(cfg, 2) == row.lmax1 && hsr::flush_bound(cfg) == row.flush &&
-                    hsr::worst_group(cfg) == row.worst;
+                    hsr::flush_bound(with_crc) == row.flush + 32 && hsr::worst_group(cfg) == row.worst;
     record(ok, "element table bd" + std::to_string(row.depth) + (row.ycbcr ? " ycbcr" : " rgb"));
   }
 
@@ -248,9 +267,10 @@ void test_tables() {
     }
   }
 
-  // configuration refusal
+  // configuration refusal, release checks
   hsr::Config cfg;
   record(cfg.refusal(hsr::kLargeBuild) == 0 && cfg.refusal(hsr::kSmallBuild) == 0, "reset config accepted");
+  cfg.crc_en = false;
   auto refused = [](const hsr::Config& c, const hsr::Build& build, uint32_t expect) {
     return c.refusal(build) == expect;
   };
@@ -348,6 +368,9 @@ void test_matrix() {
             cfg.pq_en = image == kDarkText && (serial & 1);
             const int slices = 1 + serial % 2;
             cfg = geometry(cfg, width, slices, 4, 8);
+            // RGB 12 at 8 bpp is below its minimum width with the CRC
+            cfg.crc_en = serial % 3 != 0;
+            if (cfg.refusal(hsr::Build{8, 1, 1280}) != 0) cfg.crc_en = false;
             const hsr::Frame frame = make_image(Image(image), width * slices, 8, depth, uint32_t(serial));
             const Outcome out = round_trip(cfg, frame);
             record(out.ok, describe(cfg, Image(image)), out.detail);
@@ -638,6 +661,161 @@ void test_stream_handling() {
   record(hsr::repair_input(build, {cfg}, stray).status == hsr::kStatusExtraLines, "beats without a frame start");
 }
 
+// CHUNK CRC
+void flip_bit(hsr::Chunk& chunk, uint32_t bit) { chunk.bytes[bit >> 3] ^= uint8_t(0x80 >> (bit & 7)); }
+
+void write_field(hsr::Chunk& chunk, uint32_t value) {
+  for (int j = 0; j < 32; ++j) {
+    const uint32_t bit = chunk.bits - 32 + uint32_t(j);
+    chunk.bytes[bit >> 3] = uint8_t((chunk.bytes[bit >> 3] & ~(0x80 >> (bit & 7))) |
+                                    ((value >> (31 - j) & 1) << (7 - (bit & 7))));
+  }
+}
+
+void test_crc() {
+  const char* check = "123456789";
+  record(hsr::crc32c(reinterpret_cast<const uint8_t*>(check), 9) == 0xE3069283u, "CRC-32C check value");
+
+  // the example of the bitstream note: B(L) = 2304, line 1, slice 2, byte k holds k
+  hsr::Chunk example;
+  example.line = 1;
+  example.slice = 2;
+  example.bits = 2304;
+  example.bytes.resize(288);
+  for (int k = 0; k < 284; ++k) example.bytes[size_t(k)] = uint8_t(k);
+  const uint32_t example_crc = hsr::chunk_crc(example);
+  std::printf("CRC example: B(L) 2304, line 1, slice 2, byte k = k: 0x%08X\n", example_crc);
+  record(example_crc == serial_chunk_crc(example), "CRC example against the serial CRC");
+  record(example_crc == 0xE298E6E4u, "CRC example value of the bitstream note");
+
+  // field positions against beat boundaries, the field bits themselves never in the message
+  std::mt19937 rng(31);
+  bool same = true;
+  for (uint32_t bits : {2304u, 2305u, 2335u, 2336u, 2559u, 2320u, 2290u, 4097u}) {
+    for (int trial = 0; trial < 20; ++trial) {
+      hsr::Chunk chunk;
+      chunk.line = int(rng() % 4000);
+      chunk.slice = int(rng() % 8);
+      chunk.bits = bits;
+      chunk.bytes.resize((bits + 7) / 8);
+      for (uint8_t& byte : chunk.bytes) byte = uint8_t(rng());
+      if (bits % 8) chunk.bytes.back() &= uint8_t(0xff00 >> (bits % 8));
+      const uint32_t crc = hsr::chunk_crc(chunk);
+      same = same && crc == serial_chunk_crc(chunk);
+      write_field(chunk, ~crc);
+      same = same && hsr::chunk_crc(chunk) == crc && hsr::chunk_crc_field(chunk) == ~crc;
+    }
+  }
+  record(same, "CRC over whole beats with the field and the bits past B(L) as zero");
+
+  // a frame with CRC: every single flip in bits 0 .. B(L) - 1 is a CRC failure of its chunk
+  hsr::Config cfg = geometry(hsr::Config::defaults(8, false, 135), 296, 2, 3, 6);
+  const hsr::Frame frame = make_image(kText, 592, 6, 8, 41);
+  const hsr::EncodeResult enc = hsr::encode(cfg, frame);
+  int flagged = 0, contained = 0, trials = 300;
+  for (int trial = 0; trial < trials; ++trial) {
+    std::vector<hsr::Chunk> chunks = enc.chunks;
+    const size_t victim = rng() % chunks.size();
+    const uint32_t bit = rng() % chunks[victim].bits;
+    flip_bit(chunks[victim], bit);
+    const hsr::DecodeResult dec = hsr::decode(cfg, chunks);
+    const int line = chunks[victim].line, slice = chunks[victim].slice, row = line / cfg.slice_height;
+    flagged += dec.crc_failures.size() == 1 && dec.crc_failures[0].line == line && dec.crc_failures[0].slice == slice &&
+               dec.slice_error_rows[size_t(row * 2 + slice)];
+    bool inside = true;
+    for (size_t r = 0; r < dec.slice_error_rows.size(); ++r)
+      inside = inside && (dec.slice_error_rows[r] == (r == size_t(row * 2 + slice)));
+    for (int y = 0; y < 6; ++y)
+      for (int x = 0; x < 592; ++x) {
+        const bool affected = y / cfg.slice_height == row && y >= line && x / 296 == slice;
+        const size_t i = size_t(y) * 592 + size_t(x);
+        if (!affected) inside = inside && dec.decoded.pix[i] == enc.decoded.pix[i];
+        else if (y > line && dec.faults.size() == 1 && dec.faults[0].reason == "CRC mismatch")
+          inside = inside && dec.decoded.pix[i] == 0;
+      }
+    contained += inside;
+  }
+  record(flagged == trials, "every single flip is a CRC failure", std::to_string(flagged) + " of " + std::to_string(trials));
+  record(contained == trials, "a CRC failure stays in its slice row", std::to_string(contained) + " of " + std::to_string(trials));
+
+  // a flip in the field: CRC mismatch, the line decoded exactly, fill after it
+  {
+    std::vector<hsr::Chunk> chunks = enc.chunks;
+    flip_bit(chunks[2], chunks[2].bits - 5);
+    const hsr::DecodeResult dec = hsr::decode(cfg, chunks);
+    record(dec.crc_failures.size() == 1 && dec.faults.size() == 1 && dec.faults[0].reason == "CRC mismatch" &&
+               dec.faults[0].line == 2 && dec.faults[0].group == 0,
+           "a flip in the CRC field is a CRC failure only");
+  }
+
+  // a one bit just below the field, with a CRC that covers it: padding error, no CRC failure
+  {
+    std::vector<hsr::Chunk> chunks = enc.chunks;
+    hsr::Chunk& chunk = chunks[3];
+    flip_bit(chunk, chunk.bits - 33);
+    write_field(chunk, hsr::chunk_crc(chunk));
+    const hsr::DecodeResult dec = hsr::decode(cfg, chunks);
+    record(dec.crc_failures.empty() && dec.faults.size() == 1 &&
+               dec.faults[0].reason == "one bit between the last word and B(L)" && dec.faults[0].line == 1,
+           "a one bit just below the field is a padding error");
+  }
+
+  // a lost chunk: every later chunk sits at another seed
+  {
+    std::vector<hsr::Chunk> chunks = enc.chunks;
+    chunks.erase(chunks.begin() + 3);
+    for (size_t c = 3; c < chunks.size(); ++c) {
+      chunks[c].line = int(c) / 2;
+      chunks[c].slice = int(c) % 2;
+    }
+    const hsr::DecodeResult dec = hsr::decode(cfg, chunks);
+    record(dec.crc_failures.size() == chunks.size() - 3, "a lost chunk fails the CRC of every later chunk");
+  }
+
+  // CRC_EN off: no field, no check
+  {
+    hsr::Config off = cfg;
+    off.crc_en = false;
+    const hsr::EncodeResult plain = hsr::encode(off, frame);
+    std::vector<hsr::Chunk> chunks = plain.chunks;
+    const hsr::DecodeResult with_check = hsr::decode(cfg, chunks);
+    const hsr::DecodeResult without = hsr::decode(off, chunks);
+    record(!with_check.crc_failures.empty() && without.crc_failures.empty() && without.faults.empty(),
+           "chunks without the field fail the check only where CRC_EN is set");
+  }
+
+  // frame-start checks with the field
+  struct Width {
+    int depth;
+    bool ycbcr;
+    int large, small;
+  };
+  const Width widths[] = {{8, false, 288, 288}, {8, true, 288, 288}, {10, false, 288, 288},
+                          {10, true, 288, 288}, {12, false, 296, 294}, {12, true, 288, 288}};
+  bool minimum = true;
+  for (const Width& row : widths) {
+    for (const hsr::Build& build : {hsr::kLargeBuild, hsr::kSmallBuild}) {
+      hsr::Config c = geometry(hsr::Config::defaults(row.depth, row.ycbcr, 128), 0, 1, 1, 1);
+      const int least = build.num_slices == 8 ? row.large : row.small;
+      c.slice_width = least;
+      minimum = minimum && c.refusal(build) == 0;
+      c.slice_width = least - build.pixels_per_beat;
+      minimum = minimum && (c.refusal(build) & hsr::kRefuseWidth) != 0;
+      c.crc_en = false;
+      c.slice_width = 288;
+      minimum = minimum && c.refusal(build) == 0;
+    }
+  }
+  record(minimum, "minimum widths with CRC_EN");
+  hsr::Config offset = hsr::Config::defaults(8, false, 128);
+  offset.init_offset = hsr::flush_bound(offset) + 18;
+  const bool lowest = offset.refusal() == 0 && offset.init_offset == 303 + 32 + 18;
+  offset.init_offset -= 1;
+  record(lowest && offset.refusal() == hsr::kRefuseRateModel, "initial offset check with f + 32");
+  hsr::Config rate = hsr::Config::defaults(8, false, 100);
+  record(rate.refusal() == hsr::kRefuseRate, "a rate out of range is reported alone with CRC_EN");
+}
+
 // QUALITY
 void report_psnr() {
   std::printf("PSNR (RGB domain), W960 x 2 slices, 16 lines:\n");
@@ -674,6 +852,7 @@ int main() {
   test_random_registers();
   test_errors();
   test_stream_handling();
+  test_crc();
   report_psnr();
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
