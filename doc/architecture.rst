@@ -68,7 +68,8 @@ mux-word model             the decoder's request order, ``SSM_DELAY`` groups
                            behind, with a fast line-end flush
 rate buffer                8 KB per engine, mux words gathered to 256 bits,
                            each chunk padded to ``B(L)``
-``hsr_chunk_packer``       sends the chunks of a line in slice order
+``hsr_chunk_packer``       sends the chunks of a line in slice order and
+                           writes the chunk CRC
 ``hsr_regs``               APB4, staging and banked configuration, status
 =========================  ===================================================
 
@@ -143,7 +144,8 @@ Decoder
 unit                       job
 =========================  ===================================================
 ``hsr_chunk_demux``        gives each chunk to its slice by order, checks
-                           ``tlast``, ``tkeep`` and the frame start
+                           ``tlast``, ``tkeep``, the frame start and the
+                           chunk CRC
 receive buffer             8 KB per engine in two banks (even and odd beats)
 decoder front              three funnel shifters and substream decoders in
                            parallel, one group per three cycles, the rate
@@ -276,8 +278,40 @@ is not reset, and ``SHORT_FRAME`` is set by the demux's pulse.
 Shared units
 ------------
 
-``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_ich``, the RAM wrappers, the
-register block and the configuration banks are the same modules on both sides.
+``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_ich``, ``hsr_crc_step``, the RAM
+wrappers, the register block and the configuration banks are the same modules
+on both sides.
+
+Chunk CRC
+---------
+
+The CRC of ``bitstream.rst`` is computed at the two ends of the link, where
+the chunks already move as 256-bit beats. ``hsr_crc_step`` is the shared
+combinational step, the next CRC register from the current one and one beat,
+without the complements at either end.
+
+* The chunk packer steps the CRC over each beat it reads from the rate
+  buffers, with the chunk bits from ``B(L) - 32`` on masked to zero, and
+  writes the field into the chunk's last beat, or into its last two when the
+  field straddles a beat boundary. It still sends one beat per cycle with no gap inside or between
+  chunks, and ``m_axis`` comes from flops.
+* The chunk demux steps the same CRC over the beats it accepts, masked the
+  same way, and compares it with the field at the chunk's last beat. A
+  mismatch marks the chunk damaged on the path that a ``tlast`` or ``tkeep``
+  error already takes, and raises the slice's ``crc_err_set`` pulse.
+* With ``CRC_EN = 1`` the receive buffer masks the bits from ``B(L) - 32`` on
+  before it records the chunk's last one bit, and its padding check and its
+  check for a word past the end use ``B(L) - 32`` as the chunk's end.
+* ``hsr_cfg_derive`` adds 32 to the bank's ``flush_bound`` when ``CRC_EN`` is
+  set, and ``hsr_cfg_check`` adds the two frame-start conditions of
+  ``rate_control.rst``. Every other user of ``f`` reads ``flush_bound``.
+
+Timing. The step over 256 bits is one level of XOR trees with at most 288
+inputs per output bit (256 data bits and 32 register bits), which we expect
+under 300 ps at the slow corner. The packer and the demux may each add one
+pipeline stage for it, which adds at most one cycle to the latency of each
+block. Neither block's input-ready or output-valid timing changes, and the
+link rate and the chunk sizes on the bus are unchanged.
 
 Memories
 --------

@@ -23,6 +23,7 @@ start (``interface.rst``):
 * ``1 <= S <= NUM_SLICES``.
 * ``MIN_SLICE_WIDTH <= W <= MAX_SLICE_WIDTH`` and ``W`` a multiple of
   ``PIXELS_PER_BEAT``. ``MIN_SLICE_WIDTH`` is 288 on both builds (``rate_control.rst``).
+  With ``CRC_EN = 1`` some formats need a wider slice, as listed in ``rate_control.rst``.
 * ``bpp_x16`` from 128 to 288 (8 to 18 bits per pixel in 1/16 steps).
 * ``SH >= 1`` and ``H = k x SH`` with ``k >= 1``.
 
@@ -356,8 +357,9 @@ Line ``L`` of a slice row (``L = l``) has the budget::
 bits. It is ``W x bpp_x16 / 16`` when ``W x bpp_x16`` is a multiple of 16, and
 otherwise alternates so that no fraction is lost over any number of lines.
 Every slice line is exactly one chunk of ``B(L)`` bits: the mux words of that
-line and nothing else, then zero bits up to ``B(L)``. No bit of one line is
-carried into another line's chunk.
+line and nothing else, then zero bits up to ``B(L)``. With ``CRC_EN = 1`` the
+zero bits stop at ``B(L) - 32`` and the last 32 bits carry the chunk CRC. No
+bit of one line is carried into another line's chunk.
 
 Chunk bit ``i`` (bit 0 first) is carried in beat ``i >> 8`` of the chunk, in
 byte lane ``(i & 255) >> 3`` at bit ``7 - (i & 7)`` of that byte, that is at
@@ -371,6 +373,63 @@ kept byte are zero, and the data of byte lanes with ``tkeep`` clear is zero.
 Chunks are sent line by line over the picture, and within a line from slice 0
 to slice ``S - 1``. ``tuser[0]`` is set on the first beat of the first chunk of
 a frame and clear on every other beat.
+
+Chunk CRC
+---------
+
+``CRC_EN`` (``FORMAT[6]``, reset 1) is part of the shadowed configuration of
+both blocks, so it changes only at a frame start and both sides must hold the
+same value. With ``CRC_EN = 0`` the bitstream is that of release 1.0, bit for
+bit. With ``CRC_EN = 1`` every chunk carries a 32-bit CRC ``r`` in its last 32
+bits, so that a corrupted, lost, repeated or misrouted chunk is a slice error
+even when its data still parses.
+
+Field
+  Chunk bits ``B(L) - 32 .. B(L) - 1``. Chunk bit ``B(L) - 32 + j`` carries
+  ``r[31 - j]``, most significant bit first like every other field. The field
+  lies in the chunk's last beat, or in its last two beats when ``B(L) mod 256``
+  is between 1 and 31. The coded data ends at ``B(L) - 32`` and the padding
+  runs up to there (``rate_control.rst``).
+
+Message
+  The chunk's ``ceil(B(L) / 256)`` whole beats in order, each as its 256
+  ``tdata`` bits, with every chunk bit ``i >= B(L) - 32`` taken as zero. This
+  covers the field itself, the bits past ``B(L)`` and the byte lanes with
+  ``tkeep`` clear. Both sides can therefore step the CRC over whole beats.
+
+Polynomial and bit order
+  CRC-32C (Castagnoli, ``0x1EDC6F41``) in its reflected form. Each beat is
+  taken from ``tdata[0]`` up, which is byte lane 0 first and each byte least
+  significant bit first.
+
+Seed and final XOR
+  ``seed = 16 x y + s``, where ``y`` is the line's index within the frame
+  (``0 .. H - 1``, counted over slice rows) and ``s`` the slice index. The
+  register starts at the complement of the seed and the result is
+  complemented. A chunk placed on the wrong slice or line therefore fails.
+
+In software::
+
+    crc = ~seed                                  (32 bits)
+    for each beat of the chunk, in order:
+        for bit_index = 0 .. 255:
+            d = tdata[bit_index]                 (0 for chunk bits >= B(L) - 32)
+            if ((crc ^ d) & 1) crc = (crc >> 1) ^ 0x82F63B78
+            else               crc = crc >> 1
+    r = ~crc
+
+With ``seed = 0`` this is the standard CRC-32C of the beats' bytes in lane
+order, whose check value over the ASCII bytes ``123456789`` is
+``0xE3069283``. As a chunk-level example, take ``B(L) = 2304`` (nine beats),
+line ``y = 1`` and slice ``s = 2`` (seed 18), with chunk byte ``k`` (chunk
+bits ``8k .. 8k + 7``) equal to ``k`` for ``k = 0 .. 283``. The message is
+those 284 bytes followed by four zero bytes, and ``r = 0xE298E6E4``, so chunk
+bytes 284 to 287 are ``E2 98 E6 E4``.
+
+The decoder steps the same CRC over the beats it accepts and compares it with
+the field at the chunk's last beat. A mismatch is a slice error (see below).
+A chunk whose ``tlast`` or ``tkeep`` disagrees with ``B(L)`` is not checked,
+and neither is a chunk cut short by a frame start.
 
 Edge rules in one place
 -----------------------
@@ -396,19 +455,26 @@ A decoder that meets any of these in a slice flags a slice error:
 * a size outside ``0 .. smax_k``, a BP offset field of 9 to 15, or a coarse
   code ``10``;
 * an ICH index to an invalid entry;
-* a word request past the end of the chunk, that is past ``B(L)`` or past the
-  bits that the chunk actually carried;
+* a word request past the end of the chunk's coded data, that is past
+  ``B(L)`` (``B(L) - 32`` with ``CRC_EN = 1``) or past the bits that the chunk
+  actually carried;
 * a one bit in the padding of a chunk, that is behind the last element of a
   substream (its stuffing share included) within that substream's words, or
-  between the line's last word and ``B(L)``. The failing group is the line's
-  last group;
+  between the line's last word and the end of the coded data (``B(L)``, or
+  ``B(L) - 32`` with ``CRC_EN = 1``). The CRC field is never taken for
+  padding. The failing group is the line's last group;
 * a chunk whose ``tlast`` or ``tkeep`` disagrees with ``B(L)``. This is seen
   at the first beat that disagrees, which may be the chunk's last beat and
   may come after the line's decoding has started, so the failing group is the
   first group of the slice's next line, and the damaged line itself is decoded from
   the beats as the chunk demux placed them. A damaged chunk in the last line
   of a slice row, the frame's last line included, has no next line in its row
-  to fail. It is flagged without fill, and the next slice row decodes normally.
+  to fail. It is flagged without fill, and the next slice row decodes normally;
+* with ``CRC_EN = 1``, a chunk whose CRC does not match its field. It is
+  handled exactly as a chunk whose ``tlast`` or ``tkeep`` disagrees with
+  ``B(L)``, because the check completes only at the chunk's last beat. A syntax
+  error found while the chunk is decoded is handled as above, and the CRC
+  failure is reported as well.
 
 The groups decoded before the failing group keep their pixels. From the
 failing group to the end of the slice row the slice outputs the fill value

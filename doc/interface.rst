@@ -411,6 +411,15 @@ damaged chunk          a chunk whose ``tlast`` or ``tkeep`` disagrees with
                        group to the end of its slice row and decodes normally
                        from the next slice row. The chunk count goes on by
                        ``B(L)``, so the other slices stay exact.
+CRC failure            with ``CRC_EN = 1``, a chunk whose CRC does not match
+                       its field (``bitstream.rst``, Chunk CRC).
+                       ``CRC_ERR[s]`` and ``CRC_ERROR`` are set together with
+                       ``SLICE_ERR[s]`` and ``SLICE_ERROR``. The chunk is
+                       damaged as one whose ``tlast`` or ``tkeep`` disagrees
+                       with ``B(L)``: the pixels of its line that the engine
+                       has already written are output as decoded, every later
+                       line of the slice row is fill, and a chunk in a slice
+                       row's last line is flagged without fill.
 short frame            ``tuser`` before the frame's last chunk sets
                        ``SHORT_FRAME``. The beat is held with
                        ``s_axis_tready`` low and the frame in progress is
@@ -428,10 +437,24 @@ extra chunks           chunk beats after the frame's last chunk and before the
 A frame start in the middle of a chunk cuts that chunk. Its slice is not
 flagged, because the whole frame is abandoned.
 
+When a CRC failure meets another error on the same chunk, the outcome is:
+
+* With a syntax error found while the chunk is decoded, the fill starts at the
+  syntax error's group as in release 1.0, and ``CRC_ERR[s]`` and
+  ``CRC_ERROR`` are set as well.
+* A chunk whose ``tlast`` or ``tkeep`` disagrees with ``B(L)`` is not
+  CRC-checked. Only its framing error is reported, with ``SLICE_ERR[s]``.
+* A chunk cut by a frame start is not CRC-checked, so the short frame sets
+  ``SHORT_FRAME`` alone. A chunk that arrived whole before the frame start is
+  checked, and its failure is reported although its slice's next line never
+  comes.
+
 Chunks carry no slice number, so a chunk lost or inserted on the link shifts
-the slice of every later chunk of the frame. The decoder finds such a fault
-only through the slice errors and the short or long frame that it causes, and
-it decodes exactly again from the next frame start.
+the slice of every later chunk of the frame. With ``CRC_EN = 0`` the decoder
+finds such a fault only through the slice errors and the short or long frame
+that it causes. With ``CRC_EN = 1`` every shifted chunk fails its CRC, because
+the seed names its line and slice. In both cases the decoder decodes exactly
+again from the next frame start.
 
 Resets
 ------

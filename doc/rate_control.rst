@@ -16,7 +16,8 @@ Notation
 * ``bpp_x16``: the rate in 1/16 bit per pixel.
 * ``M``: rate model size, ``I``: initial offset (registers).
 * ``X``, ``c``, ``f``: worst group content, coarse cost (18) and flush bound,
-  from ``bitstream.rst``.
+  from ``bitstream.rst``. With ``CRC_EN = 1`` every ``f`` below reads
+  ``f' = f + 32`` (see Chunk CRC).
 * ``QP_MAX = 2 x bd - 1``.
 
 Drain
@@ -193,6 +194,59 @@ gives the figures from 288 up. From 10 bpp up the drain of a group exceeds
 ``c`` by at least 12 bits, and the narrowest widths code freely. At the
 widths of the product (960 and 1280) the slack is thousands of bits at every
 rate.
+
+Chunk CRC
+---------
+
+With ``CRC_EN = 1`` the last 32 bits of every chunk carry the chunk CRC
+(``bitstream.rst``), so the coded data must end at ``B(L) - 32``. We count the
+field as part of the line-end flush, ``f' = f + 32``, and use ``f'`` wherever
+this note uses ``f``: in the second condition of ``free(n)``, in the bounds
+checked at frame start and in the proof above. The drain is unchanged and
+still adds up to ``B(L)``. At ``n = G - 1`` the invariant now reads
+``P + f + 32 <= B(L)``, so the mux words end at or before ``B(L) - 32`` and the
+padding up to the field is never negative. In the RTL the bank's
+``flush_bound`` carries ``f'`` to every user. The decoder start rule may use
+either value, and uses ``f'`` because it reads the same ``flush_bound``.
+
+The frame-start check adds two conditions with ``CRC_EN = 1``:
+
+* ``X + c x (G - 1) + f' <= Bmin``, so that group 0 of every line is free.
+  A failure sets the ``SLICE_WIDTH`` reason. The condition is judged only when
+  ``BPP_X16`` is in range, so a rate out of range is still reported alone.
+* ``I >= f' + c``, with the ``RATE_MODEL`` reason (``M >= I + X`` and
+  ``M <= 32767`` are unchanged).
+
+With ``CRC_EN = 0`` only the release checks apply and ``MIN_SLICE_WIDTH``
+stays 288. Without the first condition, RGB 12 at 8 bpp and ``W = 288`` would
+pass the release checks while group 0 never fits, so every group of every line
+would be coarse. The second keeps the padding non-negative. With
+``I = f + 18``, for example, the line-end bound allows mux words that end
+26 bits before ``B(L)``, and the field would overwrite their last six bits.
+
+The smallest accepted width with ``CRC_EN = 1`` at 8 bpp is:
+
+=========  =====  =====  ===========  ===========
+format     X      f'     large build  small build
+=========  =====  =====  ===========  ===========
+RGB 8      155    335    288          288
+YCbCr 8    145    335    288          288
+RGB 10     185    358    288          288
+YCbCr 10   175    348    288          288
+RGB 12     215    388    296          294
+YCbCr 12   205    378    288          288
+=========  =====  =====  ===========  ===========
+
+The large build takes widths in steps of 8 and the small build in steps of 2,
+which is why RGB 12 differs. Above 8 bpp every format is accepted at 288, RGB
+12 from ``BPP_X16 = 129``. The smallest accepted ``I`` is ``f' + 18``, that is
+353 for 8-bit sources, 376 and 366 for RGB 10 and YCbCr 10, and 406 and 396
+for RGB 12 and YCbCr 12.
+
+The reset values of the registers (RGB 8, 8 bpp, ``W = 288``, ``I = 6144``,
+``M = 8192``, ``CRC_EN = 1``) form an accepted configuration on both builds.
+The default tables are unchanged. The coded budget of a line is 32 bits
+smaller, which at 8 bpp and ``W = 288`` is 1.4 % of it.
 
 Decoder start rule
 ------------------
