@@ -81,7 +81,8 @@ $(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
 	$(CXX) $(CXXFLAGS) -I$(MODEL) -c -o $@ $<
 
 COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/hsr_model_errors.o $(BUILD)/common/images.o \
-                  $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o $(BUILD)/common/rate_cases.o
+                  $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o $(BUILD)/common/rate_cases.o \
+                  $(BUILD)/common/crc_cases.o
 
 # built ahead when test and coverage run side by side, as both link these objects
 common: $(COMMON_OBJECTS)

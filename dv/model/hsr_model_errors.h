@@ -18,6 +18,7 @@ enum : uint32_t {
   kStatusSliceError = 1u << 2,  // decoder
   kStatusShortFrame = 1u << 3,
   kStatusExtraChunks = 1u << 4,
+  kStatusCrcError = 1u << 5,
 };
 
 // ENCODER INPUT

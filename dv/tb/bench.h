@@ -236,6 +236,7 @@ struct Measurements {
 
 struct MidChunkStalls {
   long encoder_ready = 0, link_valid = 0, decoder_ready = 0;
+  long encoder_last = 0, decoder_last = 0;  // of those, with the chunk's last beat held
 };
 
 // TESTBENCH
@@ -877,6 +878,8 @@ class Bench {
     if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_) ++stalls_.encoder_ready;
     if (link_in_chunk_ && !dec_.s_axis_tvalid) ++stalls_.link_valid;
     if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready) ++stalls_.decoder_ready;
+    if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_ && enc_.m_axis_tlast) ++stalls_.encoder_last;
+    if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready && dec_.s_axis_tlast) ++stalls_.decoder_last;
     if (chunk_fire) enc_in_chunk_ = !enc_.m_axis_tlast;
     if (link_fire) link_in_chunk_ = !dec_.s_axis_tlast;
   }
@@ -1376,6 +1379,7 @@ class Bench {
       apb.expect(kFrameCount, count, ~0u, "FRAME_COUNT");
       apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL");
       apb.expect(kSliceErr, 0, ~0u, "SLICE_ERR");
+      apb.expect(kCrcErr, 0, ~0u, "CRC_ERR");
       apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING with no enable");
       apb.write(kIrqEnable, block_status, "IRQ_ENABLE");
       apb.expect(kIrqPending, block_status, 0x3f, "IRQ_PENDING");
@@ -1433,7 +1437,34 @@ class Bench {
       if (errors_.empty() && test_.link_valid_percent < 100 && stalls_.link_valid == 0)
         fail("cover point missed: no link stall inside a chunk");
     }
+    if (test_.cover_last_beat_stall) {
+      printf("cover stalls on a chunk's last beat: encoder tready low %ld, decoder tready low %ld cycles\n",
+             stalls_.encoder_last, stalls_.decoder_last);
+      if (errors_.empty() && (stalls_.encoder_last == 0 || stalls_.decoder_last == 0))
+        fail("cover point missed: a chunk's last beat was never held on both ports");
+    }
+    if (test_.cover_coarse_fraction) cover_coarse_fraction();
     return errors_.empty();
+  }
+
+  // Coarse groups per frame, and group 0 of every line free, which the width check with the CRC
+  // field guarantees.
+  void cover_coarse_fraction() {
+    for (size_t f = 0; f < frames_.size(); ++f) {
+      const FramePlan& frame = frames_[f];
+      if (frame.refusal != 0) continue;
+      long coarse = 0, first_coarse = 0;
+      for (const hsr::GroupInfo& group : frame.expected.groups) {
+        coarse += group.coarse;
+        first_coarse += group.coarse && group.group == 0;
+      }
+      const long groups = long(frame.expected.groups.size());
+      printf("measure coarse groups: frame %zu, W %d, %d-bit, CRC_EN %d: %ld of %ld (%.1f %%), group 0 coarse in %ld "
+             "lines\n", f, frame.config.slice_width, frame.config.bit_depth, int(frame.config.crc_en), coarse, groups,
+             groups ? 100.0 * double(coarse) / double(groups) : 0.0, first_coarse);
+      if (first_coarse != 0 || coarse == groups)
+        fail("cover point missed: frame " + std::to_string(f) + " has a line whose group 0 is coarse");
+    }
   }
 
   void check_sustained() {

@@ -1,5 +1,6 @@
 #include "cases.h"
 
+#include "crc_cases.h"
 #include "stream_errors.h"
 
 #include <algorithm>
@@ -294,9 +295,12 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
   short_frames.cover_bank_hold = true;
 
   // R9
-  TestCase& narrow = suite.add("min_width", "W = 288 coded and decoded at 8 bpp, 8 and 12 bits",
+  // RGB 12 at 8 bpp needs more than 288 with the CRC field (crc_min_width_12b)
+  TestCase& narrow = suite.add("min_width", "W = 288 coded and decoded at 8 bpp, 8 and 12 bits; the 12-bit frame "
+                               "with CRC_EN = 0, which W = 288 needs",
                                make_config(8, false, 128, all, 288, 4, 4), "text", 65);
   narrow.configs.push_back(make_config(12, false, 128, all, 288, 2, 4));
+  narrow.configs.back().crc_en = false;
   narrow.images.push_back({"ui", 66});
 
   TestCase& refused = suite.add("refused_width", "W = 280 refused at frame start after a good frame",
@@ -535,6 +539,10 @@ std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
   std::vector<TestCase> tests = builder.take();
   if (name == "test") add_stream_error_cases(tests, build);
   for (TestCase& test : rate_cases(name, build)) tests.push_back(test);
+  if (name == "test") {
+    for (TestCase& test : crc_cases(build)) tests.push_back(test);
+    add_crc_off_copies(tests);
+  }
   return tests;
 }
 

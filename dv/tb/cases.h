@@ -61,6 +61,8 @@ struct TestCase {
   bool cover_bank_hold = false;       // a frame start waited for its bank
   bool cover_register_fields = false;  // every rate, QP, flatness and ICH field written must change the chunks
   bool read_back_writes = false;       // the staging copy is read back after each frame's writes
+  bool cover_last_beat_stall = false;  // a chunk's last beat held on the encoder output and the decoder input
+  bool cover_coarse_fraction = false;  // print the share of coarse groups, fail if a group 0 is coarse
 
   std::string stream;  // scenario of the stream bench (stream_errors.cpp), empty for this bench
 };

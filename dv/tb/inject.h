@@ -201,6 +201,7 @@ struct ExpectedOutput {
   int full_lines = 0;          // lines that must come out
   bool partial_line = false;   // one more line may come out, cut by fill pixels
   uint32_t slice_errors = 0;   // SLICE_ERR bits of faults in chunks that arrived
+  uint32_t crc_errors = 0;     // CRC_ERR bits of CRC failures
 };
 
 // TESTBENCH OF STREAM ERRORS, REGISTERS AND RESETS
@@ -278,6 +279,7 @@ class StreamBench {
       }
       ExpectedOutput out = expected_output(frame);
       dec_slice_err_ |= out.slice_errors;
+      dec_crc_err_ |= out.crc_errors;
       if (frame.complete) {
         dec_status_ |= hsr::kStatusFrameDone;
         ++dec_frames_;
@@ -285,11 +287,13 @@ class StreamBench {
       if (out.full_lines > 0 || out.partial_line) outputs_.push_back(std::move(out));
     }
     if (dec_slice_err_) dec_status_ |= hsr::kStatusSliceError;
+    if (dec_crc_err_) dec_status_ |= hsr::kStatusCrcError;
     for (const hsr::StreamBeat& beat : plan_.dec_script) dec_starts_ += beat.user ? 1 : 0;
 
     printf("expected: encoder STATUS 0x%02x, %d frames, %zu chunk beats; decoder STATUS 0x%02x, SLICE_ERR 0x%02x, "
-           "%d frames done, %zu frames with output\n",
-           enc_status_, enc_frames_, enc_expected_.size(), dec_status_, dec_slice_err_, dec_frames_, outputs_.size());
+           "CRC_ERR 0x%02x, %d frames done, %zu frames with output\n",
+           enc_status_, enc_frames_, enc_expected_.size(), dec_status_, dec_slice_err_, dec_crc_err_, dec_frames_,
+           outputs_.size());
   }
 
   ExpectedOutput expected_output(const hsr::ReceivedFrame& frame) {
@@ -307,7 +311,7 @@ class StreamBench {
       // A damaged chunk is a slice error once its last beat has arrived, also when the frame is
       // abandoned before the slice's next line, where the model places its failing group.
       const bool from_damage = fault.group == 0 && fault.line % config.slice_height != 0 &&
-                               fault.reason == "tlast or tkeep against B(L)";
+                               (fault.reason == "tlast or tkeep against B(L)" || fault.reason == "CRC mismatch");
       const size_t arrived = size_t(fault.line - (from_damage ? 1 : 0)) * config.slices + fault.slice;
       if (arrived >= frame.chunks.size()) continue;  // never arrived, abandoned with the frame
       out.slice_errors |= 1u << fault.slice;
@@ -319,6 +323,12 @@ class StreamBench {
         if (other.slice == fault.slice && other.line == fault.line) last_group = std::min(last_group, other.group);
       out.lenient[{fault.line / config.slice_height, fault.slice}] = {fault.line, last_group};
     }
+    // A CRC failure is a slice error of its own, also where its slice row had already failed.
+    for (const hsr::ChunkPlace& place : model.crc_failures) {
+      out.crc_errors |= 1u << place.slice;
+      printf("model: CRC failure of the chunk of line %d slice %d\n", place.line, place.slice);
+    }
+    out.slice_errors |= out.crc_errors;
     if (frame.complete) {
       out.full_lines = config.frame_height;
     } else {
@@ -772,18 +782,20 @@ class StreamBench {
     for (long i = 0; i < quiet && errors_.empty(); ++i) step();
     if (!errors_.empty()) return;
 
-    auto closing = [&](auto& apb, uint32_t status, int frames, uint32_t refusal, uint32_t slice_err, uint32_t enable) {
+    auto closing = [&](auto& apb, uint32_t status, int frames, uint32_t refusal, uint32_t slice_err, uint32_t crc_err,
+                       uint32_t enable) {
       apb.expect(kStatus, status, 0x3f, "STATUS");
       apb.expect(kFrameCount, uint32_t(frames), ~0u, "FRAME_COUNT");
       apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL");
       apb.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR");
+      apb.expect(kCrcErr, crc_err, ~0u, "CRC_ERR");
       apb.expect(kIrqPending, status & enable, 0x3f, enable ? "IRQ_PENDING with SLICE_ERROR enabled" : "IRQ_PENDING with no enable");
       apb.write(kIrqEnable, 0x3f, "IRQ_ENABLE");
       apb.expect(kIrqPending, status, 0x3f, "IRQ_PENDING");
     };
-    closing(enc_apb_, enc_status_ & ~cleared_status(plan_.enc_banks), enc_frames_, enc_refusal_, 0, 0);
+    closing(enc_apb_, enc_status_ & ~cleared_status(plan_.enc_banks), enc_frames_, enc_refusal_, 0, 0, 0);
     closing(dec_apb_, dec_status_ & ~cleared_status(plan_.dec_banks), dec_frames_, dec_refusal_, dec_slice_err_,
-            plan_.event_beat >= 0 ? kStatusSliceErrorBit : 0);
+            dec_crc_err_, plan_.event_beat >= 0 ? kStatusSliceErrorBit : 0);
     if (plan_.event_beat >= 0 && event_beat_cycle_ < 0) fail("the damaged chunk's event beat never moved");
     run_until_idle();
     const bool enc_pending = (enc_status_ & ~cleared_status(plan_.enc_banks)) != 0;
@@ -809,6 +821,9 @@ class StreamBench {
     dec_apb_.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR is not cleared through STATUS");
     dec_apb_.write(kSliceErr, 0xff, "clear SLICE_ERR");
     dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after clear");
+    dec_apb_.expect(kCrcErr, dec_crc_err_, ~0u, "CRC_ERR is not cleared through STATUS or SLICE_ERR");
+    dec_apb_.write(kCrcErr, 0xff, "clear CRC_ERR");
+    dec_apb_.expect(kCrcErr, 0, ~0u, "CRC_ERR after clear");
     run_until_idle();
     for (int i = 0; i < 3; ++i) step();
     if (enc_.irq || dec_.irq) fail("irq high after STATUS was cleared");
@@ -1063,7 +1078,7 @@ class StreamBench {
       apb.expect(kRamp, 0x78, ~0u, "RAMP_STEP from lane 0");
       apb.write(kGeometry, 0x01230004, "GEOMETRY through lanes 2 and 3", 0xc);
       apb.expect(kGeometry, (0x0123u << 16) | uint32_t(plan_.enc_banks[0].slices), ~0u, "GEOMETRY from lanes 2 and 3");
-      for (uint32_t address : {0x00Cu, 0x02Cu, 0x03Cu, 0x064u, 0x07Cu, 0x0C0u, 0xFFCu}) {
+      for (uint32_t address : {0x00Cu, 0x030u, 0x03Cu, 0x064u, 0x07Cu, 0x0C0u, 0xFFCu}) {
         apb.expect_error(address, "outside the map");
         apb.write(address, 0xffffffff, "outside the map", 0xf, true);
       }
@@ -1168,6 +1183,7 @@ class StreamBench {
     apb.expect(kIrqEnable, 0, ~0u, "IRQ_ENABLE reset value");
     apb.expect(kFrameCount, 0, ~0u, "FRAME_COUNT reset value");
     apb.expect(kSliceErr, 0, ~0u, "SLICE_ERR reset value");
+    apb.expect(kCrcErr, 0, ~0u, "CRC_ERR reset value");
     apb.expect(kCfgRefusal, 0, ~0u, "CFG_REFUSAL reset value");
     for (const auto& [address, value] : register_writes(hsr::Config()))
       apb.expect(address, value, ~0u, "reset value of a shadowed register");
@@ -1303,7 +1319,7 @@ class StreamBench {
 
   // expectations
   std::vector<ChunkBeat> enc_expected_;
-  uint32_t enc_status_ = 0, enc_refusal_ = 0, dec_status_ = 0, dec_refusal_ = 0, dec_slice_err_ = 0;
+  uint32_t enc_status_ = 0, enc_refusal_ = 0, dec_status_ = 0, dec_refusal_ = 0, dec_slice_err_ = 0, dec_crc_err_ = 0;
   int enc_frames_ = 0, dec_frames_ = 0;
   std::vector<ExpectedOutput> outputs_;
   long dec_starts_ = 0;

@@ -21,6 +21,7 @@ enum Register : uint32_t {
   kFrameCount = 0x020,
   kSliceErr = 0x024,
   kCfgRefusal = 0x028,
+  kCrcErr = 0x02C,
   kFormat = 0x040,
   kGeometry = 0x044,
   kHeight = 0x048,
@@ -51,6 +52,7 @@ enum StatusBit : uint32_t {
 // decoder bits that differ from the encoder
 constexpr uint32_t kShortFrame = 1u << 3;
 constexpr uint32_t kExtraChunks = 1u << 4;
+constexpr uint32_t kCrcError = 1u << 5;
 
 inline uint32_t build_register(const hsr::Build& build) {
   return uint32_t(build.num_slices) | uint32_t(build.pixels_per_beat) << 4 |
@@ -66,7 +68,7 @@ inline std::vector<std::pair<uint32_t, uint32_t>> register_writes(const hsr::Con
   std::vector<std::pair<uint32_t, uint32_t>> writes;
   auto put = [&](uint32_t address, uint64_t value) { writes.emplace_back(address, uint32_t(value)); };
   put(kFormat, depth_code(config.bit_depth) | config.ycbcr << 2 | config.pq_en << 3 |
-                   config.bp_en << 4 | config.ich_en << 5);
+                   config.bp_en << 4 | config.ich_en << 5 | config.crc_en << 6);
   put(kGeometry, (config.slices & 0xf) | (config.slice_width & 0x7ff) << 16);
   put(kHeight, (config.slice_height & 0x1fff) | (config.frame_height & 0x1fff) << 16);
   put(kRate, config.bpp_x16 & 0x1ff);
@@ -104,6 +106,7 @@ inline hsr::Config config_from_registers(const std::map<uint32_t, uint32_t>& reg
   config.pq_en = format >> 3 & 1;
   config.bp_en = format >> 4 & 1;
   config.ich_en = format >> 5 & 1;
+  config.crc_en = format >> 6 & 1;
   config.slices = int(get(kGeometry) & 0xf);
   config.slice_width = int(get(kGeometry) >> 16 & 0x7ff);
   config.slice_height = int(get(kHeight) & 0x1fff);

@@ -42,7 +42,7 @@ class StandInRegisters {
 
   void apb_outputs() {
     pready = psel && penable;
-    const bool mapped = paddr <= kCfgRefusal || (paddr >= kFormat && paddr < 0x0C0);
+    const bool mapped = paddr <= kCrcErr || (paddr >= kFormat && paddr < 0x0C0);
     pslverr = psel && penable && !mapped;
     prdata = psel && mapped ? read(paddr) : 0;
     irq = (status_ & irq_enable_) != 0;
@@ -67,7 +67,8 @@ class StandInRegisters {
       case kIrqPending: return status_ & irq_enable_;
       case kFrameCount: return frame_count_;
       case kSliceErr:
-      case kCfgRefusal: return 0;
+      case kCfgRefusal:
+      case kCrcErr: return 0;
       default: {
         auto found = staging_.find(address);
         return found == staging_.end() ? 0 : found->second;

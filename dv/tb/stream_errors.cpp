@@ -5,6 +5,7 @@
 #include <random>
 #include <stdexcept>
 
+#include "crc_cases.h"
 #include "images.h"
 #include "registers.h"
 
@@ -651,6 +652,7 @@ struct Scenario {
 }  // namespace
 
 StreamPlan plan_stream_test(const TestCase& test, const hsr::Build& build) {
+  if (test.stream.rfind("crc_", 0) == 0) return plan_crc_stream(test, build);
   Scenario scenario{test, build, {}};
   scenario.make();
   return scenario.plan;
@@ -682,24 +684,32 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "text", 600);
   add("err_field_prefix", "field_prefix", "bit flip in a size prefix: slice error, fill, next row exact", modes, "ui",
       601);
+  // With CRC_EN = 1 every flip is a slice error, so the flips that the syntax cannot see run without it.
+  hsr::Config modes_crc_off = modes;
+  modes_crc_off.crc_en = false;
   add("err_field_suffix", "field_suffix",
-      "bit flip in a residual suffix, which is no syntax error: the damaged stream decoded exactly", modes, "ui", 602);
+      "bit flip in a residual suffix, which is no syntax error: the damaged stream decoded exactly; CRC_EN = 0, "
+      "where the CRC would flag the flip",
+      modes_crc_off, "ui", 602);
   add("err_field_bp_offset", "field_bp_offset", "BP offset field of 9 to 15: slice error from that group", modes,
       "text", 603);
   hsr::Config edge = make_config(8, 160, all, width, 4, 24, false);
   edge.bp_en = true;
+  edge.crc_en = false;
   add("bp_left_edge_offsets", "bp_left_edge_offsets",
       "BP offsets of groups 0 to 2 rewritten to the offsets that predict alike there, every offset at the left "
-      "edge: decoded exactly",
+      "edge: decoded exactly; CRC_EN = 0, where the CRC would flag the rewritten chunks",
       edge, "bp_edge", 640);
   add("err_field_ich_index", "field_ich_index", "ICH index to an invalid entry: slice error from that group", modes,
       "ui", 604);
   add("err_field_coarse", "field_coarse", "coarse code 10: slice error from that group", coarse, "noise", 605);
   // The fullness starts at its lowest legal value, so flat groups carry stuffing from group 0.
   hsr::Config stuffed = make_config(8, 288, all, width, 2, 4, true);
+  stuffed.crc_en = false;
   stuffed.init_offset = hsr::flush_bound(stuffed) + 18;
   add("err_field_stuffing", "field_stuffing",
-      "bit flip in a stuffing share, which the decoder skips unchecked: no slice error, the stream decoded exactly",
+      "bit flip in a stuffing share, which the decoder skips unchecked: no slice error, the stream decoded exactly; "
+      "CRC_EN = 0, where the CRC would flag the flip",
       stuffed, "flat", 608);
   add("err_field_padding", "field_padding",
       "one bit between a line's last word and B(L): slice error, fill from the line's last group, next row exact",
@@ -723,7 +733,10 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   add("err_tkeep_extra", "tkeep_extra", "one byte lane too many on a chunk's last beat: slice error, with stalls",
       modes, "ui", 622)
       .backpressure = true;
-  add("err_tkeep_hole", "tkeep_hole", "a byte lane clear on a full beat: slice error", modes, "text", 623);
+  add("err_tkeep_hole", "tkeep_hole",
+      "a byte lane clear on a full beat: slice error; CRC_EN = 0, because the cleared lane must hold only padding "
+      "and with the CRC the last lane holds the field",
+      modes_crc_off, "text", 623);
   add("err_tlast_missing_row_end", "tlast_missing_row_end",
       "no tlast on the last beat of a chunk in a slice row's last line: slice error without fill, SLICE_ERR and "
       "the SLICE_ERROR interrupt exactly two edges after the chunk's last beat, next row exact",
@@ -876,8 +889,9 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "W1C write, reads and IRQ_ENABLE write in the cycle of a FRAME_DONE event, irq rise and fall timing", small,
       "ui", 680);
   add("err_slice_error_meet", "slice_error_meet",
-      "a slice error event in the access cycle of a W1C write of SLICE_ERROR: the event wins, seen on irq", modes,
-      "text", 685);
+      "a slice error event in the access cycle of a W1C write of SLICE_ERROR: the event wins, seen on irq; CRC_EN = "
+      "0, because a flip that breaks the syntax also fails the CRC and gives a second event",
+      modes_crc_off, "text", 685);
   add("err_register_access", "register_access",
       "read-only registers, byte strobes, paddr[1:0], addresses outside the map, prdata outside read accesses",
       small, "text", 684);
