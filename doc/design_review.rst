@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported only faults they could show. A second reading of the plan and the
-requirements later added cases R13 to R17. Every finding below held for the
+requirements later added cases R13 to R17. The chunk CRC was reviewed once
+more, before its design work, against the released specification, and gave
+C1 to C4. All four come from the field taking the last 32 bits of a budget
+that the released checks still treated as padding. Every finding below held for the
 plan. The table gives the failing case, its severity, the fix now in the
 specification, and the test or run that covers it. A covering entry that
 names a test that does not pass yet is listed in the known issues of the
@@ -161,6 +164,54 @@ README.
      - ``START_EXTRA`` raises the decoder's start threshold by the bits the
        link falls behind over the line.
      - ``one_slice_line_timing``.
+
+   * - C1
+     - Large build, RGB 12, 8 bpp, ``W = 288``, ``CRC_EN = 1``: group 0 is
+       free only if ``X + c (G - 1) + f = 2,281`` fits the coded budget, which
+       is 2,304 in release 1.0 but 2,272 with the field. Every later group
+       meets the same inequality, so every line is coarse (13 to 18 dB) and
+       nothing is flagged. The small build fails the same way at 288 to 292.
+     - serious
+     - The field counts as flush, ``f' = f + 32``, in the ramp, the coarse
+       rule and the width check ``X + c (G - 1) + f' <= Bmin``. The minimum
+       width is given per build and format with ``CRC_EN = 1`` and stays 288
+       with ``CRC_EN = 0``. The reset values stay an accepted configuration.
+     - ``crc_min_width_8b`` and ``crc_min_width_12b`` (coarse share printed,
+       group 0 free on every line), ``crc_min_width_refused``, on both builds;
+       the model's minimum width checks.
+   * - C2
+     - RGB 8, ``W = 304``, 8 bpp, ``I = f + 18``: with the field the line-end
+       bound needs ``F(G-1) <= -14``, so the mux words can end 26 bits before
+       ``B(L)`` and the packer overwrites their last six bits with the CRC.
+       The decoder sees a padding error on a clean stream.
+     - moderate
+     - The initial offset check uses ``f'``: ``I >= f' + c`` with
+       ``CRC_EN = 1``.
+     - ``crc_initial_offset`` (smallest ``I`` on noise exact, one less
+       refused) on both builds; the model's check that the padding up to the
+       field is never negative on every line.
+   * - C3
+     - The plan defined the CRC over bits 0 to ``B(L) - 33``, but a packer
+       running fixed 256-bit steps over whole beats computes that message
+       followed by 32 to 287 zero bits, a different value in every chunk.
+     - moderate
+     - The CRC is defined over the chunk's whole beats with every bit from
+       ``B(L) - 32`` on taken as zero, which the packer, the demux and the
+       model all compute.
+     - ``crc_field_positions`` (``B(L) mod 256`` of 0, 1, 31, 32 and 255)
+       and ``crc_backpressure_last_beat``, chunks compared with the model;
+       the model's bit-serial CRC check. The proof of the 256-bit step against
+       serial steps is not part of these tests.
+   * - C4
+     - The release padding check records the chunk's last one bit over all
+       beats. With the CRC in the last 32 bits, every clean chunk shows a one
+       bit past the coded data, so every slice is flagged and filled.
+     - moderate
+     - With ``CRC_EN = 1`` the receive buffer masks the bits from
+       ``B(L) - 32`` on before it records the last one bit, and the padding
+       and past-the-end checks use ``B(L) - 32`` as the chunk's end.
+     - Every clean test with ``CRC_EN = 1`` on both builds (no
+       ``SLICE_ERR``); ``crc_padding_below_field`` and ``crc_field_flip``.
 
 Rejected fix: basing ``QP(n)`` on the fullness after group ``n - 3`` would ease
 R12, but the requirements fix the lag at ``n - 2``.

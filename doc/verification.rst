@@ -474,6 +474,96 @@ test                                  checks
                                       in the first open cycle, next frame exact
 ====================================  ========================================
 
+Chunk CRC
+~~~~~~~~~
+
+The testbench writes ``FORMAT.CRC_EN`` from ``hsr::Config``, whose default is
+1 as the register resets, so the whole suite runs with the CRC on both builds
+unless a test says otherwise. The stream bench expects ``CRC_ERR`` and
+``STATUS.CRC_ERROR`` from the model's CRC failures, and the normal bench
+requires ``CRC_ERR`` to read zero at the end of every clean run. The model
+checks the CRC of every chunk that arrived whole without a framing error, and
+marks a failing chunk damaged as a wrong ``tlast`` does.
+
+========================================  ====================================
+test                                      checks
+========================================  ====================================
+``crc_min_width_8b``,                     each format at its smallest width
+``crc_min_width_12b``                     with ``CRC_EN = 1`` at 8 bpp (RGB 8
+                                          at 288, RGB 12 at 296 or 294), coded
+                                          and decoded exactly; prints the
+                                          share of coarse groups and fails if
+                                          group 0 of any line is coarse
+``crc_min_width_refused``                 one width step below the minimum
+                                          refused with ``SLICE_WIDTH`` for RGB
+                                          12 and RGB 8, the same RGB 12 width
+                                          accepted with ``CRC_EN = 0``
+``crc_initial_offset``                    ``I = f + 32 + 18`` on noise at
+                                          ``W = 288`` exact, one less refused
+                                          with ``RATE_MODEL``
+``crc_field_positions``                   one frame each at ``B(L) mod 256``
+                                          of 0, 1, 31, 32 and 255, so the field
+                                          ends a beat, crosses a beat boundary
+                                          or fills the last beat alone;
+                                          encoder chunks and pixels exact
+``crc_backpressure_last_beat``            random stalls with the field across
+                                          two beats and alone in the last beat
+                                          (cover: a chunk's last beat held on
+                                          the encoder output and on the
+                                          decoder input)
+``crc_enable_mid_frame``                  ``CRC_EN`` written in the middle of
+                                          each frame, on, off, on; each frame
+                                          runs with its own value
+``crc_random_flips_0`` .. ``3``           four frames with one flip each at a
+                                          random bit ``0 .. B(L) - 1`` of a
+                                          random chunk, not chosen by its
+                                          outcome, then a clean frame; the
+                                          model must flag every flip and keep
+                                          every pixel outside the slice row
+                                          exact, and the RTL must match it
+``crc_field_flip``                        a flip in the field, in a row's first
+                                          line (fill from the next line) and
+                                          in its last (no fill); the model
+                                          must report the CRC failure alone
+``crc_padding_below_field``               a one bit at ``B(L) - 33`` with a
+                                          field that covers it; a padding
+                                          error with ``SLICE_ERR`` and no
+                                          ``CRC_ERR``
+``crc_chunk_lost``,                       a chunk lost or sent twice on the
+``crc_chunk_repeated``                    link at a constant ``B(L)``; every
+                                          later chunk fails its CRC, then
+                                          ``SHORT_FRAME`` or ``EXTRA_CHUNKS``
+``crc_mismatch_decoder_on``,              ``CRC_EN`` different on the two
+``crc_mismatch_decoder_off``              sides; a slice error in every slice,
+                                          then a frame with matching settings
+                                          exact
+``crc_failure_then_abort``                a CRC failure in line 0 and a frame
+                                          start after line 0; ``CRC_ERR``,
+                                          ``SLICE_ERR`` and ``SHORT_FRAME``
+========================================  ====================================
+
+Seventeen release tests run again with ``CRC_EN = 0`` under the name
+``<test>_crc_off`` (``add_crc_off_copies`` in ``dv/tb/crc_cases.cpp``), among
+them ``basic_rgb8``, ``backpressure``, ``mid_frame_write``,
+``err_random_flip_0``, ``err_field_padding`` and ``err_chunk_missing``. Some
+tests run with ``CRC_EN = 0`` only, and their purpose says why:
+``err_field_suffix``, ``err_field_stuffing`` and ``bp_left_edge_offsets``
+need a change that the decoder cannot see, which the CRC would flag;
+``err_tkeep_hole`` clears the last byte lane, which must hold only padding;
+``err_slice_error_meet`` needs one slice error event per frame, and a flip
+that breaks the syntax also fails the CRC; the 12-bit frame of ``min_width``
+is at ``W = 288``, below the RGB 12 minimum with the CRC.
+
+``make -C dv flip-seeds`` runs the random flip tests above over 20 seeds each.
+The model's own tests (``make -C dv/model test``) check the CRC function
+against the check value ``0xE3069283`` and the example of ``bitstream.rst``,
+compare the model's chunk CRC with a bit-serial computation written from the
+specification for fields at every beat position, and check the minimum widths
+and the initial offset check on both builds.
+
+These tests do not show that the 256-bit step of ``hsr_crc_step`` equals 256
+serial steps for every input. That needs a formal proof of the unit.
+
 ``FRAME_COUNT`` wrapping is not tested. The counter is 32 bits wide, resets to
 zero and cannot be written, so a wrap needs ``2^32`` frames. The shortest
 legal frame is one line of one 288-pixel slice, at least 288 cycles at one
@@ -614,6 +704,12 @@ Cover points
 * Clamped RGB samples in the quantization check, printed.
 * Stalls in the middle of a chunk and of a line, by construction of the
   backpressure tests.
+* With ``CRC_EN = 1``: a chunk's last beat held on the encoder output and the
+  decoder input (``crc_backpressure_last_beat``, checked), the field at
+  ``B(L) mod 256`` of 0, 1, 31, 32 and 255 (``crc_field_positions``, by
+  construction), group 0 free on every line at the minimum widths
+  (``crc_min_width_*``, checked), and the share of flips that still parse,
+  printed by ``crc_random_flips_*``.
 
 Coverage
 ~~~~~~~~
