@@ -81,10 +81,10 @@ void describe(const tb::TestCase& test) {
   printf("TEST %s: %s\n", test.name.c_str(), test.purpose.c_str());
   for (size_t f = 0; f < test.configs.size(); ++f) {
     const hsr::Config& c = test.configs[f];
-    printf("frame %zu: %s %d-bit, bpp_x16 %d, %d x %d slices, slice height %d, frame height %d, pq %d bp %d ich %d, "
-           "image %s seed %u%s%s\n",
+    printf("frame %zu: %s %d-bit, bpp_x16 %d, %d x %d slices, slice height %d, frame height %d, pq %d bp %d ich %d "
+           "crc %d, image %s seed %u%s%s\n",
            f, c.ycbcr ? "YCbCr" : "RGB", c.bit_depth, c.bpp_x16, c.slices, c.slice_width, c.slice_height,
-           c.frame_height, c.pq_en, c.bp_en, c.ich_en, test.images[f].kind.c_str(), test.images[f].seed,
+           c.frame_height, c.pq_en, c.bp_en, c.ich_en, c.crc_en, test.images[f].kind.c_str(), test.images[f].seed,
            test.backpressure ? ", backpressure" : "",
            test.timing == tb::LineTiming::kProduct ? ", product line timing" : ", zero blanking");
   }
