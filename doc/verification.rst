@@ -507,10 +507,14 @@ test                                      checks
                                           or fills the last beat alone;
                                           encoder chunks and pixels exact
 ``crc_backpressure_last_beat``            random stalls with the field across
-                                          two beats and alone in the last beat
-                                          (cover: a chunk's last beat held on
-                                          the encoder output and on the
-                                          decoder input)
+                                          two beats and alone in the last beat,
+                                          and a frame of 18 bpp on the widest
+                                          slices, whose chunks exceed the 64
+                                          beats after which the receive buffer
+                                          can refuse a last beat (cover: a
+                                          chunk's last beat held on the
+                                          encoder output and on the decoder
+                                          input)
 ``crc_enable_mid_frame``                  ``CRC_EN`` written in the middle of
                                           each frame, on, off, on; each frame
                                           runs with its own value
@@ -521,6 +525,10 @@ test                                      checks
                                           model must flag every flip and keep
                                           every pixel outside the slice row
                                           exact, and the RTL must match it
+``crc_random_flips_data``                 the same with the flip at a random
+                                          bit of the chunk's mux words, where
+                                          about a third of the flips still
+                                          parse
 ``crc_field_flip``                        a flip in the field, in a row's first
                                           line (fill from the next line) and
                                           in its last (no fill); the model

@@ -254,7 +254,8 @@ FLIP_SEEDS ?= $(shell seq 1001 1020)
 FLIP_TESTS ?= err_field_header err_field_prefix err_field_suffix err_field_bp_offset err_field_ich_index \
               err_field_coarse err_field_stuffing err_field_padding err_field_substream_padding \
               err_random_flip_0 err_random_flip_1 err_random_flip_2 err_random_flips_all_slices \
-              crc_random_flips_0 crc_random_flips_1 crc_random_flips_2 crc_random_flips_3 crc_field_flip
+              crc_random_flips_0 crc_random_flips_1 crc_random_flips_2 crc_random_flips_3 crc_random_flips_data \
+              crc_field_flip
 flip-seeds: build
 	@rm -rf $(OUT)/results/flip-seeds
 	@for c in $(CONFIGS); do for t in $(FLIP_TESTS); do for s in $(FLIP_SEEDS); do echo $$c $$t $$s; done; done; done | \

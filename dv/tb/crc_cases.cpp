@@ -121,9 +121,9 @@ struct CrcScenario {
     plan.dec_banks.push_back(bank);
   }
 
-  // A single flip anywhere in bits 0 .. B(L) - 1 of a random chunk, one per frame. The flip is
-  // not chosen by its outcome, so most flips leave a stream that still parses.
-  void random_flips() {
+  // A single flip anywhere in bits 0 .. B(L) - 1 of a random chunk, one per frame, or with
+  // data_only anywhere in its mux words. The flip is not chosen by its outcome.
+  void random_flips(bool data_only) {
     const hsr::Config& c = config();
     constexpr int kFrames = 4;
     std::mt19937 random(test.seed);
@@ -133,7 +133,15 @@ struct CrcScenario {
       std::vector<hsr::Chunk> chunks = chunks_of(test, c, f);
       const hsr::DecodeResult clean = hsr::decode(c, chunks);
       const size_t index = random() % chunks.size();
-      const uint32_t bit = random() % chunks[index].bits;
+      uint32_t end = chunks[index].bits;
+      if (data_only) {
+        const hsr::DecodeResult traced = hsr::decode(c, chunks, true);
+        for (const hsr::FieldBits& field : traced.fields)
+          if (field.kind == hsr::kFieldPadding && field.line == chunks[index].line &&
+              field.slice == chunks[index].slice && !field.bits.empty())
+            end = field.bits.front();
+      }
+      const uint32_t bit = random() % end;
       flip(chunks[index], bit);
       const hsr::DecodeResult damaged = hsr::decode(c, chunks);
       const hsr::Chunk& chunk = chunks[index];
@@ -280,7 +288,8 @@ struct CrcScenario {
 
   void make() {
     const std::string& name = test.stream;
-    if (name == "crc_random_flips") random_flips();
+    if (name == "crc_random_flips") random_flips(false);
+    else if (name == "crc_random_flips_data") random_flips(true);
     else if (name == "crc_field_flip") field_flip();
     else if (name == "crc_padding_below_field") padding_below_field();
     else if (name == "crc_chunk_lost") shifted(true);
@@ -378,15 +387,24 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
                                 uint32_t(907 + positions.images.size())});
   }
 
+  // The decoder output is held most of the time, so that its input backs up. The receive buffer
+  // holds at most four chunks, so it refuses mid-chunk beats, the last included, only for chunks
+  // of more than 64 beats, which the third frame has at 18 bpp on the widest slices.
+  hsr::Config tall = position;
+  tall.slice_height = 2;
+  tall.frame_height = 24;
   TestCase& stalls = add("crc_backpressure_last_beat",
                          "random stalls with the field across two beats and alone in the last beat; the last beat of "
                          "a chunk held on the encoder output and the decoder input",
-                         with_residue(position, build, 1), "ui", 915);
-  stalls.configs.push_back(with_residue(position, build, 32));
+                         with_residue(tall, build, 1), "ui", 915);
+  stalls.configs.push_back(with_residue(tall, build, 32));
   stalls.images.push_back({"text", 916});
+  hsr::Config widest = make_config(8, 288, std::min(2, all), build.max_slice_width, 2, 8, true);
+  stalls.configs.push_back(widest);
+  stalls.images.push_back({"noise", 914});
   stalls.backpressure = true;
   stalls.encoder_ready_percent = 40;
-  stalls.decoder_ready_percent = 50;
+  stalls.decoder_ready_percent = 10;
   stalls.cover_last_beat_stall = true;
 
   // CRC_EN written in the middle of a frame
@@ -402,13 +420,21 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
 
   // damaged streams
   const hsr::Config modes = make_config(8, 160, all, (hsr::kMinSliceWidth + 72) / beat * beat, 2, 4, true);
+  // Two of the four run at 8 bpp and W = 288, where little of a chunk is padding, so that more
+  // flips leave a stream that still parses.
+  const hsr::Config dense = make_config(8, 128, all, hsr::kMinSliceWidth, 2, 4, true);
+  const hsr::Config flip_configs[4] = {modes, dense, dense, make_config(12, 200, all, 320 / beat * beat, 3, 6, true)};
+  const char* flip_images[4] = {"text", "gradient", "ui", "ui"};
   for (int i = 0; i < 4; ++i)
     add_stream("crc_random_flips_" + std::to_string(i),
                "one flip per frame at a random bit 0 .. B(L) - 1 of a random chunk, not chosen by its outcome: CRC_ERR "
                "and SLICE_ERR of its slice, fill only in its slice row, every other pixel exact",
-               i == 3 ? make_config(12, 200, all, 320 / beat * beat, 3, 6, true) : modes,
-               generated_kinds()[size_t(i) % generated_kinds().size()], 920 + uint32_t(i))
+               flip_configs[i], flip_images[i], 920 + uint32_t(i))
         .stream = "crc_random_flips";
+  add_stream("crc_random_flips_data",
+             "as crc_random_flips_0 with the flip at a random bit of the chunk's mux words, so that more flips leave "
+             "a stream that parses",
+             dense, "ui", 924);
   add_stream("crc_field_flip",
              "a flip in the CRC field of a chunk in a row's first line and one in a row's last line: CRC failure "
              "alone, no padding error, fill from the next line or none",
