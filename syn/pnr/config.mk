@@ -23,8 +23,9 @@ export GDS_ALLOW_EMPTY     = fake.*
 
 # FLOORPLAN AND PLACEMENT
 # Units that are mostly RAM get a lower utilization, so that the core is taller than their
-# tallest macro.
+# tallest macro. The chunk demux has about 1,960 pins, which a core at 45% cannot line.
 UTILIZATION_hsr_dec_rxbuf  = 20
+UTILIZATION_hsr_chunk_demux = 30
 UTILIZATION_hsr_enc_ratebuf = 20
 UTILIZATION_hsr_enc_infifo  = 30
 UTILIZATION_hsr_dec_outbuf  = 30
