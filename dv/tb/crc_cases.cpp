@@ -1,6 +1,7 @@
 #include "crc_cases.h"
 
 #include <algorithm>
+#include <map>
 #include <random>
 #include <set>
 #include <stdexcept>
@@ -460,6 +461,15 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
              "a CRC failure in line 0 and a frame start right after line 0: CRC_ERR and SLICE_ERR, SHORT_FRAME, "
              "next frame exact",
              modes, "text", 931);
+
+  // Tests that fail on the RTL, each with what it saw.
+  const std::map<std::string, std::string> known = {};
+  for (TestCase& test : tests) {
+    const auto found = known.find(test.name);
+    if (found == known.end()) continue;
+    test.known_failure = true;
+    test.purpose += ". Known failure: " + found->second;
+  }
   return tests;
 }
 
