@@ -43,6 +43,8 @@ hsr_enc_muxmodel.sv
 hsr_enc_muxmodel_chk.sv
 hsr_enc_ratebuf.sv
 hsr_enc_ratebuf_chk.sv
+hsr_crc_step.sv
+hsr_crc_step_chk.sv
 hsr_chunk_packer.sv
 hsr_chunk_packer_chk.sv
 hsr_enc.sv

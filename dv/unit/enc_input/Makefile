@@ -17,7 +17,8 @@ SRCS := $(RTL)/hsr_pkg.sv $(RTL)/hsr_regs_pkg.sv $(RTL)/hsr_reset_sync.sv $(RTL)
         $(RTL)/hsr_fifo_chk.sv $(RTL)/hsr_apb_slave.sv $(RTL)/hsr_cfg_stage.sv \
         $(RTL)/hsr_cfg_derive.sv $(RTL)/hsr_cfg_check.sv $(RTL)/hsr_cfg_bank.sv $(RTL)/hsr_regs.sv \
         $(RTL)/hsr_regs_chk.sv $(RTL)/hsr_enc_splitter.sv $(RTL)/hsr_enc_splitter_chk.sv \
-        $(RTL)/hsr_chunk_packer.sv $(RTL)/hsr_chunk_packer_chk.sv tb_enc_input.sv
+        $(RTL)/hsr_crc_step.sv $(RTL)/hsr_crc_step_chk.sv $(RTL)/hsr_chunk_packer.sv \
+        $(RTL)/hsr_chunk_packer_chk.sv tb_enc_input.sv
 
 # Both builds' port shapes: slices, pixels per beat, widest slice
 BUILDS := small large

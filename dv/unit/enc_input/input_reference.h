@@ -76,6 +76,7 @@ struct Config {
   bool ycbcr = false;
   int slices = 1, width = TB_MIN_SLICE_WIDTH, slice_height = 8, frame_height = 8, bpp_x16 = 128;
   int model_size = 8192, init_offset = 6144;
+  bool crc_en = false;
 };
 
 inline int comp_bits(const Config& cfg, int k) {
@@ -90,8 +91,9 @@ inline int worst_group(const Config& cfg) {
   return total;
 }
 
+// f', the flush bound with the 32-bit chunk CRC counted in it when CRC_EN is set.
 inline int flush_bound(const Config& cfg) {
-  int total = 0;
+  int total = cfg.crc_en ? 32 : 0;
   for (int k = 0; k < 3; k++) {
     const int length = 5 * (comp_bits(cfg, k) + 1) + 1 + (k == 0 ? 7 : 0);
     total += std::max(54, length) + 47;
@@ -104,6 +106,8 @@ inline uint32_t refusal(const Config& cfg) {
   uint32_t reasons = 0;
   if (cfg.slices == 0 || cfg.slices > kSlices) reasons |= 1u << 0;
   if (cfg.width < kMinWidth || cfg.width > kMaxWidth) reasons |= 1u << 1;
+  const int groups = (cfg.width + 2) / 3, budget_min = cfg.width * cfg.bpp_x16 / 16;
+  if (cfg.crc_en && worst_group(cfg) + 18 * (groups - 1) + flush_bound(cfg) > budget_min) reasons |= 1u << 1;
   if (cfg.width % kBeat != 0) reasons |= 1u << 2;
   if (cfg.bpp_x16 < 128 || cfg.bpp_x16 > 288) reasons |= 1u << 3;
   if (cfg.slice_height == 0 || cfg.frame_height == 0 || cfg.frame_height % cfg.slice_height != 0)
@@ -348,6 +352,15 @@ inline std::vector<Config> edge_configs() {
       add([&](Config& c) { c.depth_code = depth; c.ycbcr = ycbcr;
                            c.model_size = c.init_offset + worst_group(c) - 1; });
     }
+  }
+  for (int width = kMinWidth; width <= kMinWidth + 8; width += std::max(2, kBeat)) {
+    add([&](Config& c) { c.crc_en = true; c.depth_code = 2; c.width = width; });
+  }
+  for (int depth = 0; depth < 3; depth++) {
+    add([&](Config& c) { c.crc_en = true; c.depth_code = depth; c.width = kMinWidth + 8;
+                         c.init_offset = flush_bound(c) + 18; c.model_size = c.init_offset + worst_group(c); });
+    add([&](Config& c) { c.crc_en = true; c.depth_code = depth; c.width = kMinWidth + 8;
+                         c.init_offset = flush_bound(c) + 17; });
   }
   add([](Config& c) { c.model_size = 32767; });
   add([](Config& c) { c.model_size = 32768; });

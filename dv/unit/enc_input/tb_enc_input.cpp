@@ -27,30 +27,61 @@ uint32_t chunk_word(int frame, int line, int slice, int word) {
   return uint32_t(mix((uint64_t(frame) << 40) ^ (uint64_t(line) << 24) ^ (slice << 16) ^ word));
 }
 
+// Word of a beat with the chunk bits from the budget on cleared. Chunk bit i is tdata bit
+// 8 x (i / 8 mod 32) + 7 - i mod 8 of beat i / 256.
+uint32_t chunk_beat_word(int frame, int line, int slice, int beat, int word) {
+  const int bits = chunk_length(frame, line, slice);
+  uint32_t value = chunk_word(frame, line, slice, beat * 8 + word);
+  for (int bit = 0; bit < 32; bit++) {
+    const int tdata_bit = 32 * word + bit;
+    const int index = beat * kBusBits + 8 * (tdata_bit / 8) + 7 - tdata_bit % 8;
+    if (index >= bits) value &= ~(1u << bit);
+  }
+  return value;
+}
+
 struct OutBeat {
   uint32_t data[8];
   uint32_t keep;
   bool last, user;
 };
 
-std::vector<OutBeat> chunk_beats(int frame, int line, int slice, bool frame_first) {
+// CRC-32C, reflected, over whole beats from tdata bit 0 up, as the chunk CRC is defined.
+uint32_t chunk_crc(const std::vector<OutBeat>& beats, uint32_t seed) {
+  uint32_t crc = ~seed;
+  for (const OutBeat& beat : beats) {
+    for (int bit = 0; bit < kBusBits; bit++) {
+      const uint32_t data = (beat.data[bit / 32] >> (bit % 32)) & 1;
+      crc = ((crc ^ data) & 1) ? (crc >> 1) ^ 0x82F63B78u : crc >> 1;
+    }
+  }
+  return ~crc;
+}
+
+// Chunk bit i is tdata bit 8 x (i / 8 mod 32) + 7 - i mod 8 of beat i / 256.
+void put_chunk_bit(std::vector<OutBeat>& beats, int index, uint32_t value) {
+  const int bit = 8 * ((index % kBusBits) / 8) + 7 - index % 8;
+  uint32_t& word = beats[index / kBusBits].data[bit / 32];
+  word = (word & ~(1u << (bit % 32))) | (value << (bit % 32));
+}
+
+std::vector<OutBeat> chunk_beats(int frame, int line, int slice, bool frame_first, bool crc_en) {
   const int bits = chunk_length(frame, line, slice);
   const int beats = (bits + kBusBits - 1) / kBusBits;
   std::vector<OutBeat> out;
   for (int beat = 0; beat < beats; beat++) {
     OutBeat b{};
-    for (int word = 0; word < 8; word++) {
-      const int low = beat * kBusBits + word * 32;
-      uint32_t value = chunk_word(frame, line, slice, beat * 8 + word);
-      if (low >= bits) value = 0;
-      else if (bits - low < 32) value &= (uint32_t(1) << (bits - low)) - 1;
-      b.data[word] = value;
-    }
+    for (int word = 0; word < 8; word++) b.data[word] = chunk_beat_word(frame, line, slice, beat, word);
     const int bytes = std::min(32, (bits - beat * kBusBits + 7) / 8);
     b.keep = bytes == 32 ? 0xFFFFFFFFu : (uint32_t(1) << bytes) - 1;
     b.last = beat == beats - 1;
     b.user = frame_first && beat == 0;
     out.push_back(b);
+  }
+  if (crc_en) {
+    for (int i = bits - 32; i < bits; i++) put_chunk_bit(out, i, 0);
+    const uint32_t crc = chunk_crc(out, uint32_t(16 * line + slice));
+    for (int j = 0; j < 32; j++) put_chunk_bit(out, bits - 32 + j, (crc >> (31 - j)) & 1);
   }
   return out;
 }
@@ -174,13 +205,14 @@ class Bench {
                                         {HSR_IRQ_PENDING, 0, 0},
                                         {HSR_FRAME_COUNT, HSR_FRAME_COUNT_RESET, 0},
                                         {HSR_SLICE_ERR, HSR_SLICE_ERR_RESET, 0},
-                                        {HSR_CFG_REFUSAL, HSR_CFG_REFUSAL_RESET, 0}};
+                                        {HSR_CFG_REFUSAL, HSR_CFG_REFUSAL_RESET, 0},
+                                        {HSR_CRC_ERR, HSR_CRC_ERR_RESET, 0}};
     std::vector<Reg> writable = {
         {HSR_CTRL, HSR_CTRL_RESET, HSR_CTRL_ENABLE_MASK | HSR_CTRL_UPDATE_HOLD_MASK},
         {HSR_IRQ_ENABLE, HSR_IRQ_ENABLE_RESET, HSR_ENC_STATUS_MASK},
         {HSR_FORMAT, HSR_FORMAT_RESET,
          HSR_FORMAT_BIT_DEPTH_MASK | HSR_FORMAT_YCBCR_MASK | HSR_FORMAT_PQ_EN_MASK |
-             HSR_FORMAT_BP_EN_MASK | HSR_FORMAT_ICH_EN_MASK},
+             HSR_FORMAT_BP_EN_MASK | HSR_FORMAT_ICH_EN_MASK | HSR_FORMAT_CRC_EN_MASK},
         {HSR_GEOMETRY, HSR_GEOMETRY_RESET, HSR_GEOMETRY_SLICES_MASK | HSR_GEOMETRY_SLICE_WIDTH_MASK},
         {HSR_HEIGHT, HSR_HEIGHT_RESET, HSR_HEIGHT_SLICE_HEIGHT_MASK | HSR_HEIGHT_FRAME_HEIGHT_MASK},
         {HSR_RATE, HSR_RATE_RESET, HSR_RATE_BPP_X16_MASK},
@@ -315,7 +347,7 @@ class Bench {
   }
 
   void write_config(const Config& cfg) {
-    write(kFormat, 0x30u | uint32_t(cfg.depth_code) | (cfg.ycbcr ? 4u : 0u));
+    write(kFormat, 0x30u | uint32_t(cfg.depth_code) | (cfg.ycbcr ? 4u : 0u) | (cfg.crc_en ? 0x40u : 0u));
     write(kGeometry, uint32_t(cfg.slices) | (uint32_t(cfg.width) << 16));
     write(kHeight, uint32_t(cfg.slice_height) | (uint32_t(cfg.frame_height) << 16));
     write(kRate, uint32_t(cfg.bpp_x16));
@@ -555,12 +587,8 @@ class Bench {
     for (int word = 0; word < 8; word++) {
       uint32_t value = 0;
       if (returning_slice_ >= 0) {
-        const int bits = chunk_length(returning_.frame, returning_.line, returning_slice_);
-        const int low = returning_.next_beat * kBusBits + word * 32;
-        value = chunk_word(returning_.frame, returning_.line, returning_slice_,
-                           returning_.next_beat * 8 + word);
-        if (low >= bits) value = 0;
-        else if (bits - low < 32) value &= (uint32_t(1) << (bits - low)) - 1;
+        value = chunk_beat_word(returning_.frame, returning_.line, returning_slice_,
+                                returning_.next_beat, word);
       }
       top_->beat_data[word] = value;
     }
@@ -600,8 +628,8 @@ class Bench {
       return;
     }
     const FrameOut& frame = ref.frames[out_frame_];
-    const std::vector<OutBeat> chunk =
-        chunk_beats(out_frame_, out_line_, out_slice_, out_line_ == 0 && out_slice_ == 0);
+    const std::vector<OutBeat> chunk = chunk_beats(out_frame_, out_line_, out_slice_,
+                                                   out_line_ == 0 && out_slice_ == 0, frame.config.crc_en);
     const OutBeat& want = chunk[out_beat_];
     bool same = top_->m_axis_tkeep == want.keep && top_->m_axis_tlast == want.last &&
                 top_->m_axis_tuser == want.user;
@@ -630,6 +658,22 @@ int main(int argc, char** argv) {
     if (!std::strncmp(argv[i], "+seed=", 6)) seed = uint32_t(std::atoi(argv[i] + 6));
     if (!std::strncmp(argv[i], "+frames=", 8)) frames = std::atoi(argv[i] + 8);
   }
+  // The CRC of the expected chunks against the CRC-32C check value.
+  {
+    std::vector<OutBeat> check(1);
+    const char* text = "123456789";
+    for (int i = 0; i < 9; i++) check[0].data[i / 4] |= uint32_t(uint8_t(text[i])) << (8 * (i % 4));
+    uint32_t crc = ~0u;
+    for (int bit = 0; bit < 72; bit++) {
+      const uint32_t data = (check[0].data[bit / 32] >> (bit % 32)) & 1;
+      crc = ((crc ^ data) & 1) ? (crc >> 1) ^ 0x82F63B78u : crc >> 1;
+    }
+    if (~crc != 0xE3069283u) {
+      std::printf("FAIL  enc_input: CRC-32C of \"123456789\" is 0x%08x, expected 0xE3069283\n", ~crc);
+      return 1;
+    }
+  }
+
   std::mt19937 random(seed);
   Bench bench(seed * 7 + 1);
   bench.fifo_full_percent = int(random() % 40);
@@ -656,7 +700,8 @@ int main(int argc, char** argv) {
 
   for (int f = 0; f < frames; f++) {
     const bool refused = random() % 6 == 0;
-    const Config cfg = refused ? refused_config(random) : random_config(random);
+    Config cfg = refused ? refused_config(random) : random_config(random);
+    cfg.crc_en = random() % 2;
     const bool last = f == frames - 1;
     const bool cut = !last && random() % 5 == 0;
     const bool extra = random() % 6 == 0;
