@@ -272,6 +272,83 @@ module hsr_ich_cov
 
 endmodule
 
+module hsr_chunk_packer_cov
+  import hsr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic start_crc_en,
+    input logic field_valid,
+    input logic field_high,
+    input logic field_low,
+    input logic field_last,
+    input logic crc_zero_beat_q,
+    input logic m_axis_tvalid,
+    input logic m_axis_tready,
+    input logic m_axis_tlast
+);
+
+  // CRC FLAG OF THE CHUNK AT THE OUTPUT
+  // Last beats leave in the order they pass the field stage, at most four apart.
+  logic [3:0] crc_last_flags;
+  logic [2:0] crc_last_count;
+  logic       field_last_taken;
+  logic       out_last_taken;
+
+  assign field_last_taken = field_valid && field_last;
+  assign out_last_taken   = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_last_flags <= '0;
+      crc_last_count <= '0;
+    end else begin
+      if (out_last_taken) begin
+        crc_last_flags <= crc_last_flags >> 1;
+        if (field_last_taken) crc_last_flags[crc_last_count[1:0]-2'd1] <= field_high;
+      end else if (field_last_taken) begin
+        crc_last_flags[crc_last_count[1:0]] <= field_high;
+      end
+      crc_last_count <= crc_last_count + 3'(field_last_taken) - 3'(out_last_taken);
+    end
+  end
+
+  // COVER POINTS
+  c_crc_off :
+  cover property (@(posedge clk) disable iff (!rst_n) start && !start_crc_en);
+
+  c_crc_on :
+  cover property (@(posedge clk) disable iff (!rst_n) start && start_crc_en);
+
+  c_crc_field_one_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) field_valid && field_high && !crc_zero_beat_q);
+
+  c_crc_field_two_beats :
+  cover property (@(posedge clk) disable iff (!rst_n) field_valid && field_low);
+
+  c_crc_backpressure_last_beat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  m_axis_tvalid && m_axis_tlast && !m_axis_tready && crc_last_count != '0
+                  && crc_last_flags[0]);
+
+endmodule
+
+bind hsr_chunk_packer hsr_chunk_packer_cov u_hsr_chunk_packer_cov (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (start),
+    .start_crc_en   (start_crc_en),
+    .field_valid    (field_valid),
+    .field_high     (field_high),
+    .field_low      (field_low),
+    .field_last     (field_beat.last),
+    .crc_zero_beat_q(crc_zero_beat_q),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .m_axis_tlast   (m_axis_tlast)
+);
+
 `undef HSR_COVER_FORMAT
 `undef HSR_COVER_ICH
 `undef HSR_COVER_BP_LEFT
