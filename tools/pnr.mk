@@ -15,7 +15,7 @@ PNR_FLOW_FILES = $(addprefix $(PNR_FLOW_DIR)/,config.mk constraint.sdc macro_pla
 PNR_SYNTH_THREADS ?= 2
 PNR_STOP ?= finish
 PNR_ENC_UNITS ?= hsr_enc_core hsr_enc_infifo hsr_enc_ssenc hsr_enc_balance hsr_enc_muxmodel \
-  hsr_enc_ratebuf
+  hsr_enc_ratebuf hsr_chunk_packer
 PNR_DEC_UNITS ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf
 PNR_UNITS ?= $(PNR_ENC_UNITS) $(PNR_DEC_UNITS)
 PNR_FIRST_NETLIST = $(PNR_DIR)/$(firstword $(PNR_UNITS))/synth/$(firstword $(PNR_UNITS)).v
@@ -24,7 +24,7 @@ PNR_COPIES_hsr_enc_ssenc = 3
 PNR_COPIES_hsr_enc_balance = 3
 PNR_SUMMARY ?= python3 $(PNR_FLOW_DIR)/summary.py
 
-pnr_list = $(if $(filter hsr_enc_%,$(1)),rtl/hsr_enc.f,rtl/hsr_dec.f)
+pnr_list = $(if $(filter $(1),$(PNR_ENC_UNITS)),rtl/hsr_enc.f,rtl/hsr_dec.f)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 
