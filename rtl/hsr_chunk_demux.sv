@@ -34,6 +34,7 @@ module hsr_chunk_demux
     input logic abort_done,  // every unit has dropped it
     // errors and events (pulses)
     output logic [NUM_SLICES-1:0] slice_err,  // tlast or tkeep mismatch
+    output logic [NUM_SLICES-1:0] crc_fail,  // chunk CRC mismatch
     output logic sof_early,  // short frame, with frame_abort
     output logic stray_beat  // beat outside a frame
 );
@@ -41,6 +42,7 @@ module hsr_chunk_demux
   localparam int unsigned BEAT_CNT_W = 8;  // up to 90 beats a chunk
   localparam int unsigned SLICE_IDX_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam int unsigned WB_W = WIDTH_W + BPP_W;
+  localparam int unsigned BEAT_BITS_W = 9;  // 0 to 256 bits of one beat
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -53,7 +55,7 @@ module hsr_chunk_demux
 
   state_e                      state;
   logic                        frame_parity;
-  // Only the geometry and rate fields of the bank are used here.
+  // Only the geometry, rate and CRC fields of the bank are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   hsr_cfg_t                    cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -96,18 +98,37 @@ module hsr_chunk_demux
     logic                   frame_first;
     logic                   parity;
     logic                   damaged;      // tlast or tkeep against B(L)
+    logic                   chunk_last;
+    logic                   crc_en;
+    logic [CRC_W-1:0]       crc_term;     // step(seed or 0, message bits of the beat)
+    logic [CRC_W-1:0]       crc_diff;     // last beat: field against crc_term alone
   } beat_t;
 
-  logic start_in_frame;  // frame-start beat inside a frame, held
-  beat_t beat_next;
-  beat_t beat_s1;  // oldest beat of the input FIFO
-  logic beat_valid_s1;
-  logic target_ready_s1;  // buffer of beat_s1 has room
-  logic beat_take_s1;
-  logic input_full;
-  logic input_empty;
+  logic  [BEAT_BITS_W-1:0] last_bits;  // chunk bits of the last beat, 1 to 256
+  logic  [BEAT_BITS_W-1:0] last_crc_bits;  // message bits of the last beat
+  logic  [BEAT_BITS_W-1:0] prev_crc_bits;  // message bits of the beat before it
+  logic  [ BEAT_CNT_W-1:0] beat_count_next;
+  logic  [BEAT_BITS_W-1:0] beat_crc_bits;  // chunk bits of the beat below B(L) - 32
+  logic  [BEAT_BITS_W-1:0] beat_field_end;  // B(L) - 256 x beat on the last beat, 1 to 256
+  logic  [CHUNK_BUS_W-1:0] beat_chunk_order;  // chunk bit i at index i
+  logic  [CHUNK_BUS_W-1:0] beat_message;
+  logic  [      CRC_W-1:0] beat_crc_message;  // step(0, message bits)
+  logic  [      CRC_W-1:0] beat_crc_seed;  // step(~seed, 0)
+  logic  [      CRC_W-1:0] beat_crc_term;
+  logic  [      CRC_W-1:0] beat_tail;  // chunk bits 224 to 255 of the beat before
+  logic  [      CRC_W-1:0] beat_field;  // field bit j at index j
+  logic  [      CRC_W-1:0] beat_crc_diff;
+
+  logic                    start_in_frame;  // frame-start beat inside a frame, held
+  beat_t                   beat_next;
+  beat_t                   beat_s1;  // oldest beat of the input FIFO
+  logic                    beat_valid_s1;
+  logic                    target_ready_s1;  // buffer of beat_s1 has room
+  logic                    beat_take_s1;
+  logic                    input_full;
+  logic                    input_empty;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] input_count;  // read by the checker
+  logic  [            1:0] input_count;  // read by the checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg = cfg_bank[frame_parity];
@@ -204,8 +225,89 @@ module hsr_chunk_demux
           row_first: (row_line == '0),
           frame_first: (frame_line == '0),
           parity: frame_parity,
-          damaged: err_last || err_keep
+          damaged: err_last || err_keep,
+          chunk_last: beat_last,
+          crc_en: cfg.crc_en,
+          crc_term: beat_crc_term,
+          crc_diff: beat_crc_diff
       };
+
+  // CHUNK CRC, LINK SIDE
+  // The CRC is linear, step(state, beat) = step(state, 0) ^ step(0, beat), so everything but the
+  // chained state term is formed as the port accepts the beat: the beat's message term, the seed
+  // term on a chunk's first beat, and on the last beat the received field against these terms.
+  // Behind the input FIFO only the 32-bit state step and the compare remain.
+
+  // Only the last two beats of a chunk can hold bits from B(L) - 32 on. Their counts are
+  // registered for the beat that comes next, so the mask starts at flops. The first two beats of
+  // a line may see the previous line's beat count, which is harmless because a line has at least
+  // six beats.
+  always_comb begin
+    beat_count_next = beat_count;
+    if (state == ST_LOAD) begin
+      beat_count_next = '0;
+    end else if (beat_accept) begin
+      beat_count_next = beat_last ? '0 : beat_count + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_crc_bits  <= BEAT_BITS_W'(CHUNK_BUS_W);
+      beat_field_end <= '0;
+    end else begin
+      beat_field_end <= last_bits;
+      if (beat_count_next == beats_line - 1'b1) begin
+        beat_crc_bits <= last_crc_bits;
+      end else if (beat_count_next == beats_line - BEAT_CNT_W'(2)) begin
+        beat_crc_bits <= prev_crc_bits;
+      end else begin
+        beat_crc_bits <= BEAT_BITS_W'(CHUNK_BUS_W);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
+      beat_chunk_order[bit_index] = s_axis_tdata[8*(bit_index/8)+7-(bit_index%8)];
+      beat_message[8*(bit_index/8)+7-(bit_index%8)] =
+          s_axis_tdata[8*(bit_index/8)+7-(bit_index%8)] &&
+          (BEAT_BITS_W'(bit_index) < beat_crc_bits);
+    end
+  end
+
+  hsr_crc_step u_crc_message_step (
+      .crc_step_state('0),
+      .crc_step_beat (beat_message),
+      .crc_step_next (beat_crc_message)
+  );
+
+  // Seed 16 x y + s, with y the line's index within the frame
+  hsr_crc_step u_crc_seed_step (
+      .crc_step_state(~((CRC_W'(frame_line) << 4) | CRC_W'(slice_index))),
+      .crc_step_beat ('0),
+      .crc_step_next (beat_crc_seed)
+  );
+
+  assign beat_crc_term = beat_crc_message ^ ((beat_count == '0) ? beat_crc_seed : '0);
+
+  // The field may straddle the last two beats.
+  assign beat_field = CRC_W'({beat_chunk_order, beat_tail} >> beat_field_end);
+
+  // Chunk bit B(L) - 32 + j carries r[31 - j], most significant first.
+  always_comb begin
+    for (int j = 0; j < CRC_W; j++) begin
+      beat_crc_diff[j] = beat_field[j] ^ beat_crc_term[CRC_W-1-j];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_tail <= '0;
+    end else if (beat_accept && cfg.crc_en) begin
+      beat_tail <= beat_chunk_order[CHUNK_BUS_W-1-:CRC_W];
+    end
+  end
 
   hsr_fifo #(
       .WIDTH($bits(beat_t)),
@@ -297,18 +399,68 @@ module hsr_chunk_demux
     end
   end
 
-  // Beat count and last-beat lanes follow bits_line one cycle later.
+  // Beat count, last-beat lanes and the CRC's bit counts of the last two beats follow bits_line
+  // one cycle later.
   assign bits_line_minus_one = bits_line - 1'b1;
+  assign last_bits = BEAT_BITS_W'(bits_line_minus_one[7:0]) + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beats_line <= '0;
-      keep_last  <= '0;
+      beats_line    <= '0;
+      keep_last     <= '0;
+      last_crc_bits <= '0;
+      prev_crc_bits <= '0;
     end else begin
       beats_line <= BEAT_CNT_W'((bits_line + LINE_BITS_W'(255)) >> 8);
+      last_crc_bits <= (last_bits > BEAT_BITS_W'(CRC_W)) ? last_bits - BEAT_BITS_W'(CRC_W) : '0;
+      prev_crc_bits <= (last_bits >= BEAT_BITS_W'(CRC_W)) ? BEAT_BITS_W'(CHUNK_BUS_W) :
+          last_bits + BEAT_BITS_W'(CHUNK_BUS_W - CRC_W);
       for (int lane = 0; lane < CHUNK_KEEP_W; lane++) begin
         keep_last[lane] <= (lane <= 32'(bits_line_minus_one[7:3]));
       end
+    end
+  end
+
+  // CHUNK CRC, BUFFER SIDE
+  // The CRC steps over each beat as its receive buffer takes it, so a mismatch found on the
+  // chunk's last beat marks the chunk damaged through the same flag and at the same time as a
+  // framing error of that beat.
+  logic [CRC_W-1:0] crc_state;
+  logic [CRC_W-1:0] crc_state_shift;  // step(crc_state, 0)
+  logic [CRC_W-1:0] crc_chain_s1;  // state term of the beat, zero on a chunk's first beat
+  logic [CRC_W-1:0] crc_next_s1;
+  logic [CRC_W-1:0] crc_miss_s1;
+  logic             crc_framing;  // a beat of the chunk broke framing
+  logic             crc_check_s1;
+  logic             crc_mismatch_s1;
+
+  hsr_crc_step u_crc_state_step (
+      .crc_step_state(crc_state),
+      .crc_step_beat ('0),
+      .crc_step_next (crc_state_shift)
+  );
+
+  assign crc_chain_s1 = beat_s1.chunk_first ? '0 : crc_state_shift;
+  assign crc_next_s1  = crc_chain_s1 ^ beat_s1.crc_term;
+
+  // Field bit j against r[31 - j] = ~crc_next_s1[31 - j]
+  always_comb begin
+    for (int j = 0; j < CRC_W; j++) begin
+      crc_miss_s1[j] = !(beat_s1.crc_diff[j] ^ crc_chain_s1[CRC_W-1-j]);
+    end
+  end
+
+  assign crc_check_s1 = beat_s1.crc_en && beat_s1.chunk_last && !beat_s1.damaged &&
+      !(crc_framing && !beat_s1.chunk_first);
+  assign crc_mismatch_s1 = crc_check_s1 && (|crc_miss_s1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_state   <= '0;
+      crc_framing <= 1'b0;
+    end else if (beat_take_s1 && beat_s1.crc_en) begin
+      crc_state   <= crc_next_s1;
+      crc_framing <= beat_s1.damaged || (crc_framing && !beat_s1.chunk_first);
     end
   end
 
@@ -325,16 +477,21 @@ module hsr_chunk_demux
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_err   <= '0;
+      crc_fail    <= '0;
       rx_damaged  <= '0;
       frame_abort <= 1'b0;
       stray_beat  <= 1'b0;
     end else begin
       slice_err  <= '0;
+      crc_fail   <= '0;
       rx_damaged <= '0;
       if (beat_accept && (err_last || err_keep)) begin
         slice_err[slice_index] <= 1'b1;
       end
-      if (beat_take_s1 && beat_s1.damaged) begin
+      if (beat_take_s1 && crc_mismatch_s1) begin
+        crc_fail[beat_s1.slice] <= 1'b1;
+      end
+      if (beat_take_s1 && (beat_s1.damaged || crc_mismatch_s1)) begin
         rx_damaged[beat_s1.slice] <= 1'b1;
       end
       frame_abort <= start_early;

@@ -7,51 +7,43 @@ module hsr_crc_step
     output logic [      CRC_W-1:0] crc_step_next
 );
 
-  typedef logic [CRC_W-1:0][CRC_W-1:0] state_rows_t;
-  typedef logic [CRC_W-1:0][CHUNK_BUS_W-1:0] beat_rows_t;
+  localparam int unsigned STEP_IN_W = CRC_W + CHUNK_BUS_W;
 
-  // The step is linear over GF(2): bit k of the result is the parity of the state and beat bits
-  // that row k selects. The rows are the register after 256 serial steps from each unit input,
-  // so every output bit is one XOR tree of at most 288 inputs rather than a chain of 256 steps.
-  function automatic logic [CRC_W-1:0] serial_step(input logic [CRC_W-1:0] state,
-                                                   input logic [CHUNK_BUS_W-1:0] beat);
-    logic [CRC_W-1:0] next;
-    next = state;
+  typedef logic [CRC_W-1:0][STEP_IN_W-1:0] step_map_t;
+
+  // Inputs that each output bit depends on, found by running the bit-serial register over masks
+  // at elaboration. State bit i is input i and beat bit j is input 32 + j.
+  function automatic step_map_t step_map();
+    step_map_t map;
+    logic [STEP_IN_W-1:0] feedback;
+    for (int out = 0; out < CRC_W; out++) begin
+      map[out] = STEP_IN_W'(1) << out;
+    end
     for (int bit_index = 0; bit_index < CHUNK_BUS_W; bit_index++) begin
-      next = (next[0] ^ beat[bit_index]) ? (next >> 1) ^ CRC_POLY_REFLECTED : next >> 1;
+      feedback = map[0] ^ (STEP_IN_W'(1) << (CRC_W + bit_index));
+      for (int out = 0; out < CRC_W - 1; out++) begin
+        map[out] = map[out+1];
+      end
+      map[CRC_W-1] = '0;
+      for (int out = 0; out < CRC_W; out++) begin
+        if (CRC_POLY_REFLECTED[out]) begin
+          map[out] ^= feedback;
+        end
+      end
     end
-    return next;
+    return map;
   endfunction
 
-  function automatic state_rows_t state_rows();
-    state_rows_t rows;
-    logic [CRC_W-1:0] column;
-    rows = '0;
-    for (int j = 0; j < CRC_W; j++) begin
-      column = serial_step(CRC_W'(1) << j, '0);
-      for (int k = 0; k < CRC_W; k++) rows[k][j] = column[k];
-    end
-    return rows;
-  endfunction
+  localparam step_map_t STEP_MAP = step_map();
 
-  function automatic beat_rows_t beat_rows();
-    beat_rows_t rows;
-    logic [CRC_W-1:0] column;
-    rows = '0;
-    for (int j = 0; j < CHUNK_BUS_W; j++) begin
-      column = serial_step('0, CHUNK_BUS_W'(1) << j);
-      for (int k = 0; k < CRC_W; k++) rows[k][j] = column[k];
-    end
-    return rows;
-  endfunction
+  // The serial form left synthesis a chain of 256 XOR levels, so each output bit is written as
+  // one parity over its inputs, which synthesis builds as a balanced tree.
+  logic [STEP_IN_W-1:0] step_in;
 
-  localparam state_rows_t STATE_ROWS = state_rows();
-  localparam beat_rows_t BEAT_ROWS = beat_rows();
+  assign step_in = {crc_step_beat, crc_step_state};
 
-  always_comb begin
-    for (int k = 0; k < CRC_W; k++) begin
-      crc_step_next[k] = (^(crc_step_state & STATE_ROWS[k])) ^ (^(crc_step_beat & BEAT_ROWS[k]));
-    end
+  for (genvar out = 0; out < CRC_W; out++) begin : g_out
+    assign crc_step_next[out] = ^(step_in & STEP_MAP[out]);
   end
 
 endmodule

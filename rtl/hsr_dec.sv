@@ -122,6 +122,7 @@ module hsr_dec
   logic                   rx_frame_first;
   logic                   rx_parity;
   logic [ NUM_SLICES-1:0] demux_slice_err;
+  logic [ NUM_SLICES-1:0] demux_crc_fail;
   logic [ NUM_SLICES-1:0] demux_rx_damaged;
   logic                   sof_early;
   logic                   stray_beat;
@@ -157,6 +158,7 @@ module hsr_dec
       .frame_abort   (frame_abort),
       .abort_done    (abort_done),
       .slice_err     (demux_slice_err),
+      .crc_fail      (demux_crc_fail),
       .sof_early     (sof_early),
       .stray_beat    (stray_beat)
   );
@@ -175,7 +177,7 @@ module hsr_dec
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_engine
     logic                           chunk_valid;
-    logic         [LINE_BITS_W-1:0] chunk_line_bits;
+    logic         [LINE_BITS_W-1:0] chunk_end_bits;
     logic                           chunk_row_first;
     logic                           chunk_frame_first;
     logic                           chunk_parity;
@@ -216,7 +218,7 @@ module hsr_dec
         .wr_parity        (rx_parity),
         .wr_damaged       (demux_rx_damaged[s]),
         .chunk_valid      (chunk_valid),
-        .chunk_line_bits  (chunk_line_bits),
+        .chunk_end_bits   (chunk_end_bits),
         .chunk_row_first  (chunk_row_first),
         .chunk_frame_first(chunk_frame_first),
         .chunk_parity     (chunk_parity),
@@ -241,7 +243,7 @@ module hsr_dec
         .cfg_bank         (cfg_bank),
         .flush            (frame_abort),
         .chunk_valid      (chunk_valid),
-        .chunk_line_bits  (chunk_line_bits),
+        .chunk_end_bits   (chunk_end_bits),
         .chunk_row_first  (chunk_row_first),
         .chunk_frame_first(chunk_frame_first),
         .chunk_parity     (chunk_parity),
@@ -349,11 +351,12 @@ module hsr_dec
   assign m_axis_tvalid = raster_tvalid && port_open;
 
   // STATUS EVENTS
+  // A CRC failure sets SLICE_ERR and SLICE_ERROR through crc_err_set in the registers.
   assign slice_err_set = demux_slice_err | front_slice_err | back_slice_err;
   assign status_set[2] = |slice_err_set;
   assign status_set[3] = sof_early;
   assign status_set[4] = stray_beat;
   assign status_set[5] = 1'b0;
-  assign crc_err_set   = '0;
+  assign crc_err_set   = demux_crc_fail;
 
 endmodule
