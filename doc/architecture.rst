@@ -296,9 +296,16 @@ without the complements at either end.
   field straddles a beat boundary. It still sends one beat per cycle with no gap inside or between
   chunks, and ``m_axis`` comes from flops.
 * The chunk demux steps the same CRC over the beats it accepts, masked the
-  same way, and compares it with the field at the chunk's last beat. A
-  mismatch marks the chunk damaged on the path that a ``tlast`` or ``tkeep``
-  error already takes, and raises the slice's ``crc_err_set`` pulse.
+  same way, and compares it with the field at the chunk's last beat. Because
+  the CRC is linear, the beat's own term, the seed's term on a chunk's first
+  beat and the received field are formed as the port accepts the beat and
+  travel with it through the input FIFO. Only the 32-bit step of the chained
+  register and the compare are left for the cycle in which the receive buffer
+  takes the beat. A mismatch therefore marks the chunk damaged on the path
+  that a ``tlast`` or ``tkeep`` error already takes, in the same cycle, and
+  raises the slice's ``crc_err_set`` pulse. The demux adds no pipeline stage.
+  A chunk with a framing error on any beat, and a chunk cut by a frame start,
+  are not compared.
 * With ``CRC_EN = 1`` the receive buffer masks the bits from ``B(L) - 32`` on
   before it records the chunk's last one bit, and its padding check and its
   check for a word past the end use ``B(L) - 32`` as the chunk's end.
@@ -308,7 +315,10 @@ without the complements at either end.
 
 Timing. The step over 256 bits is one level of XOR trees with at most 288
 inputs per output bit (256 data bits and 32 register bits), which we expect
-under 300 ps at the slow corner. The packer and the demux may each add one
+under 300 ps at the slow corner. Synthesis keeps the form it is given, and the
+bit-serial loop came out as a chain of 256 XOR levels, so ``hsr_crc_step``
+writes each output bit as one parity over the inputs it depends on, found at
+elaboration from the serial definition. The packer and the demux may each add one
 pipeline stage for it, which adds at most one cycle to the latency of each
 block. Neither block's input-ready or output-valid timing changes, and the
 link rate and the chunk sizes on the bus are unchanged.
