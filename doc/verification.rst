@@ -569,6 +569,17 @@ compare the model's chunk CRC with a bit-serial computation written from the
 specification for fields at every beat position, and check the minimum widths
 and the initial offset check on both builds.
 
+The chunk demux is also tested alone by ``make -C dv/unit/dec_crc test``,
+which ``make test-unit`` runs. It sends 300 frames of random chunks with
+random stalls on the link and at the receive buffers, at budgets whose
+``B(L) mod 256`` is 0, 1, 2, 31, 32, 33, 224, 225 or 255, and computes each
+chunk's CRC in C++ from the definition in ``bitstream.rst``. A chunk is clean,
+has one flip below ``B(L) - 32``, in the field or past ``B(L)``, carries the
+CRC of another line, or has a ``tlast`` or ``tkeep`` error. Some frames are
+cut by the next frame start and some run with ``CRC_EN = 0``. The bench checks
+the CRC failure pulse, the damaged flag and the framing event of every beat
+in their cycle, and fails if any of these kinds of chunk did not occur.
+
 These tests do not show that the 256-bit step of ``hsr_crc_step`` equals 256
 serial steps for every input. That needs a formal proof of the unit.
 
