@@ -68,7 +68,8 @@ mux-word model             the decoder's request order, ``SSM_DELAY`` groups
                            behind, with a fast line-end flush
 rate buffer                8 KB per engine, mux words gathered to 256 bits,
                            each chunk padded to ``B(L)``
-``hsr_chunk_packer``       sends the chunks of a line in slice order
+``hsr_chunk_packer``       sends the chunks of a line in slice order and
+                           writes the chunk CRC
 ``hsr_regs``               APB4, staging and banked configuration, status
 =========================  ===================================================
 
@@ -160,7 +161,8 @@ Decoder
 unit                       job
 =========================  ===================================================
 ``hsr_chunk_demux``        gives each chunk to its slice by order, checks
-                           ``tlast``, ``tkeep`` and the frame start
+                           ``tlast``, ``tkeep``, the frame start and the
+                           chunk CRC
 receive buffer             8 KB per engine in two banks (even and odd beats)
 decoder front              three funnel shifters and substream decoders in
                            parallel, one group per three cycles, the rate
@@ -303,8 +305,50 @@ is not reset, and ``SHORT_FRAME`` is set by the demux's pulse.
 Shared units
 ------------
 
-``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_ich``, the RAM wrappers, the
-register block and the configuration banks are the same modules on both sides.
+``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_ich``, ``hsr_crc_step``, the RAM
+wrappers, the register block and the configuration banks are the same modules
+on both sides.
+
+Chunk CRC
+---------
+
+The CRC of ``bitstream.rst`` is computed at the two ends of the link, where
+the chunks already move as 256-bit beats. ``hsr_crc_step`` is the shared
+combinational step, the next CRC register from the current one and one beat,
+without the complements at either end.
+
+* The chunk packer steps the CRC over each beat it reads from the rate
+  buffers, with the chunk bits from ``B(L) - 32`` on masked to zero, and
+  writes the field into the chunk's last beat, or into its last two when the
+  field straddles a beat boundary. It still sends one beat per cycle with no gap inside or between
+  chunks, and ``m_axis`` comes from flops.
+* The chunk demux steps the same CRC over the beats it accepts, masked the
+  same way, and compares it with the field at the chunk's last beat. Because
+  the CRC is linear, the beat's own term, the seed's term on a chunk's first
+  beat and the received field are formed as the port accepts the beat and
+  travel with it through the input FIFO. Only the 32-bit step of the chained
+  register and the compare are left for the cycle in which the receive buffer
+  takes the beat. A mismatch therefore marks the chunk damaged on the path
+  that a ``tlast`` or ``tkeep`` error already takes, in the same cycle, and
+  raises the slice's ``crc_err_set`` pulse. The demux adds no pipeline stage.
+  A chunk with a framing error on any beat, and a chunk cut by a frame start,
+  are not compared.
+* With ``CRC_EN = 1`` the receive buffer masks the bits from ``B(L) - 32`` on
+  before it records the chunk's last one bit, and its padding check and its
+  check for a word past the end use ``B(L) - 32`` as the chunk's end.
+* ``hsr_cfg_derive`` adds 32 to the bank's ``flush_bound`` when ``CRC_EN`` is
+  set, and ``hsr_cfg_check`` adds the two frame-start conditions of
+  ``rate_control.rst``. Every other user of ``f`` reads ``flush_bound``.
+
+Timing. The step over 256 bits is one level of XOR trees with at most 288
+inputs per output bit (256 data bits and 32 register bits), which we expect
+under 300 ps at the slow corner. Synthesis keeps the form it is given, and the
+bit-serial loop came out as a chain of 256 XOR levels, so ``hsr_crc_step``
+writes each output bit as one parity over the inputs it depends on, found at
+elaboration from the serial definition. The packer and the demux may each add one
+pipeline stage for it, which adds at most one cycle to the latency of each
+block. Neither block's input-ready or output-valid timing changes, and the
+link rate and the chunk sizes on the bus are unchanged.
 
 Memories
 --------

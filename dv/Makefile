@@ -81,7 +81,8 @@ $(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
 	$(CXX) $(CXXFLAGS) -I$(MODEL) -c -o $@ $<
 
 COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/hsr_model_errors.o $(BUILD)/common/images.o \
-                  $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o $(BUILD)/common/rate_cases.o
+                  $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o $(BUILD)/common/rate_cases.o \
+                  $(BUILD)/common/crc_cases.o
 
 # built ahead when test and coverage run side by side, as both link these objects
 common: $(COMMON_OBJECTS)
@@ -252,7 +253,9 @@ reset-seeds: build
 FLIP_SEEDS ?= $(shell seq 1001 1020)
 FLIP_TESTS ?= err_field_header err_field_prefix err_field_suffix err_field_bp_offset err_field_ich_index \
               err_field_coarse err_field_stuffing err_field_padding err_field_substream_padding \
-              err_random_flip_0 err_random_flip_1 err_random_flip_2 err_random_flips_all_slices
+              err_random_flip_0 err_random_flip_1 err_random_flip_2 err_random_flips_all_slices \
+              crc_random_flips_0 crc_random_flips_1 crc_random_flips_2 crc_random_flips_3 crc_random_flips_data \
+              crc_field_flip
 flip-seeds: build
 	@rm -rf $(OUT)/results/flip-seeds
 	@for c in $(CONFIGS); do for t in $(FLIP_TESTS); do for s in $(FLIP_SEEDS); do echo $$c $$t $$s; done; done; done | \
