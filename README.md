@@ -197,7 +197,9 @@ the other lanes; a run fails past 2,700 s):
 
 The receive buffer's proofs assume that every chunk is one slice line of
 `B(L)` bits in `ceil(B(L) / 256)` beats with `1 <= B(L) <= 23040`, the rate
-model's line budget; this ties the buffer's bound to the rate model. The
+model's line budget; this ties the buffer's bound to the rate model. Each
+bank's `CRC_EN` is free and may change at any cycle, and a chunk of a bank
+with `CRC_EN` set has `B(L) > 32`, so that its end `B(L) - 32` is positive. The
 `dec_rxbuf.full` run is a witness that the bound is reached under those
 assumptions, and passes only when it finds the full buffer. The rate
 buffer's proof assumes that a chunk stays open at least four cycles, which
