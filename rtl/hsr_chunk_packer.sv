@@ -41,6 +41,8 @@ module hsr_chunk_packer
   localparam int unsigned SEED_SLICE_W = 4;  // seed = 16 x line + slice
   localparam int unsigned SEED_W = HEIGHT_W + SEED_SLICE_W;
   localparam int unsigned FIELD_SPAN_W = CHUNK_BUS_W + CRC_W;
+  localparam int unsigned SELECT_COPIES = 4;
+  localparam int unsigned SELECT_PART_W = CHUNK_BUS_W / SELECT_COPIES;
 
   typedef struct packed {
     logic                    frame_end;
@@ -210,22 +212,23 @@ module hsr_chunk_packer
   // RETURN
   // The beat comes back in the cycle after its grant. The CRC steps over it here, and the beat
   // waits one cycle in the field stage for the result.
-  logic                    ret_valid;
-  logic [     SLICE_W-1:0] ret_slice;
-  logic                    ret_frame_end;
-  logic                    ret_bank;
-  logic                    ret_user;
-  logic                    ret_last;
-  logic [CHUNK_KEEP_W-1:0] ret_keep;
-  logic                    ret_first_beat;
-  logic                    ret_crc_en;
-  logic                    ret_field;
-  logic                    ret_straddle;
-  logic [     BIT_IDX_W:0] ret_field_shift;
-  logic [      SEED_W-1:0] ret_seed;
-  logic [ CHUNK_BUS_W-1:0] ret_data;
-  logic [ CHUNK_BUS_W-1:0] ret_kept_bits;
-  logic [ CHUNK_BUS_W-1:0] ret_masked;
+  logic                                     ret_valid;
+  logic [      SLICE_W-1:0]                 ret_slice;
+  logic                                     ret_frame_end;
+  logic                                     ret_bank;
+  logic                                     ret_user;
+  logic                                     ret_last;
+  logic [ CHUNK_KEEP_W-1:0]                 ret_keep;
+  logic                                     ret_first_beat;
+  logic                                     ret_crc_en;
+  logic                                     ret_field;
+  logic                                     ret_straddle;
+  logic [      BIT_IDX_W:0]                 ret_field_shift;
+  logic [       SEED_W-1:0]                 ret_seed;
+  logic [  CHUNK_BUS_W-1:0]                 ret_data;
+  logic [  CHUNK_BUS_W-1:0]                 ret_kept_bits;
+  logic [  CHUNK_BUS_W-1:0]                 ret_masked;
+  logic [SELECT_COPIES-1:0][NUM_SLICES-1:0] ret_select;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ret_valid <= 1'b0;
@@ -234,23 +237,40 @@ module hsr_chunk_packer
 
   always_ff @(posedge clk) begin
     if (granted) begin
-      ret_slice       <= slice;
-      ret_frame_end   <= cur_frame_end && (beats_left == BEATS_W'(1));
-      ret_bank        <= cur_bank;
-      ret_user        <= cur_user;
-      ret_last        <= beats_left == BEATS_W'(1);
-      ret_keep        <= (beats_left == BEATS_W'(1)) ? last_keep : '1;
-      ret_first_beat  <= cur_first_beat;
-      ret_crc_en      <= cur_crc_en;
-      ret_field       <= grant_field;
-      ret_straddle    <= cur_straddle;
-      ret_kept_bits   <= grant_kept_bits;
-      ret_field_shift <= cur_field_shift;
-      ret_seed        <= cur_seed;
+      ret_slice     <= slice;
+      ret_frame_end <= cur_frame_end && (beats_left == BEATS_W'(1));
+      ret_bank      <= cur_bank;
+      ret_user      <= cur_user;
+      ret_last      <= beats_left == BEATS_W'(1);
+      ret_keep      <= (beats_left == BEATS_W'(1)) ? last_keep : '1;
     end
   end
 
-  assign ret_data   = beat_data[ret_slice];
+  // The CRC's operands are taken on every cycle rather than with the grant, because the grant
+  // comes late from the rate buffers and would reach a few hundred enables. Only their value
+  // in a grant cycle is ever read.
+  always_ff @(posedge clk) begin
+    ret_first_beat  <= cur_first_beat;
+    ret_crc_en      <= cur_crc_en;
+    ret_field       <= grant_field;
+    ret_straddle    <= cur_straddle;
+    ret_kept_bits   <= grant_kept_bits;
+    ret_field_shift <= cur_field_shift;
+    ret_seed        <= cur_seed;
+    ret_select      <= {SELECT_COPIES{NUM_SLICES'(1) << slice}};
+  end
+
+  // Each copy of the one-hot slice select drives a quarter of the beat, which keeps the select's
+  // fan-out off the path into the CRC's XOR trees.
+  always_comb begin
+    ret_data = '0;
+    for (int part = 0; part < SELECT_COPIES; part++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        ret_data[part*SELECT_PART_W+:SELECT_PART_W] |=
+            beat_data[s][part*SELECT_PART_W+:SELECT_PART_W] & {SELECT_PART_W{ret_select[part][s]}};
+      end
+    end
+  end
 
   assign ret_masked = ret_data & ret_kept_bits;
 
