@@ -32,7 +32,7 @@ module hsr_fifo_chk #(
   else $error("hsr_fifo: pop while empty");
 
   // OCCUPANCY
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH)
   else $error("hsr_fifo: count %0d above depth", count);
 
   assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_W'(DEPTH)))
