@@ -23,9 +23,11 @@ export GDS_ALLOW_EMPTY     = fake.*
 
 # FLOORPLAN AND PLACEMENT
 # Units that are mostly RAM get a lower utilization, so that the core is taller than their
-# tallest macro. The chunk demux has about 1,960 pins, which a core at 45% cannot line.
+# tallest macro. The chunk demux has about 1,960 pins, which a core at 45% cannot line, and the
+# chunk packer about 3,880, most of them the rate buffers' beats.
 UTILIZATION_hsr_dec_rxbuf  = 20
 UTILIZATION_hsr_chunk_demux = 30
+UTILIZATION_hsr_chunk_packer = 15
 UTILIZATION_hsr_enc_ratebuf = 20
 UTILIZATION_hsr_enc_infifo  = 30
 UTILIZATION_hsr_dec_outbuf  = 30

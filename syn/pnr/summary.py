@@ -144,7 +144,10 @@ def main(arguments):
                      f"{unit['utilization_percent']:.1f}"]
                     + [f"{unit[key]:.1f}" for key in slack_keys]
                     + [f"{unit['drc']:.0f}", f"{unit['unrouted_nets']:.0f}"])
-        engine = next((label for prefix, label in ENGINES.items() if unit["name"].startswith(prefix)), "other")
+        # The chunk packer and demux sit once in their block, outside every engine.
+        engine = next((label for prefix, label in ENGINES.items() if unit["name"].startswith(prefix)), None)
+        if engine is None:
+            continue
         total = engines.setdefault(engine, {"cells": 0.0, "cell_um2": 0.0, "core_um2": 0.0, "drc": 0.0,
                                             "unrouted_nets": 0.0, **{key: None for key in slack_keys}})
         for key in ("cells", "cell_um2", "core_um2", "drc", "unrouted_nets"):
