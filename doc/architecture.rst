@@ -313,6 +313,16 @@ pipeline stage for it, which adds at most one cycle to the latency of each
 block. Neither block's input-ready or output-valid timing changes, and the
 link rate and the chunk sizes on the bus are unchanged.
 
+In the packer the CRC steps over a beat in the cycle it returns from its rate
+buffer, and the beat waits one cycle in a field stage, where the field is
+written from the register of the field's first beat. When the field straddles,
+every bit of the last beat lies in the field, so that beat steps as zeros, a
+fixed 32 x 32 map that the field stage applies. The beat before the last
+therefore needs no wait for the last one. An output register behind a FIFO of
+three beats drives ``m_axis``, loaded straight from the field stage while the
+FIFO is empty. The packer's latency grows by one cycle with either value of
+``CRC_EN``.
+
 Memories
 --------
 
