@@ -144,7 +144,7 @@ def main(arguments):
                      f"{unit['utilization_percent']:.1f}"]
                     + [f"{unit[key]:.1f}" for key in slack_keys]
                     + [f"{unit['drc']:.0f}", f"{unit['unrouted_nets']:.0f}"])
-        # A unit outside the slice engines, such as the chunk demux, is listed alone.
+        # The chunk packer and demux sit once in their block, outside every engine.
         engine = next((label for prefix, label in ENGINES.items() if unit["name"].startswith(prefix)), None)
         if engine is None:
             continue
