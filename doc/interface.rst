@@ -338,8 +338,8 @@ bit    reason
 =====  ===================================================================
 0      ``SLICES`` is 0 or above ``NUM_SLICES``
 1      ``SLICE_WIDTH`` below ``MIN_SLICE_WIDTH`` (288) or above
-       ``MAX_SLICE_WIDTH``, or with ``CRC_EN`` set,
-       ``X + 18 x (G - 1) + f' > Bmin``
+       ``MAX_SLICE_WIDTH``, or with ``CRC_EN`` set and ``BPP_X16`` in
+       range, ``X + 18 x (G - 1) + f' > Bmin``
 2      ``SLICE_WIDTH`` not a multiple of ``PIXELS_PER_BEAT``
 3      ``BPP_X16`` outside 128 to 288
 4      ``SLICE_HEIGHT`` is 0, or ``FRAME_HEIGHT`` is not a positive multiple

@@ -68,6 +68,7 @@ module hsr_cfg_check
   logic [SLACK_W-1:0] first_free_cost;
   logic [SLACK_W-1:0] budget_min;
   logic first_group_coarse_q;
+  logic bpp_out_of_range;
 
   // SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -137,18 +138,19 @@ module hsr_cfg_check
   // FIRST GROUP FREE
   // With CRC_EN, group 0 must be free, X + c x (G - 1) + f' <= Bmin. The derived operands settle
   // within the derive sequence, which ends before this one, so the flag is taken on every cycle of
-  // the run and its last value is the one that counts.
+  // the run and its last value is the one that counts. A rate out of range is reported alone.
   assign groups_after_first = derive_check_groups - 1'b1;
   assign first_free_cost = SLACK_W'(derive_check_worst_group) +
       (SLACK_W'(groups_after_first) << 4) + (SLACK_W'(groups_after_first) << 1) +
       SLACK_W'(derive_check_flush_bound);
   assign budget_min = SLACK_W'(derive_check_width_bpp >> 4);
+  assign bpp_out_of_range = (bpp_s0 < BPP_W'(BPP_X16_MIN)) || (bpp_s0 > BPP_W'(BPP_X16_MAX));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_group_coarse_q <= 1'b0;
     end else if (running_q) begin
-      first_group_coarse_q <= crc_en_s0 && (first_free_cost > budget_min);
+      first_group_coarse_q <= crc_en_s0 && !bpp_out_of_range && (first_free_cost > budget_min);
     end
   end
 
@@ -163,8 +165,7 @@ module hsr_cfg_check
     check_bank_reasons[REFUSAL_WIDTH] = (width_s0 < WIDTH_W'(MIN_SLICE_WIDTH)) ||
         (width_s0 > WIDTH_W'(MAX_SLICE_WIDTH)) || first_group_coarse_q;
     check_bank_reasons[REFUSAL_WIDTH_BEAT] = (width_s0 & WIDTH_W'(PIXELS_PER_BEAT - 1)) != '0;
-    check_bank_reasons[REFUSAL_BPP] = (bpp_s0 < BPP_W'(BPP_X16_MIN)) ||
-        (bpp_s0 > BPP_W'(BPP_X16_MAX));
+    check_bank_reasons[REFUSAL_BPP] = bpp_out_of_range;
     check_bank_reasons[REFUSAL_HEIGHT] = (slice_height_s0 == '0) || (frame_height_s0 == '0) ||
         (remainder_q != '0);
     check_bank_reasons[REFUSAL_DEPTH] = depth_s0 == hsr_depth_e'(2'd3);

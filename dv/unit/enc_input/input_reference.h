@@ -107,7 +107,9 @@ inline uint32_t refusal(const Config& cfg) {
   if (cfg.slices == 0 || cfg.slices > kSlices) reasons |= 1u << 0;
   if (cfg.width < kMinWidth || cfg.width > kMaxWidth) reasons |= 1u << 1;
   const int groups = (cfg.width + 2) / 3, budget_min = cfg.width * cfg.bpp_x16 / 16;
-  if (cfg.crc_en && worst_group(cfg) + 18 * (groups - 1) + flush_bound(cfg) > budget_min) reasons |= 1u << 1;
+  const bool rate_out = cfg.bpp_x16 < 128 || cfg.bpp_x16 > 288;
+  if (cfg.crc_en && !rate_out && worst_group(cfg) + 18 * (groups - 1) + flush_bound(cfg) > budget_min)
+    reasons |= 1u << 1;
   if (cfg.width % kBeat != 0) reasons |= 1u << 2;
   if (cfg.bpp_x16 < 128 || cfg.bpp_x16 > 288) reasons |= 1u << 3;
   if (cfg.slice_height == 0 || cfg.frame_height == 0 || cfg.frame_height % cfg.slice_height != 0)
