@@ -124,13 +124,14 @@ address     register         access  reset value
 0x058       ``FLAT``         SH      ``0x00000002``
 0x05C       ``RAMP``         SH      ``0x00000020``
 0x060       ``START_EXTRA``  SH      ``0x00000000``
+0x064       ``START_LEVEL``  SH      ``0x00000000``
 0x080+4j    ``RC_TH[j]``     SH      j = 0..7, below
 0x0A0+4j    ``RC_OFS[j]``    SH      j = 0..3, below
 0x0B0+4j    ``PQ_THR[j]``    SH      j = 0..3, below
 ==========  ===============  ======  ==========================================
 
 Every other address in 0x000 to 0xFFC is outside the map (0x00C, 0x02C to
-0x03C, 0x064 to 0x07C and 0x0C0 upwards).
+0x03C, 0x068 to 0x07C and 0x0C0 upwards).
 
 The shadowed registers reset to 8-bit RGB at 8 bpp with the default tables of
 ``rate_control.rst``, one slice of 288 pixels, a slice height and frame height
@@ -168,11 +169,12 @@ register         bits       field                access  reset       meaning
                                                                      set
 \                [1]        ``UPDATE_HOLD``      RW      0           frame starts reuse the
                                                                      previous settings
-``STATUS``       [5:0]      events               W1C     0           tables below, decoder bit 5
-                                                                     reads zero
-``IRQ_ENABLE``   [5:0]      enables              RW      0           one per ``STATUS`` bit,
-                                                                     decoder bit 5 reads zero
-``IRQ_PENDING``  [5:0]      pending              RO      0           ``STATUS & IRQ_ENABLE``
+``STATUS``       [6:0]      events               W1C     0           tables below, decoder bit 5
+                                                                     and encoder bit 6 read zero
+``IRQ_ENABLE``   [6:0]      enables              RW      0           one per ``STATUS`` bit,
+                                                                     decoder bit 5 and encoder
+                                                                     bit 6 read zero
+``IRQ_PENDING``  [6:0]      pending              RO      0           ``STATUS & IRQ_ENABLE``
 ``FRAME_COUNT``  [31:0]     ``FRAME_COUNT``      RO      0           frames completed, wrapping
 ``SLICE_ERR``    [S-1:0]    ``SLICE_ERR``        W1C     0           decoder: bit s for slice s
                                                                      (``S = NUM_SLICES``),
@@ -199,6 +201,10 @@ register         bits       field                access  reset       meaning
 ``RAMP``         [7:0]      ``RAMP_STEP``        SH      32
 ``START_EXTRA``  [15:0]     ``START_EXTRA``      SH      0           decoder start bits, stored
                                                                      and ignored by the encoder
+``START_LEVEL``  [15:0]     ``START_BITS``       SH      0           decoder start need in bits,
+                                                                     0 for the release rule,
+                                                                     stored and ignored by the
+                                                                     encoder
 ``RC_TH[j]``     [15:0]     ``RC_TH[2j]``        SH      table
 \                [31:16]    ``RC_TH[2j+1]``      SH      table       unused for j = 7
 ``RC_OFS[j]``    [8i+5:8i]  ``RC_OFS[4j+i]``     SH      table       i = 0..3, signed
@@ -249,7 +255,10 @@ bit    name                set when
 4      ``EXTRA_CHUNKS``    chunks came after the frame's last chunk, or without
                            a frame start
 5      unused              reads zero
+6      ``UNDERRUN``        the raster output waited on an engine inside a line
 =====  ==================  ====================================================
+
+Encoder bit 6 reads zero.
 
 ``SLICE_ERR`` is set per slice by the same events that set ``SLICE_ERROR``
 and is cleared per bit by software. Clearing ``SLICE_ERR`` does not clear
@@ -257,6 +266,25 @@ and is cleared per bit by software. Clearing ``SLICE_ERR`` does not clear
 
 ``FRAME_COUNT`` counts ``FRAME_DONE`` events, whether or not the bit was
 already set. It wraps from ``0xFFFFFFFF`` to zero and only a reset clears it.
+
+Output underrun
+~~~~~~~~~~~~~~~
+
+Once a decoder line has started at the raster output, its beats leave one per
+cycle as long as every engine decodes at one pixel per clock, which holds
+when the link delivers each chunk at least at the rate that the start rule
+was set for (``rate_control.rst``, Decoder start rule). A link slower than
+that setting makes an engine wait for words, and the raster output can then
+reach a word of the line that has not been written. It never reads such a
+word. It holds ``m_axis_tvalid`` low until the word is written, which leaves a
+gap inside the line, and then continues with the correct pixels. No pixel is
+lost, repeated or stale.
+
+``UNDERRUN`` is set in the cycle after each cycle in which the raster output
+had room to read the next word of a started line and that word was not
+written. Backpressure on ``m_axis`` alone never sets it. With
+``IRQ_ENABLE[6]`` set, ``irq`` rises one cycle after the bit, as for every
+status event.
 
 Interrupt
 ~~~~~~~~~

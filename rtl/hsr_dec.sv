@@ -67,7 +67,7 @@ module hsr_dec
   logic sof_refused;
   logic [1:0] bank_release;
   logic frame_done;
-  logic [5:2] status_set;
+  logic [6:2] status_set;
   logic [NUM_SLICES-1:0] slice_err_set;
 
   hsr_regs #(
@@ -309,6 +309,7 @@ module hsr_dec
 
   // RASTER OUTPUT
   logic raster_tvalid;
+  logic raster_underrun;
   logic [1:0] bank_take;
 
   assign bank_take = {
@@ -341,7 +342,8 @@ module hsr_dec
       .m_axis_tuser        (m_axis_tuser),
       .m_axis_tlast        (m_axis_tlast),
       .bank_release        (bank_release),
-      .frame_done          (frame_done)
+      .frame_done          (frame_done),
+      .underrun            (raster_underrun)
   );
 
   assign m_axis_tvalid = raster_tvalid && port_open;
@@ -352,5 +354,6 @@ module hsr_dec
   assign status_set[3] = sof_early;
   assign status_set[4] = stray_beat;
   assign status_set[5] = 1'b0;
+  assign status_set[6] = raster_underrun;
 
 endmodule

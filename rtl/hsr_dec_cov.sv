@@ -19,7 +19,8 @@ module hsr_dec_cov #(
     input logic                  stray_beat,
     input logic [NUM_SLICES-1:0] demux_slice_err,
     input logic [NUM_SLICES-1:0] front_slice_err,
-    input logic [NUM_SLICES-1:0] back_slice_err
+    input logic [NUM_SLICES-1:0] back_slice_err,
+    input logic                  raster_underrun
 );
 
   // FRAME AND CHUNK STATE
@@ -70,6 +71,9 @@ module hsr_dec_cov #(
   c_dec_error_stray_beat :
   cover property (@(posedge clk) disable iff (!rst_n) stray_beat);
 
+  c_dec_underrun :
+  cover property (@(posedge clk) disable iff (!rst_n) raster_underrun);
+
   c_dec_reset_mid_frame :
   cover property (@(posedge clk) frame_open_seen && !rst_n);
 
@@ -95,7 +99,8 @@ bind hsr_dec hsr_dec_cov #(
     .stray_beat     (stray_beat),
     .demux_slice_err(demux_slice_err),
     .front_slice_err(front_slice_err),
-    .back_slice_err (back_slice_err)
+    .back_slice_err (back_slice_err),
+    .raster_underrun(raster_underrun)
 );
 
 module hsr_chunk_demux_cov

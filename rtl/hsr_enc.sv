@@ -93,7 +93,7 @@ module hsr_enc
       .cfg_bank     (cfg_bank),
       .bank_release (bank_release),
       .frame_done   (frame_done),
-      .status_set   (status_set),
+      .status_set   ({1'b0, status_set}),
       .slice_err_set('0)
   );
 

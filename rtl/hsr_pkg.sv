@@ -111,6 +111,7 @@ package hsr_pkg;
     logic [THR_W-1:0]                          flat_th;
     logic [7:0]                                ramp_step;
     logic [FULL_W-1:0]                         start_extra;
+    logic [FULL_W-1:0]                         start_bits;         // 0: start rule from M, I, f
     logic [RC_REGIONS-2:0][FULL_W-1:0]         rc_th;
     logic [RC_REGIONS-1:0][5:0]                rc_ofs;             // signed
     logic [PQ_LEVELS-1:0][THR_W-1:0]           pq_thr;

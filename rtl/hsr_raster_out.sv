@@ -31,7 +31,8 @@ module hsr_raster_out
     output logic                                                            m_axis_tlast,
     // frame end
     output logic         [                        1:0]                      bank_release,
-    output logic                                                            frame_done
+    output logic                                                            frame_done,
+    output logic                                                            underrun
 );
 
   localparam int unsigned BEAT_SHIFT = $clog2(PIXELS_PER_BEAT);
@@ -164,6 +165,18 @@ module hsr_raster_out
       && fifo_room;
   assign fill_issue = (raster_state == RASTER_SEND) && abort_run_q && abort_keep_q && fifo_room;
   assign issue = read_issue || fill_issue;
+
+  // UNDERRUN
+  // A started line whose next word is not yet written is held, with tvalid low once the FIFO
+  // runs dry, until the word arrives. Each such cycle with room to read is reported.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      underrun <= 1'b0;
+    end else begin
+      underrun <= fifo_room && (raster_state == RASTER_SEND) && !abort_run_q
+          && !buf_rd_avail[slice_q];
+    end
+  end
 
   always_comb begin
     buf_rd_en = '0;

@@ -13,6 +13,8 @@ module hsr_raster_out_chk #(
     input logic [NUM_SLICES-1:0] buf_rd_en,
     input logic [NUM_SLICES-1:0] buf_rd_avail,
     input logic                  slice_starved,         // sending, next word not yet written
+    input logic                  fifo_room,
+    input logic                  underrun,
     input logic                  fifo_full,
     input logic                  read_pending_q,
     input logic                  line_go,
@@ -54,11 +56,21 @@ module hsr_raster_out_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) read_pending_q |-> !fifo_full)
   else $error("hsr_raster_out: read data arrived with the output FIFO full");
 
-  // A line that has started must not wait on an engine. This is a warning
-  // because the output stays correct, only with a gap.
+  // A line that has started should not wait on an engine. This is a warning
+  // because the output stays correct, only with a gap, which UNDERRUN records.
   a_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n) !slice_starved)
   else $warning("hsr_raster_out: start rule did not hold, the line has a gap");
+
+  a_underrun_set :
+  assert property (@(posedge clk) disable iff (!rst_n) slice_starved && fifo_room |=> underrun)
+  else $error("hsr_raster_out: a wait for an unwritten word was not reported");
+
+  a_underrun_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) underrun |-> $past(
+      slice_starved && fifo_room
+  ))
+  else $error("hsr_raster_out: underrun reported without a wait");
 
   // LINE STARTS
   a_line_agree :
@@ -108,6 +120,8 @@ bind hsr_raster_out hsr_raster_out_chk #(
     .buf_rd_en           (buf_rd_en),
     .buf_rd_avail        (buf_rd_avail),
     .slice_starved       ((raster_state == RASTER_SEND) && !abort_run_q && !buf_rd_avail[slice_q]),
+    .fifo_room           (fifo_room),
+    .underrun            (underrun),
     .fifo_full           (fifo_full),
     .read_pending_q      (read_pending_q),
     .line_go             (line_go),

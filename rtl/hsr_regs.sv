@@ -32,7 +32,7 @@ module hsr_regs
     input  logic     [           1:0] bank_release,
     // status events
     input  logic                      frame_done,
-    input  logic     [           5:2] status_set,
+    input  logic     [           6:2] status_set,
     input  logic     [NUM_SLICES-1:0] slice_err_set
 );
 
@@ -172,7 +172,8 @@ module hsr_regs
     logic unused_status_set;
 
     always_comb begin
-      status_event = {1'b0, status_set[4:3], status_set[2] || (|slice_err_set), 2'b00};
+      status_event = {2'b00, status_set[4:3], status_set[2] || (|slice_err_set), 2'b00};
+      status_event[STATUS_UNDERRUN] = status_set[STATUS_UNDERRUN];
       status_event[STATUS_FRAME_DONE] = frame_done;
       status_event[STATUS_CFG_REFUSED] = refused_event;
     end
@@ -189,15 +190,17 @@ module hsr_regs
     end
   end else begin : g_encoder_events
     logic unused_slice_err;
+    logic unused_underrun;
 
     always_comb begin
-      status_event = {status_set, 2'b00};
+      status_event = {1'b0, status_set[5:2], 2'b00};
       status_event[STATUS_FRAME_DONE] = frame_done;
       status_event[STATUS_CFG_REFUSED] = refused_event;
     end
     assign slice_err_clear = '0;
     assign slice_err_q = '0;
     assign unused_slice_err = ^{slice_err_set, slice_err_write};
+    assign unused_underrun = status_set[STATUS_UNDERRUN];
   end
 
   assign status_clear = status_write ?

@@ -25,8 +25,8 @@ package hsr_regs_pkg;
   localparam logic [WORD_ADDR_W-1:0] WORD_RC_TH = 10'h020;  // first table word
 
   // SHADOWED WORDS
-  // Index 0 to 8 are FORMAT to START_EXTRA, 9 to 16 RC_TH, 17 to 20 RC_OFS, 21 to 24 PQ_THR.
-  localparam int unsigned NUM_SHADOW = 25;
+  // Index 0 to 9 are FORMAT to START_LEVEL, 10 to 17 RC_TH, 18 to 21 RC_OFS, 22 to 25 PQ_THR.
+  localparam int unsigned NUM_SHADOW = 26;
 
   localparam int unsigned SHADOW_FORMAT = 0;
   localparam int unsigned SHADOW_GEOMETRY = 1;
@@ -37,9 +37,10 @@ package hsr_regs_pkg;
   localparam int unsigned SHADOW_FLAT = 6;
   localparam int unsigned SHADOW_RAMP = 7;
   localparam int unsigned SHADOW_START_EXTRA = 8;
-  localparam int unsigned SHADOW_RC_TH = 9;
-  localparam int unsigned SHADOW_RC_OFS = 17;
-  localparam int unsigned SHADOW_PQ_THR = 21;
+  localparam int unsigned SHADOW_START_LEVEL = 9;
+  localparam int unsigned SHADOW_RC_TH = 10;
+  localparam int unsigned SHADOW_RC_OFS = 18;
+  localparam int unsigned SHADOW_PQ_THR = 22;
 
   localparam logic [NUM_SHADOW-1:0][31:0] SHADOW_MASK = {
     32'h0FFF_0FFF,  // PQ_THR[3]
@@ -58,6 +59,7 @@ package hsr_regs_pkg;
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,
     32'hFFFF_FFFF,  // RC_TH[0]
+    32'h0000_FFFF,  // START_LEVEL
     32'h0000_FFFF,  // START_EXTRA
     32'h0000_00FF,  // RAMP
     32'h0000_0FFF,  // FLAT
@@ -87,6 +89,7 @@ package hsr_regs_pkg;
     32'h1280_10C0,
     32'h0E00_0A00,
     32'h0600_0200,  // RC_TH[0]: 1536, 512
+    32'h0000_0000,  // START_BITS
     32'h0000_0000,  // START_EXTRA
     32'h0000_0020,  // RAMP_STEP 32
     32'h0000_0002,  // FLAT_TH 2
@@ -99,11 +102,12 @@ package hsr_regs_pkg;
   };
 
   // STATUS BITS
-  localparam int unsigned STATUS_W = 6;
+  localparam int unsigned STATUS_W = 7;
   localparam int unsigned STATUS_FRAME_DONE = 0;
   localparam int unsigned STATUS_CFG_REFUSED = 1;
-  localparam logic [STATUS_W-1:0] STATUS_MASK_ENCODER = 6'b11_1111;
-  localparam logic [STATUS_W-1:0] STATUS_MASK_DECODER = 6'b01_1111;
+  localparam int unsigned STATUS_UNDERRUN = 6;  // decoder only
+  localparam logic [STATUS_W-1:0] STATUS_MASK_ENCODER = 7'b011_1111;
+  localparam logic [STATUS_W-1:0] STATUS_MASK_DECODER = 7'b101_1111;
 
   // CTRL BITS
   localparam int unsigned CTRL_ENABLE = 0;
@@ -152,6 +156,7 @@ package hsr_regs_pkg;
     cfg.flat_th = word[SHADOW_FLAT][11:0];
     cfg.ramp_step = word[SHADOW_RAMP][7:0];
     cfg.start_extra = word[SHADOW_START_EXTRA][15:0];
+    cfg.start_bits = word[SHADOW_START_LEVEL][15:0];
 
     for (int region = 0; region < RC_REGIONS - 1; region++) begin
       cfg.rc_th[region] = word[SHADOW_RC_TH+region/2][16*(region%2)+:16];

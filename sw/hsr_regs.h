@@ -32,6 +32,7 @@
 #define HSR_FLAT 0x058u
 #define HSR_RAMP 0x05Cu
 #define HSR_START_EXTRA 0x060u
+#define HSR_START_LEVEL 0x064u
 #define HSR_RC_TH(j) (0x080u + 4u * (uint32_t)(j)) /* j = 0..7 */
 #define HSR_RC_OFS(j) (0x0A0u + 4u * (uint32_t)(j)) /* j = 0..3 */
 #define HSR_PQ_THR(j) (0x0B0u + 4u * (uint32_t)(j)) /* j = 0..3 */
@@ -75,7 +76,8 @@
 #define HSR_DEC_STATUS_SLICE_ERROR 0x00000004u
 #define HSR_DEC_STATUS_SHORT_FRAME 0x00000008u
 #define HSR_DEC_STATUS_EXTRA_CHUNKS 0x00000010u
-#define HSR_DEC_STATUS_MASK 0x0000001Fu
+#define HSR_DEC_STATUS_UNDERRUN 0x40u
+#define HSR_DEC_STATUS_MASK 0x0000005Fu
 
 /* SLICE_ERR, decoder */
 #define HSR_SLICE_ERR_SLICE(s) (1u << (uint32_t)(s))
@@ -148,6 +150,10 @@
 #define HSR_START_EXTRA_BITS_SHIFT 0u
 #define HSR_START_EXTRA_BITS_MASK 0x0000FFFFu
 
+/* START_LEVEL: 0 selects the release start rule */
+#define HSR_START_LEVEL_START_BITS_SHIFT 0u
+#define HSR_START_LEVEL_START_BITS_MASK 0x0000FFFFu
+
 /* RC_TH[j]: thresholds 2j (low half) and 2j + 1 (high half, none for j = 7) */
 #define HSR_RC_TH_LO_SHIFT 0u
 #define HSR_RC_TH_LO_MASK 0x0000FFFFu
@@ -180,6 +186,7 @@
 #define HSR_FLAT_RESET 0x00000002u
 #define HSR_RAMP_RESET 0x00000020u
 #define HSR_START_EXTRA_RESET 0x00000000u
+#define HSR_START_LEVEL_RESET 0x00000000u
 #define HSR_RC_TH_RESET_0 0x06000200u
 #define HSR_RC_TH_RESET_1 0x0E000A00u
 #define HSR_RC_TH_RESET_2 0x128010C0u

@@ -31,7 +31,7 @@ struct Config {
   bool ycbcr = false, pq_en = false, bp_en = true, ich_en = true;
   int slices = 1, slice_width = 288, slice_height = 8, frame_height = 8, bpp_x16 = 128;
   int model_size = 8192, init_offset = 6144, qp_base = 5, flat_delta = 5, act_delta = 1,
-      act_th = 16, ich_shift = 1, flat_th = 2, ramp_step = 32, start_extra = 0;
+      act_th = 16, ich_shift = 1, flat_th = 2, ramp_step = 32, start_extra = 0, start_bits = 0;
   int rc_th[15] = {512,  1536, 2560, 3584, 4288, 4736, 4992, 5120,
                    5504, 5632, 5792, 6144, 6464, 6848, 7200};
   int rc_ofs[16] = {-8, -6, -4, -4, -4, -2, -2, 0, 0, 2, 3, 3, 3, 5, 5, 8};

@@ -1063,7 +1063,7 @@ class StreamBench {
       apb.expect(kRamp, 0x78, ~0u, "RAMP_STEP from lane 0");
       apb.write(kGeometry, 0x01230004, "GEOMETRY through lanes 2 and 3", 0xc);
       apb.expect(kGeometry, (0x0123u << 16) | uint32_t(plan_.enc_banks[0].slices), ~0u, "GEOMETRY from lanes 2 and 3");
-      for (uint32_t address : {0x00Cu, 0x02Cu, 0x03Cu, 0x064u, 0x07Cu, 0x0C0u, 0xFFCu}) {
+      for (uint32_t address : {0x00Cu, 0x02Cu, 0x03Cu, 0x068u, 0x07Cu, 0x0C0u, 0xFFCu}) {
         apb.expect_error(address, "outside the map");
         apb.write(address, 0xffffffff, "outside the map", 0xf, true);
       }

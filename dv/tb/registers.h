@@ -30,6 +30,7 @@ enum Register : uint32_t {
   kFlat = 0x058,
   kRamp = 0x05C,
   kStartExtra = 0x060,
+  kStartLevel = 0x064,
   kRcTh = 0x080,
   kRcOfs = 0x0A0,
   kPqThr = 0x0B0,
@@ -51,6 +52,7 @@ enum StatusBit : uint32_t {
 // decoder bits that differ from the encoder
 constexpr uint32_t kShortFrame = 1u << 3;
 constexpr uint32_t kExtraChunks = 1u << 4;
+constexpr uint32_t kUnderrun = 1u << 6;
 
 inline uint32_t build_register(const hsr::Build& build) {
   return uint32_t(build.num_slices) | uint32_t(build.pixels_per_beat) << 4 |
@@ -76,6 +78,7 @@ inline std::vector<std::pair<uint32_t, uint32_t>> register_writes(const hsr::Con
   put(kFlat, config.flat_th & 0xfff);
   put(kRamp, config.ramp_step & 0xff);
   put(kStartExtra, config.start_extra & 0xffff);
+  put(kStartLevel, config.start_bits & 0xffff);
   for (int j = 0; j < 8; ++j)
     put(kRcTh + 4 * j, (config.rc_th[2 * j] & 0xffff) |
                            (j < 7 ? uint64_t(config.rc_th[2 * j + 1] & 0xffff) << 16 : 0));
@@ -120,6 +123,7 @@ inline hsr::Config config_from_registers(const std::map<uint32_t, uint32_t>& reg
   config.flat_th = int(get(kFlat) & 0xfff);
   config.ramp_step = int(get(kRamp) & 0xff);
   config.start_extra = int(get(kStartExtra) & 0xffff);
+  config.start_bits = int(get(kStartLevel) & 0xffff);
   for (int j = 0; j < 8; ++j) {
     config.rc_th[2 * j] = int(get(kRcTh + 4 * j) & 0xffff);
     if (j < 7) config.rc_th[2 * j + 1] = int(get(kRcTh + 4 * j) >> 16);

@@ -73,7 +73,11 @@ module hsr_dec_abort_wrap
   initial begin
     force u_dec.frame_abort = abort_q;
     force u_dec.status_set = {
-      1'b0, u_dec.stray_beat, u_dec.sof_early || abort_q, |u_dec.slice_err_set
+      u_dec.raster_underrun,
+      1'b0,
+      u_dec.stray_beat,
+      u_dec.sof_early || abort_q,
+      |u_dec.slice_err_set
     };
     force u_dec.u_demux.rst_n = input_rst_n;
   end

@@ -60,6 +60,7 @@ module tb_raster_abort;
   logic                                                            m_axis_tlast;
   logic         [                        1:0]                      bank_release;
   logic                                                            frame_done;
+  logic                                                            underrun;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_buf
     hsr_dec_outbuf #(
@@ -112,7 +113,8 @@ module tb_raster_abort;
       .m_axis_tuser        (m_axis_tuser),
       .m_axis_tlast        (m_axis_tlast),
       .bank_release        (bank_release),
-      .frame_done          (frame_done)
+      .frame_done          (frame_done),
+      .underrun            (underrun)
   );
 
   // RESULTS

@@ -107,7 +107,7 @@ module tb_enc_input
       .cfg_bank     (cfg_bank),
       .bank_release (bank_release),
       .frame_done   (frame_done),
-      .status_set   (status_set),
+      .status_set   ({1'b0, status_set}),
       .slice_err_set('0)
   );
 
