@@ -197,18 +197,64 @@ rate.
 Decoder start rule
 ------------------
 
-The decoder front consumes at most ``P(n-1)`` plus its fill (below
-``sum_s (Lmax_s + 48)``) before group ``n``, and ``P - D = F - I <= M - I``.
-A decoder engine therefore starts a line once it holds
-``min(B(L), M - I + f + START_EXTRA)`` bits of its chunk, where
-``START_EXTRA`` is a register. After that its front never waits on the link
-as long as the link delivers the chunk at least as fast as the engine drains
-it. With one slice the link can be slower than the engine (a chunk takes the
-whole line time); software then sets ``START_EXTRA`` to the bits that the
-link falls behind while the engine decodes the line, ``max(0, B(L) - W x r)``
-rounded up, where ``r`` is the link's rate in bits per cycle. With ``S``
-slices and a line time of ``T`` cycles, ``r = S x B(L) / T``, so the term is
-positive only when ``T / S`` exceeds ``W``.
+The decoder front consumes at most ``P(n-1)`` plus its fill before group
+``n``, where the fill is below ``sum_s (Lmax_s + 48)``, and
+``P - D = F - I <= M - I``. A decoder engine starts a line once it holds
+``min(B(L), need)`` bits of its chunk. The need is ``START_BITS`` when that
+register is not zero, and otherwise the release rule
+``M - I + f + START_EXTRA``.
+
+Release rule
+~~~~~~~~~~~~
+
+With ``START_BITS`` at zero the front never waits on the link as long as the
+link delivers the chunk at least as fast as the engine drains it, because
+the head start covers the whole excess ``M - I`` of content over drain. With
+one slice the link can be slower than the engine (a chunk takes the whole
+line time). Software then sets ``START_EXTRA`` to the bits that the link falls
+behind while the engine decodes the line, ``max(0, B(L) - W x r)`` rounded
+up, where ``r`` is the link's rate in bits per cycle. With ``S`` slices and a
+line time of ``T`` cycles, ``r = S x B(L) / T``, so the term is positive only
+when ``T / S`` exceeds ``W``. The release rule ignores what the link brings
+while the line is decoded, so at a fast link it waits far longer than needed.
+
+START_BITS
+~~~~~~~~~~
+
+Software that knows the rate ``r`` at which the link delivers a chunk sets
+
+::
+
+    START_BITS >= Fill + 256 + max over n in 0..G-1 of
+                  ( min(n x X, M - I + Dmin(n-1)) - 3 x n x r )
+
+    Fill       = sum_s (Lmax_s + 48)
+    Dmin(n-1)  = floor(3 x n x bpp_x16 / 16),  Dmin(-1) = 0
+
+and the front then never waits on the link as long as the link delivers the
+chunk at ``r`` or faster. The argument:
+
+* Group ``n`` is committed no earlier than ``3 x n`` cycles after the line's
+  first commit, because the front takes three cycles a group. Before that
+  commit it has taken at most ``Fill + P(n-1)`` bits of the chunk.
+* ``P(n-1) <= n x X``, because no group costs more than ``X``, and
+  ``P(n-1) <= M - I + D(n-1)``, because ``F <= M``. ``Dmin`` is a lower bound
+  of ``D`` for full groups.
+* The start rule counts whole beats that have reached the receive buffer. The
+  first commit comes at least two cycles after the rule holds, which covers
+  the fetch from the receive buffer to the funnels, so by the commit of group
+  ``n`` the link has added at least ``3 x n x r - 256`` bits, the beat being
+  the granularity of the count.
+
+When ``3 x r >= X`` the maximum is at ``n = 0`` and the need is
+``Fill + 256`` bits, 562 for 8-bit RGB. When ``r`` is below the drain rate
+``bpp_x16 / 16`` the maximum comes at the end of the line and the need
+approaches the release rule with ``START_EXTRA``. A need at or above
+``B(L)`` is the whole chunk. A value below the need does not corrupt the
+picture: the front waits for words, the engine falls behind, and the raster
+output holds its line with ``tvalid`` low and sets ``STATUS.UNDERRUN``
+(``interface.rst``). A ``START_BITS`` below 288 acts as 288, the six words of a
+line's first commit, so that commit never waits on the link.
 
 Default tables
 --------------
@@ -234,6 +280,7 @@ register           default
 ``ICH_SHIFT``      1
 ``RAMP_STEP``      32
 ``START_EXTRA``    0
+``START_BITS``     0
 =================  ============================================================
 
 ``QP_BASE`` comes to 5 at 8 bpp on 8-bit sources and 8 at 10 bpp on 10-bit

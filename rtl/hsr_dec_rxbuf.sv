@@ -412,6 +412,10 @@ module hsr_dec_rxbuf
   // START RULE
   // The start rule of each bank is registered. A bank is loaded several cycles before the
   // first beat of its frame can count as arrived, so the registered value is always current.
+  // A nonzero START_BITS replaces the release rule's need. It is raised to the six words of
+  // the first commit, which must not wait on the link.
+  localparam int unsigned FIRST_COMMIT_BITS = 6 * MUX_WORD_W;
+
   logic [1:0][START_W-1:0] start_need;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -419,9 +423,15 @@ module hsr_dec_rxbuf
       start_need <= '0;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
-        start_need[bank] <= START_W'(cfg_bank[bank].model_size) -
-            START_W'(cfg_bank[bank].init_offset) + START_W'(cfg_bank[bank].flush_bound) +
-            START_W'(cfg_bank[bank].start_extra);
+        if (cfg_bank[bank].start_bits >= FULL_W'(FIRST_COMMIT_BITS)) begin
+          start_need[bank] <= START_W'(cfg_bank[bank].start_bits);
+        end else if (cfg_bank[bank].start_bits != '0) begin
+          start_need[bank] <= START_W'(FIRST_COMMIT_BITS);
+        end else begin
+          start_need[bank] <= START_W'(cfg_bank[bank].model_size) -
+              START_W'(cfg_bank[bank].init_offset) + START_W'(cfg_bank[bank].flush_bound) +
+              START_W'(cfg_bank[bank].start_extra);
+        end
       end
     end
   end
