@@ -242,10 +242,15 @@ start rule, for words after the line start, or for room in the group FIFO, or
 the slice row is in error.
 
 Raster output of line ``L`` starts once every slice ``s`` has written at least
-``W - (s + 1) x W / PIXELS_PER_BEAT + 1`` pixels of it, plus the output
-buffer's write-to-read latency and a margin of four pixels. After that it runs
-without a gap, because no engine stalls once started and every engine writes
-one pixel per clock while the output reads its slice later and faster.
+``W - (s + 1) x W / PIXELS_PER_BEAT + 1`` pixels of it. The first read comes a
+cycle after the check, and a word counts as written in the cycle after its last
+pixel. An engine that writes one pixel per clock from the check on then has
+every word of the line written at least a cycle before the output reads it,
+the last word being the tightest, because the output reads its slice later and
+faster. The line therefore runs without a gap as long as no engine stalls. An
+engine stalls only when its front waits on the link, which the start rule of
+``rate_control.rst`` rules out at the rate that software set it for. A slower
+link leaves gaps inside the line (``interface.rst``, Output underrun).
 
 Frame abort
 ~~~~~~~~~~~

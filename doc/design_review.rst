@@ -85,8 +85,9 @@ README.
      - Raster start at ``W = 960``: slice 7's last word is read in the cycle
        its last pixel is written, but it is readable only later.
      - serious
-     - The raster start threshold adds the output buffer's write-to-read
-       latency and a margin of four pixels.
+     - The raster start threshold is derived with a word readable only in
+       the cycle after its last pixel and the first read a cycle after the
+       check, and keeps one pixel of slack on top.
      - Assertion in the raster output's checker; gapless output checked on
        eight slices in ``product_line``.
    * - R9

@@ -39,9 +39,6 @@ module hsr_raster_out
   localparam int unsigned BEAT_W = $clog2(MAX_SLICE_WIDTH / PIXELS_PER_BEAT + 1);
   localparam int unsigned SLICE_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam int unsigned START_W = WIDTH_W + 2;
-  // A pixel waits for the rest of its word, the word write and the read.
-  localparam int unsigned WRITE_READ_LATENCY = PIXELS_PER_BEAT + 1;
-  localparam int unsigned START_MARGIN = 4;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned DATA_W = PIXEL_W * PIXELS_PER_BEAT;
@@ -97,8 +94,10 @@ module hsr_raster_out
   end
 
   // START RULE
-  // Slice s must hold W - (s + 1) x W / PIXELS_PER_BEAT + 1 pixels of the line,
-  // plus the write-to-read latency and a margin, before the line starts.
+  // Slice s must hold W - (s + 1) x W / PIXELS_PER_BEAT + 1 pixels of the line before the line
+  // starts. The first read comes a cycle after the check, and a word counts as written a cycle
+  // after its last pixel, so an engine that writes a pixel every cycle from the check on stays
+  // one pixel ahead of the reads.
   // A line of the same frame is checked in the cycle of the last beat of the one before, when
   // the level of the last slice still counts that beat, so its threshold is one beat higher.
   logic [NUM_SLICES-1:0][START_W-1:0] start_thr_q;
@@ -113,10 +112,8 @@ module hsr_raster_out
 
     always_ff @(posedge clk) begin
       if (raster_state == RASTER_THRESH) begin
-        start_thr_q[s] <= ((lead < 0) ? '0 : START_W'(lead))
-            + START_W'(1 + WRITE_READ_LATENCY + START_MARGIN);
-        chain_thr_q[s] <= ((lead < 0) ? '0 : START_W'(lead))
-            + START_W'(1 + WRITE_READ_LATENCY + START_MARGIN)
+        start_thr_q[s] <= ((lead < 0) ? '0 : START_W'(lead)) + START_W'(1);
+        chain_thr_q[s] <= ((lead < 0) ? '0 : START_W'(lead)) + START_W'(1)
             + ((SLICE_CNT_W'(s + 1) == slices_q) ? START_W'(PIXELS_PER_BEAT) : '0);
       end
     end
