@@ -113,6 +113,13 @@ start rule gives it, ``ceil(max(0, B - W x r))`` with the longest ``B(L)`` of
 the row, instead of the rounded-up value with a margin that the other tests
 use.
 
+The throughput tests, ``product_line``, ``zero_blanking_latency`` and
+``one_slice_start_bits`` also write ``START_BITS`` from the link rate ``r``,
+by the formula of the decoder start rule (``rate_control.rst``), with the
+format's ``X``, ``Lmax_s`` and ``M - I``. Every other test leaves it at zero
+and runs the release rule, except ``underrun_slow_link``, which writes two
+beats (512 bits) against a link that needs about twenty.
+
 Configuration between frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -153,7 +160,9 @@ set when a frame was accepted, ``CFG_REFUSED`` set when one was refused and no
 other bit, ``FRAME_COUNT`` equal to the accepted frames, ``CFG_REFUSAL`` equal
 to the reasons of the last refused frame (zero without one), ``SLICE_ERR``
 zero, and ``irq`` low. Enabling the set ``STATUS`` bits must raise ``irq``,
-and clearing ``STATUS`` must drop it again.
+and clearing ``STATUS`` must drop it again. ``UNDERRUN`` must be clear except
+in ``underrun_slow_link``, and it is not checked in the backpressure tests,
+whose random link may fall behind any start rule.
 
 A frame start must wait while its bank holds frame ``f - 2``. In a test
 without refused frames, the encoder taking the start of frame ``f`` before
@@ -295,6 +304,17 @@ test                           checks
                                timing, exact ``START_EXTRA``, link from the
                                first complete chunk; full output rate within
                                every line
+``one_slice_start_bits``       as ``one_slice_line_timing`` with
+                               ``START_BITS`` from the link rate instead of
+                               ``START_EXTRA``; full output rate within every
+                               line
+``underrun_slow_link``         one slice at product timing with
+                               ``START_BITS`` of 512 bits and only
+                               ``IRQ_ENABLE.UNDERRUN`` set: at least one gap
+                               inside a line, ``irq`` rising after the first
+                               gap, ``STATUS.UNDERRUN`` in the closing reads,
+                               every pixel bit-exact (cover:
+                               ``c_dec_underrun``)
 ``register_tables``            every ``RC_TH``, ``RC_OFS`` and ``PQ_THR``
                                entry and every field of ``RC_QP``, ``FLAT``
                                and ``RAMP`` away from its default, frame 1's
@@ -513,7 +533,7 @@ test                                  checks
 A test that fails on the RTL is marked as a known failure. Such a test runs
 and its result is listed, but it does not fail ``make test``. A known failure
 that passes is printed as such, so the mark can be removed.
-``zero_blanking_latency`` is marked on both builds. Its latency is 2.514 line
+``zero_blanking_latency`` is marked on both builds. Its latency is 2.451 line
 times of 288 cycles on the small build and 2.576 on the large build, with the
 link started by the first complete chunk. On the large build every
 ``throughput_*_zero_blanking`` test is marked, at 2.136 to 2.179 line times of
@@ -688,6 +708,8 @@ cover property                            block  hit when
                                                  end
 ``c_dec_error_early_sof``                 dec    ``SHORT_FRAME`` set
 ``c_dec_error_stray_beat``                dec    ``EXTRA_CHUNKS`` set
+``c_dec_underrun``                        dec    the raster output waited for an
+                                                 unwritten word (``UNDERRUN``)
 ``c_*_reset_mid_frame``                   both   ``rst_n`` low while a frame was
                                                  open
 ========================================  =====  =================================

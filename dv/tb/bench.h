@@ -74,6 +74,25 @@ inline int start_extra_exact(const hsr::Build& build, const hsr::Config& config,
   return int(std::clamp<long long>((behind + scale - 1) / scale, 0, 0xffff));
 }
 
+// START_BITS for a link that sends each chunk at r = S x B / T bits per cycle, as the decoder
+// start rule with START_BITS gives it: the front's fill, a beat, and the largest lead of the
+// front's worst consumption min(n X, M - I + D(n-1)) over the 3 n r bits the link brings.
+inline int start_bits_for_link(const hsr::Build& build, const hsr::Config& config, LineTiming timing) {
+  const FrameTiming line = frame_timing(build, config, timing);
+  const double rate = double(config.slices) * config.slice_width * config.bpp_x16 / 16.0 / double(line.line_cycles);
+  const long long worst = hsr::worst_group(config);
+  const long long groups = (config.slice_width + 2) / 3;
+  long long fill = 0;
+  for (int s = 0; s < 3; ++s) fill += hsr::elem_len_max(config, s) + 48;
+  double lead = 0;
+  for (long long n = 1; n < groups; ++n) {
+    const long long drained = (3 * n * config.bpp_x16) / 16;
+    const long long taken = std::min(n * worst, (long long)config.model_size - config.init_offset + drained);
+    lead = std::max(lead, double(taken) - 3.0 * double(n) * rate);
+  }
+  return int(std::clamp<long long>(fill + 256 + (long long)std::ceil(lead), 1, 0xffff));
+}
+
 // APB4 MASTER
 template <class Top>
 class ApbMaster {
@@ -234,6 +253,10 @@ struct Measurements {
   long bank_wait_cycles = 0;  // frame start offered while its bank still held frame f - 2
 };
 
+struct UnderrunWatch {
+  long gap_cycles = 0, first_gap = -1, first_irq = -1;
+};
+
 struct MidChunkStalls {
   long encoder_ready = 0, link_valid = 0, decoder_ready = 0;
 };
@@ -279,6 +302,8 @@ class Bench {
       frame.config = test_.configs[f];
       frame.config.start_extra = test_.exact_start_extra ? start_extra_exact(build_, frame.config, test_.timing)
                                                          : start_extra_bits(build_, frame.config, test_.timing);
+      frame.config.start_bits = test_.link_start_bits ? start_bits_for_link(build_, frame.config, test_.timing)
+                                                      : test_.start_bits;
       frame.timing = frame_timing(build_, frame.config, test_.timing);
       frame.refusal = frame.config.refusal(build_);
       if (frame.refusal != 0 && !test_.expect_refusal) {
@@ -759,7 +784,7 @@ class Bench {
     if (test_.reset_case == ResetCase::kFirstCycle)
       both([&](auto& apb) {
         for (const auto& [address, value] : register_writes(frames_[0].config))
-          if (address != kStartExtra) apb.expect(address, value, ~0u, "reset value");
+          if (address != kStartExtra && address != kStartLevel) apb.expect(address, value, ~0u, "reset value");
       });
     enc_apb_.expect(kId, kEncoderId, ~0u, "ID");
     dec_apb_.expect(kId, kDecoderId, ~0u, "ID");
@@ -772,6 +797,7 @@ class Bench {
       apb.read_back(frames_[0].config);
       apb.write(kCtrl, 1, "ENABLE");
     });
+    if (test_.expect_underrun) dec_apb_.write(kIrqEnable, kUnderrun, "IRQ_ENABLE.UNDERRUN");
     enc_configured_ = 0;
     dec_configured_ = 0;
   }
@@ -856,6 +882,7 @@ class Bench {
         ++measurements_.bank_wait_cycles;
     }
     count_mid_chunk_stalls(chunk_fire, link_fire);
+    watch_underrun();
     if (chunk_fire) take_chunk_beat();
     if (pixel_fire) take_pixel_beat();
 
@@ -879,6 +906,17 @@ class Bench {
     if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready) ++stalls_.decoder_ready;
     if (chunk_fire) enc_in_chunk_ = !enc_.m_axis_tlast;
     if (link_fire) link_in_chunk_ = !dec_.s_axis_tlast;
+  }
+
+  // A gap inside an output line, and the decoder irq with only UNDERRUN enabled, before the
+  // closing checks enable the other bits.
+  void watch_underrun() {
+    if (!test_.expect_underrun || out_frame_ >= int(frames_.size())) return;
+    if (out_beat_ > 0 && !dec_.m_axis_tvalid) {
+      ++underrun_.gap_cycles;
+      if (underrun_.first_gap < 0) underrun_.first_gap = cycle_;
+    }
+    if (dec_.irq && underrun_.first_irq < 0) underrun_.first_irq = cycle_;
   }
 
   // Output payloads must hold while stalled.
@@ -1371,22 +1409,28 @@ class Bench {
       else refusal = frame.refusal;
     }
     const uint32_t status = (frames ? kFrameDone : 0) | (any_refused_ ? kCfgRefused : 0);
+    // A link with random stalls may fall behind any start rule, so UNDERRUN is left out there.
+    const uint32_t status_mask = test_.backpressure ? 0x3f : 0x7f;
     auto closing = [&](auto& apb, uint32_t block_status, uint32_t count) {
-      apb.expect(kStatus, block_status, 0x3f, "STATUS: frame done, refusals, reset effects and no error");
+      apb.expect(kStatus, block_status, status_mask, "STATUS: frame done, refusals, reset effects and no error");
       apb.expect(kFrameCount, count, ~0u, "FRAME_COUNT");
       apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL");
       apb.expect(kSliceErr, 0, ~0u, "SLICE_ERR");
-      apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING with no enable");
+      apb.expect(kIrqPending, 0, status_mask, "IRQ_PENDING with no enable");
       apb.write(kIrqEnable, block_status, "IRQ_ENABLE");
-      apb.expect(kIrqPending, block_status, 0x3f, "IRQ_PENDING");
+      apb.expect(kIrqPending, block_status, status_mask, "IRQ_PENDING");
     };
     closing(enc_apb_, status, frames - enc_lost_frames_);
+    if (test_.expect_underrun) {
+      dec_apb_.write(kIrqEnable, 0, "IRQ_ENABLE cleared for the closing reads");
+      dec_extra_status_ |= kUnderrun;
+    }
     closing(dec_apb_, status | dec_extra_status_, frames - dec_lost_frames_);
     run_until_idle();
     if (!enc_.irq || !dec_.irq) fail("irq low with STATUS bits pending and enabled");
     both([](auto& apb) {
-      apb.write(kStatus, 0x3f, "clear STATUS");
-      apb.expect(kStatus, 0, 0x3f, "STATUS after clear");
+      apb.write(kStatus, 0x7f, "clear STATUS");
+      apb.expect(kStatus, 0, 0x7f, "STATUS after clear");
     });
     run_until_idle();
     for (int i = 0; i < 4; ++i) step();
@@ -1423,6 +1467,7 @@ class Bench {
     if (test_.check_gapless && errors_.empty() &&
         (measurements_.output_lines == 0 || measurements_.output_rate_min < build_.pixels_per_beat))
       fail("decoder output below " + std::to_string(build_.pixels_per_beat) + " pixels per clock within a line");
+    if (test_.expect_underrun) check_underrun();
     if (test_.cover_bank_hold && errors_.empty() && measurements_.bank_wait_cycles == 0)
       fail("cover point missed: no frame start waited for its bank");
     if (test_.backpressure && test_.reset_case == ResetCase::kNone) {
@@ -1434,6 +1479,18 @@ class Bench {
         fail("cover point missed: no link stall inside a chunk");
     }
     return errors_.empty();
+  }
+
+  // The link is slower than START_BITS allows: lines have gaps, and the irq rises with UNDERRUN
+  // after the first gap. STATUS.UNDERRUN is checked by the closing reads, the pixels beat by beat.
+  void check_underrun() {
+    printf("measure underrun gap_cycles %ld, first gap at cycle %ld, irq at cycle %ld\n", underrun_.gap_cycles,
+           underrun_.first_gap, underrun_.first_irq);
+    if (underrun_.gap_cycles == 0) fail("underrun: no gap inside an output line");
+    else if (underrun_.first_irq < 0) fail("underrun: irq never rose with IRQ_ENABLE.UNDERRUN set");
+    else if (underrun_.first_irq <= underrun_.first_gap)
+      fail("underrun: irq rose at cycle " + std::to_string(underrun_.first_irq) + ", before the first gap at " +
+           std::to_string(underrun_.first_gap));
   }
 
   void check_sustained() {
@@ -1630,6 +1687,7 @@ class Bench {
   long quantization_clamped_ = 0, quantization_checked_ = 0;
   Measurements measurements_;
   MidChunkStalls stalls_;
+  UnderrunWatch underrun_;
   bool enc_in_chunk_ = false, link_in_chunk_ = false;
 };
 

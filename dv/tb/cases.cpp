@@ -124,10 +124,11 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
                                      "line times",
                                      make_config(8, false, 160, all, 288, 48, 48), "ui", 28);
   zero_latency.link_offset = 0;
+  zero_latency.link_start_bits = true;
   zero_latency.check_sustained = true;
   zero_latency.check_latency = true;
   zero_latency.known_failure = true;
-  zero_latency.purpose += small ? ". Known failure: 2.514 line times of 288 cycles on the small build"
+  zero_latency.purpose += small ? ". Known failure: 2.451 line times of 288 cycles on the small build"
                                 : ". Known failure: 2.576 line times of 288 cycles on the large build";
 
   suite.add("rate_fraction_3",
@@ -198,6 +199,7 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
                                 "text", 27);
   product.timing = LineTiming::kProduct;
   product.link_offset = 0;
+  product.link_start_bits = true;
   product.check_targets = true;
 
   // random
@@ -445,6 +447,25 @@ void add_review_cases(SuiteBuilder& suite, const hsr::Build& build) {
   single.link_offset = 0;
   single.exact_start_extra = true;
   single.check_gapless = true;
+
+  // START_BITS from the link rate covers a link slower than the engine as well.
+  TestCase& single_bits = suite.add("one_slice_start_bits",
+                                    "one slice at product timing with START_BITS from the link rate",
+                                    make_config(8, false, 128, 1, build.max_slice_width, 4, 4), "text", 79);
+  single_bits.timing = LineTiming::kProduct;
+  single_bits.link_offset = 0;
+  single_bits.link_start_bits = true;
+  single_bits.check_gapless = true;
+
+  // Two beats of head start leave the front waiting on the link within each line.
+  TestCase& underrun = suite.add("underrun_slow_link",
+                                 "one slice at product timing with START_BITS of two beats, far below the "
+                                 "link's need: gaps inside lines, UNDERRUN and its irq, pixels bit-exact",
+                                 make_config(8, false, 128, 1, build.max_slice_width, 4, 4), "text", 85);
+  underrun.timing = LineTiming::kProduct;
+  underrun.link_offset = 0;
+  underrun.start_bits = 512;
+  underrun.expect_underrun = true;
 }
 
 // LONG SUITE

@@ -40,6 +40,9 @@ struct TestCase {
   ResetCase reset_case = ResetCase::kNone;
 
   bool exact_start_extra = false;  // START_EXTRA exactly as the decoder start rule gives
+  bool link_start_bits = false;    // START_BITS from the link's rate
+  int start_bits = 0;              // START_BITS as written, when link_start_bits is clear
+  bool expect_underrun = false;    // the link falls behind START_BITS: gaps, UNDERRUN and its irq
 
   bool measure = true;           // print the throughput and latency figures
   bool check_targets = false;    // full input ready, full output rate, latency below two lines

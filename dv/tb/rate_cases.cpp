@@ -36,6 +36,7 @@ TestCase product_point(const hsr::Build& build, int bpp_x16, const std::string& 
   test.seed = seed;
   test.timing = timing;
   test.link_offset = 0;
+  test.link_start_bits = true;
   test.check_throughput = true;
   test.check_sustained = true;
   test.check_latency = true;
