@@ -386,4 +386,18 @@ Budgets
   the output of the line starts at about ``960 + 1215 + P_enc + D_dec +
   P_dec`` = 2175 cycles plus pipelines, against two line times (2,778). The
   small build comes to about ``1280 + 781 + P_enc + D_dec + P_dec`` = 2061
-  plus pipelines, against 3,124.
+  plus pipelines, against 3,124. ``D_dec`` is the start rule's wait, the
+  whole beats that hold the need at the link's rate.
+* Latency with zero blanking: the line time is the active time, so the sum is
+  ``1 + (S - 1) / S`` line times plus ``P_enc``, ``D_dec`` and ``P_dec``,
+  1.875 line times of 960 cycles on the large build, and the pipelines must
+  fit in the remaining 120 cycles. They do not. In a trace of
+  ``zero_blanking_latency`` on the small build (two 288-pixel slices, floor
+  1.5 line times), ``P_enc`` was 136 cycles from the slice's last pixel to its
+  complete chunk, most of it the mux-word model's run through the line's last
+  ``SSM_DELAY = 120`` groups at one group a cycle. ``D_dec`` was 116 cycles,
+  because that link brings 20 bits a cycle against a worst group of 155 bits
+  every three cycles, and ``P_dec`` with the raster start about 21 cycles. On
+  the large build ``START_BITS`` is 562 bits (three beats), which the link
+  brings in 5 to 12 cycles, against 10 beats for the release rule. The target
+  at zero blanking needs a shorter ``P_enc``.

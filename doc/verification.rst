@@ -534,11 +534,11 @@ A test that fails on the RTL is marked as a known failure. Such a test runs
 and its result is listed, but it does not fail ``make test``. A known failure
 that passes is printed as such, so the mark can be removed.
 ``zero_blanking_latency`` is marked on both builds. Its latency is 2.451 line
-times of 288 cycles on the small build and 2.576 on the large build, with the
-link started by the first complete chunk. On the large build every
-``throughput_*_zero_blanking`` test is marked, at 2.136 to 2.179 line times of
-960 cycles. The small build's zero-blanking points stay below 1.80 line times
-of 1281 cycles.
+times of 288 cycles on the small build and 2.510 on the large build, with the
+link started by the first complete chunk and ``START_BITS`` from the link
+rate. On the large build every ``throughput_*_zero_blanking`` test is marked,
+at 2.108 to 2.159 line times of 960 cycles. The small build's zero-blanking
+points stay below 1.79 line times of 1281 cycles (1.742 to 1.780).
 
 ``make -C dv reset-seeds`` passes for all 16 seeds of both of its tests on
 both builds, now that the encoder's splitter checker checks its closed port

@@ -96,20 +96,21 @@ std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& bui
     if (!small) cases.push_back(fraction_row);
     cases.push_back(long_fraction_row(LineTiming::kProduct));
   }
-  // Latencies above two line times of 960 cycles, measured on the large build's zero-blanking points.
+  // Latencies above two line times of 960 cycles, measured on the large build's zero-blanking points
+  // with START_BITS from the link rate.
   const std::map<std::string, std::string> slow = {
-      {"throughput_128_gradient_zero_blanking", "2.136"},
-      {"throughput_128_noise_zero_blanking", "2.138"},
-      {"throughput_128_text_zero_blanking", "2.138"},
-      {"throughput_129_gradient_zero_blanking", "2.138"},
-      {"throughput_129_noise_zero_blanking", "2.139"},
-      {"throughput_129_text_zero_blanking", "2.139"},
-      {"throughput_200_gradient_zero_blanking", "2.148"},
-      {"throughput_200_noise_zero_blanking", "2.157"},
-      {"throughput_200_text_zero_blanking", "2.146"},
-      {"throughput_288_gradient_zero_blanking", "2.170"},
-      {"throughput_288_noise_zero_blanking", "2.170"},
-      {"throughput_288_text_zero_blanking", "2.179"},
+      {"throughput_128_gradient_zero_blanking", "2.108"},
+      {"throughput_128_noise_zero_blanking", "2.109"},
+      {"throughput_128_text_zero_blanking", "2.109"},
+      {"throughput_129_gradient_zero_blanking", "2.109"},
+      {"throughput_129_noise_zero_blanking", "2.110"},
+      {"throughput_129_text_zero_blanking", "2.110"},
+      {"throughput_200_gradient_zero_blanking", "2.128"},
+      {"throughput_200_noise_zero_blanking", "2.138"},
+      {"throughput_200_text_zero_blanking", "2.126"},
+      {"throughput_288_gradient_zero_blanking", "2.150"},
+      {"throughput_288_noise_zero_blanking", "2.150"},
+      {"throughput_288_text_zero_blanking", "2.159"},
   };
   if (!small && suite == "test")
     for (TestCase& test : cases) {

@@ -88,7 +88,7 @@ requirements' figures.
 | decoder output pixels per clock, no gap inside a line | 8 | 2 | 8 / 2 | `make test` (`throughput_*`) |
 | decoder line period with zero horizontal blanking | equal to the source | equal to the source | equal | `make test` (`throughput_*_zero_blanking`, `zero_blanking`) |
 | latency, encoder input to decoder output, product timing (largest) | 1.880 lines | 1.678 lines | under 2 | `make test` (`throughput_*_product`, `product_line`) |
-| latency with zero horizontal blanking (largest) | 2.180 lines of 960 cycles, 2.580 of 288 | 2.517 lines of 288 cycles | under 2, missed | `make test` (`throughput_*_zero_blanking`, `zero_blanking_latency`) |
+| latency with zero horizontal blanking (largest) | 2.159 lines of 960 cycles, 2.510 of 288 | 2.451 lines of 288 cycles | under 2, missed | `make test` (`throughput_*_zero_blanking`, `zero_blanking_latency`) |
 | link buffer peak at the exact rate | 7,744 to 70,464 of 524,288 bits | 10,264 to 31,909 of 131,072 bits | no overflow or underflow | `make test` (`throughput_*`) |
 | 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, 706 s in CI) |
 
@@ -250,16 +250,35 @@ None is a known data corruption or hang.
 
 - Latency is under two line times only with blanking. With zero horizontal
   blanking, where the line time is the active cycles alone, the large build
-  measures 2.138 to 2.180 line times of 960 cycles in its twelve
+  measures 2.108 to 2.159 line times of 960 cycles in its twelve
   `throughput_*_zero_blanking` tests, and `zero_blanking_latency` (288-pixel
-  slices, the link starting with the first complete chunk) 2.580 on the
-  large build and 2.517 on the small; these 14 tests are listed known
-  failures. A chunk leaves only when its slice line is complete and the link
-  sends the line's chunks one after another, so a line's last slice starts
-  decoding almost two line times after its first pixel arrived; the pipelines
-  add the rest. The small build's zero-blanking throughput tests stay below
+  slices, the link starting with the first complete chunk) 2.510 on the
+  large build and 2.451 on the small; these 14 tests are listed known
+  failures. These figures are with `START_BITS` set from the link rate and
+  the raster start without its former margins, which took 0.02 to 0.07 line
+  times off the release figures. A chunk leaves only when its slice line is
+  complete and the link sends the line's chunks one after another, so a
+  line's last slice starts decoding 1.875 line times (large) or 1.5 (small)
+  after its first pixel arrived. The encoder then adds about 136 cycles from a
+  slice's last pixel to its complete chunk, most of it the mux-word model's
+  run through the line's last 120 groups at one group a cycle, which alone
+  exceeds the eighth of a line left on the large build. The decoder's start
+  wait is three beats at the large build's link rates but about 116 cycles on
+  the small build's 288-pixel test, whose link brings 20 bits a cycle. The small build's zero-blanking throughput tests stay below
   1.80 line times of 1,281 cycles (1.798), and `zero_blanking_product` in the long
   suite reached 1.997.
+- Synthesis of the decoder after the `START_BITS` and `UNDERRUN` change
+  (`make synth.hsr_dec.large`) was compared with the release RTL synthesized
+  on the same machine the same day. No named path fails that passed before,
+  and the failing ones improved (rate model bound stage -87 to -41 ps, funnel
+  and front -232 to -190 ps). Others lost slack in logic that the change does
+  not touch and stay positive: decoder loop +78 to +2 ps, prefix decode +52 to
+  +0.5 ps, rate model limit +216 to +61 ps, demux in +606 to +501 ps, and the
+  APB input group +150 to +21 ps, which now decodes one more shadowed word.
+  The estimate went from +104 ps to -1 ps, with its worst path across the
+  front's border into the receive buffer's head descriptor. The release's own
+  run had given -31 ps, so part of this is synthesis's spread, but the loss is
+  not shown to be noise.
 - Timing at 480 MHz is not met in synthesis of the full large build
   (`make synth`, final RTL): the estimate misses by 100 ps on the encoder and
   31 ps on the decoder, and the report paths in the table above that fail
