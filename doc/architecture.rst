@@ -247,10 +247,11 @@ cycle after the check, and a word counts as written in the cycle after its last
 pixel. An engine that writes one pixel per clock from the check on then has
 every word of the line written at least a cycle before the output reads it,
 the last word being the tightest, because the output reads its slice later and
-faster. The line therefore runs without a gap as long as no engine stalls. An
-engine stalls only when its front waits on the link, which the start rule of
-``rate_control.rst`` rules out at the rate that software set it for. A slower
-link leaves gaps inside the line (``interface.rst``, Output underrun).
+faster. The line therefore runs without a gap as long as no engine stalls.
+Without backpressure on ``m_axis``, an engine stalls only when its front waits
+on the link, which the start rule of ``rate_control.rst`` rules out at the rate
+that software set it for. A slower link leaves gaps inside the line
+(``interface.rst``, Output underrun).
 
 Frame abort
 ~~~~~~~~~~~
