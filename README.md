@@ -87,7 +87,7 @@ requirements' figures.
 | input ready during active lines, product geometry, 8 to 18 bpp, noise, text and gradient | 1.0 | 1.0 | 1.0 | `make test` (`throughput_*`, `product_line`) |
 | decoder output pixels per clock, no gap inside a line | 8 | 2 | 8 / 2 | `make test` (`throughput_*`) |
 | decoder line period with zero horizontal blanking | equal to the source | equal to the source | equal | `make test` (`throughput_*_zero_blanking`, `zero_blanking`) |
-| latency, encoder input to decoder output, product timing (largest) | 1.880 lines | 1.678 lines | under 2 | `make test` (`throughput_*_product`, `product_line`) |
+| latency, encoder input to decoder output, product timing (largest) | 1.860 lines | 1.676 lines | under 2 | `make test` (`throughput_*_product`, `product_line`) |
 | latency with zero horizontal blanking (largest) | 2.159 lines of 960 cycles, 2.510 of 288 | 2.451 lines of 288 cycles | under 2, missed | `make test` (`throughput_*_zero_blanking`, `zero_blanking_latency`) |
 | link buffer peak at the exact rate | 7,744 to 70,464 of 524,288 bits | 10,264 to 31,909 of 131,072 bits | no overflow or underflow | `make test` (`throughput_*`) |
 | 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, 706 s in CI) |
@@ -256,7 +256,8 @@ None is a known data corruption or hang.
   large build and 2.451 on the small; these 14 tests are listed known
   failures. These figures are with `START_BITS` set from the link rate and
   the raster start without its former margins, which took 0.02 to 0.07 line
-  times off the release figures. A chunk leaves only when its slice line is
+  times off the release figures (product timing: 1.834 to 1.860 on the
+  large build, from 1.880). A chunk leaves only when its slice line is
   complete and the link sends the line's chunks one after another, so a
   line's last slice starts decoding 1.875 line times (large) or 1.5 (small)
   after its first pixel arrived. The encoder then adds about 136 cycles from a
