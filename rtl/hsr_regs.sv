@@ -32,7 +32,7 @@ module hsr_regs
     input  logic     [           1:0] bank_release,
     // status events
     input  logic                      frame_done,
-    input  logic     [           5:2] status_set,
+    input  logic     [           6:2] status_set,
     input  logic     [NUM_SLICES-1:0] slice_err_set,
     input  logic     [NUM_SLICES-1:0] crc_err_set
 );
@@ -181,7 +181,13 @@ module hsr_regs
     assign slice_err_event = slice_err_set | crc_err_set;
 
     always_comb begin
-      status_event = {|crc_err_set, status_set[4:3], status_set[2] || (|slice_err_event), 2'b00};
+      status_event = {
+        status_set[STATUS_UNDERRUN],
+        |crc_err_set,
+        status_set[4:3],
+        status_set[2] || (|slice_err_event),
+        2'b00
+      };
       status_event[STATUS_FRAME_DONE] = frame_done;
       status_event[STATUS_CFG_REFUSED] = refused_event;
     end
@@ -208,9 +214,10 @@ module hsr_regs
     end
   end else begin : g_encoder_events
     logic unused_slice_err;
+    logic unused_underrun;
 
     always_comb begin
-      status_event = {status_set, 2'b00};
+      status_event = {1'b0, status_set[5:2], 2'b00};
       status_event[STATUS_FRAME_DONE] = frame_done;
       status_event[STATUS_CFG_REFUSED] = refused_event;
     end
@@ -219,6 +226,7 @@ module hsr_regs
     assign crc_err_clear = '0;
     assign crc_err_q = '0;
     assign unused_slice_err = ^{slice_err_set, slice_err_write, crc_err_set, crc_err_write};
+    assign unused_underrun = status_set[STATUS_UNDERRUN];
   end
 
   assign status_clear = status_write ?
