@@ -149,6 +149,7 @@ module hsr_enc
     logic        grp_valid;
     hsr_group_t  grp;
     logic        core_stall;
+    logic        core_stall_next;
 
     hsr_enc_infifo #(
         .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH),
@@ -167,15 +168,15 @@ module hsr_enc
     hsr_enc_core #(
         .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH)
     ) u_core (
-        .clk      (clk),
-        .rst_n    (rst_n_sync),
-        .cfg_bank (cfg_bank),
-        .in_valid (in_valid),
-        .in_pix   (in_pix),
-        .in_ready (in_ready),
-        .grp_valid(grp_valid),
-        .grp      (grp),
-        .stall    (core_stall)
+        .clk       (clk),
+        .rst_n     (rst_n_sync),
+        .cfg_bank  (cfg_bank),
+        .in_valid  (in_valid),
+        .in_pix    (in_pix),
+        .in_ready  (in_ready),
+        .grp_valid (grp_valid),
+        .grp       (grp),
+        .stall_next(core_stall_next)
     );
 
     // SUBSTREAM CODERS AND BALANCE FIFOS
@@ -254,6 +255,7 @@ module hsr_enc
         .elem_frame_first (elem_frame_first[0]),
         .elem_parity      (elem_parity[0]),
         .core_stall       (core_stall),
+        .core_stall_next  (core_stall_next),
         .bal_ready        (bal_ready),
         .bal_data         (bal_data),
         .bal_pop          (bal_pop),

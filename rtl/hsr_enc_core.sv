@@ -7,7 +7,7 @@ module hsr_enc_core
 ) (
     input  logic        clk,
     input  logic        rst_n,
-    input  hsr_cfg_t    cfg_bank [2],
+    input  hsr_cfg_t    cfg_bank  [2],
     // source pixels of the slice
     input  logic        in_valid,
     input  hsr_in_pix_t in_pix,
@@ -15,8 +15,21 @@ module hsr_enc_core
     // coded groups
     output logic        grp_valid,
     output hsr_group_t  grp,
-    input  logic        stall          // taken with grp_valid when low
+    input  logic        stall_next      // stall of the next cycle, taken with grp_valid when low
 );
+
+  // STALL
+  // The stall is registered here from its next value, so that the register sits beside the
+  // core's loads rather than in the mux-word model.
+  logic stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall <= 1'b0;
+    end else begin
+      stall <= stall_next;
+    end
+  end
 
   // LOOKAHEAD
   logic           head_valid;

@@ -17,6 +17,7 @@ module hsr_enc_muxmodel
     input  logic                                                          elem_frame_first,
     input  logic                                                          elem_parity,
     output logic                                                          core_stall,
+    output logic                                                          core_stall_next,
     // balance FIFOs
     input  logic     [NUM_SUBSTREAMS-1:0][           1:0]                 bal_ready,
     input  logic     [NUM_SUBSTREAMS-1:0][           1:0][MUX_WORD_W-1:0] bal_data,
@@ -91,6 +92,11 @@ module hsr_enc_muxmodel
   assign fifo_pop = !fifo_empty && (!cur_valid || step_done);
   assign step_allowed = cur_valid && ((group_count > COUNT_W'(SSM_DELAY)) || (last_count != '0));
 
+  // The core registers its own copy of the stall from core_stall_next, beside its loads. Both
+  // compares start at flops, so only the element strobe selects late.
+  assign core_stall_next = elem_valid ? (group_count >= COUNT_W'(STALL_LEVEL - 1)) :
+      (group_count >= COUNT_W'(STALL_LEVEL));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid   <= 1'b0;
@@ -103,7 +109,7 @@ module hsr_enc_muxmodel
       group_count <= group_count + COUNT_W'(elem_valid) - COUNT_W'(step_done);
       last_count  <= last_count + COUNT_W'(elem_valid && elem_line_last)
                    - COUNT_W'(step_done && cur.line_last);
-      core_stall <= (group_count + COUNT_W'(elem_valid)) >= COUNT_W'(STALL_LEVEL);
+      core_stall <= core_stall_next;
     end
   end
 
@@ -125,7 +131,6 @@ module hsr_enc_muxmodel
   logic  [NUM_SUBSTREAMS-1:0][    FILL_W-1:0] fill;
   logic  [NUM_SUBSTREAMS-1:0][    FILL_W-1:0] fill_stepped;
   logic  [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] lmax;
-  logic  [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] head_lmax;
   plan_t                                      plan;
   plan_t                                      plan_if_hold;
   plan_t                                      plan_if_step;
@@ -147,8 +152,7 @@ module hsr_enc_muxmodel
     return result;
   endfunction
 
-  assign lmax      = cfg_bank[cur.parity].lmax;
-  assign head_lmax = cfg_bank[head_entry.parity].lmax;
+  assign lmax = cfg_bank[cur.parity].lmax;
 
   always_comb begin
     for (int s = 0; s < NUM_SUBSTREAMS; s++) begin
@@ -157,8 +161,20 @@ module hsr_enc_muxmodel
     end
   end
 
-  assign plan_if_hold = plan_of(fill, head_lmax);
-  assign plan_if_step = plan_of(fill_stepped, head_lmax);
+  // The plans are formed for the Lmax of both banks, so that the bank of the FIFO head, which
+  // comes through the FIFO's read, selects last.
+  plan_t [1:0] plan_if_hold_bank;
+  plan_t [1:0] plan_if_step_bank;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      plan_if_hold_bank[bank] = plan_of(fill, cfg_bank[bank].lmax);
+      plan_if_step_bank[bank] = plan_of(fill_stepped, cfg_bank[bank].lmax);
+    end
+  end
+
+  assign plan_if_hold = plan_if_hold_bank[head_entry.parity];
+  assign plan_if_step = plan_if_step_bank[head_entry.parity];
 
   always_ff @(posedge clk) begin
     if (fifo_pop) plan <= cur_valid ? plan_if_step : plan_if_hold;

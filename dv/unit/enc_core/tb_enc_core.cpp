@@ -527,7 +527,7 @@ int main(int argc, char** argv) {
 
     top.rst_n = 0;
     top.clk = 0;
-    top.stall = 0;
+    top.stall_next = 0;
     top.in_valid = 0;
     bench.tick();
     bench.tick();
@@ -576,7 +576,7 @@ int main(int argc, char** argv) {
                 top.in_line_last = b.line_last;
                 top.in_parity = b.parity;
             }
-            top.stall = pct(rng) < stall_pct;
+            top.stall_next = pct(rng) < stall_pct;
             top.clk = 0;
             top.eval();
             bool take_pixel = drive && top.in_ready;

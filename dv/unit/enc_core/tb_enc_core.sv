@@ -22,7 +22,8 @@ module tb_enc_core
     input logic in_parity,
     output logic in_ready,
     // coded groups
-    input logic stall,
+    input logic stall_next,
+    output logic stall,  // the core's registered copy
     output logic grp_valid,
     output logic [1:0] grp_mode,
     output logic [BP_OFFSET_W-1:0] grp_bp_offset,
@@ -62,16 +63,18 @@ module tb_enc_core
   hsr_enc_core #(
       .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH)
   ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cfg_bank (cfg_bank),
-      .in_valid (in_valid),
-      .in_pix   (in_pix),
-      .in_ready (in_ready),
-      .grp_valid(grp_valid),
-      .grp      (grp),
-      .stall    (stall)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_bank  (cfg_bank),
+      .in_valid  (in_valid),
+      .in_pix    (in_pix),
+      .in_ready  (in_ready),
+      .grp_valid (grp_valid),
+      .grp       (grp),
+      .stall_next(stall_next)
   );
+
+  assign stall = u_dut.stall;
 
   assign grp_mode = grp.mode;
   assign grp_bp_offset = grp.bp_offset;
