@@ -95,27 +95,72 @@ module hsr_enc_balance
   );
 
   // PREFETCH
-  // Up to three words wait in flops so that the model can take two in one cycle.
+  // Up to three words wait in flops so that the model can take two in one cycle. The words
+  // stay in their slots: a landing word takes the slot after the last, and a pop moves only
+  // the one-hot head, so the pop reaches a few flops and none of the data.
+  typedef logic [PREFETCH-1:0] slot_t;  // one-hot
+
+  function automatic slot_t slot_step(input slot_t slot, input logic [1:0] steps);
+    case (steps)
+      2'd1: return {slot[PREFETCH-2:0], slot[PREFETCH-1]};
+      2'd2: return {slot[PREFETCH-3:0], slot[PREFETCH-1:PREFETCH-2]};
+      default: return slot;
+    endcase
+  endfunction
+
+  function automatic entry_t slot_read(input entry_t [PREFETCH-1:0] slots, input slot_t slot);
+    entry_t word;
+    word = '0;
+    for (int index = 0; index < PREFETCH; index++) begin
+      word |= slots[index] & {ENTRY_W{slot[index]}};
+    end
+    return word;
+  endfunction
+
   entry_t [PREFETCH-1:0] prefetch;
+  slot_t                 head_slot;
+  slot_t                 land_slot;
+  entry_t                head_word;
+  entry_t                second_word;
   logic   [         1:0] prefetch_count;
   logic                  landing;
   logic                  zero_mode;  // tagged word gone: the rest of the line reads zero
   logic   [         1:0] prefetch_pop;
   logic                  popped_last;
   logic   [         1:0] count_after_pop;
+  logic   [         2:0] room;  // [p]: a read fits after a pop of p words
+
+  assign head_word   = slot_read(prefetch, head_slot);
+  assign second_word = slot_read(prefetch, slot_step(head_slot, 2'd1));
 
   always_comb begin
     prefetch_pop = '0;
     if (!zero_mode) begin
       if (word_pop == 2'd1) prefetch_pop = 2'd1;
-      else if (word_pop == 2'd2) prefetch_pop = prefetch[0].last ? 2'd1 : 2'd2;
+      else if (word_pop == 2'd2) prefetch_pop = head_word.last ? 2'd1 : 2'd2;
     end
   end
 
-  assign popped_last = ((prefetch_pop != '0) && prefetch[0].last)
-                     || ((prefetch_pop == 2'd2) && prefetch[1].last);
+  always_comb begin
+    for (int popped = 0; popped < 3; popped++) begin
+      room[popped] = (3'(prefetch_count) + 3'(landing)) < 3'(PREFETCH + popped);
+    end
+  end
+
+  assign popped_last = ((prefetch_pop != '0) && head_word.last)
+                     || ((prefetch_pop == 2'd2) && second_word.last);
   assign count_after_pop = prefetch_count - prefetch_pop;
-  assign rd_en = (ram_count != '0) && ((3'(count_after_pop) + 3'(landing)) < 3'(PREFETCH));
+  assign rd_en = (ram_count != '0) && room[prefetch_pop];
+
+  // Both counts and the next read address are formed from flops, and the late read enable
+  // picks one.
+  logic [COUNT_W-1:0] count_if_read;
+  logic [COUNT_W-1:0] count_if_hold;
+  logic [ ADDR_W-1:0] rd_ptr_step;
+
+  assign count_if_hold = ram_count + COUNT_W'(wr_en);
+  assign count_if_read = count_if_hold - 1'b1;
+  assign rd_ptr_step   = (rd_ptr == ADDR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,35 +169,34 @@ module hsr_enc_balance
       landing        <= 1'b0;
       prefetch_count <= '0;
       zero_mode      <= 1'b0;
+      head_slot      <= slot_t'(1);
+      land_slot      <= slot_t'(1);
     end else begin
-      if (rd_en) rd_ptr <= (rd_ptr == ADDR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
-      ram_count      <= ram_count + COUNT_W'(wr_en) - COUNT_W'(rd_en);
+      if (rd_en) rd_ptr <= rd_ptr_step;
+      ram_count      <= rd_en ? count_if_read : count_if_hold;
       landing        <= rd_en;
       prefetch_count <= count_after_pop + 2'(landing);
       zero_mode      <= !line_done && (zero_mode || popped_last);
+      head_slot      <= slot_step(head_slot, prefetch_pop);
+      if (landing) land_slot <= slot_step(land_slot, 2'd1);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < PREFETCH; slot++) begin
-      if (prefetch_pop == 2'd2) begin
-        if (slot + 2 < PREFETCH) prefetch[slot] <= prefetch[slot+2];
-      end else if (prefetch_pop == 2'd1) begin
-        if (slot + 1 < PREFETCH) prefetch[slot] <= prefetch[slot+1];
-      end
-      if (landing && (2'(slot) == count_after_pop)) prefetch[slot] <= rd_data;
+      if (landing && land_slot[slot]) prefetch[slot] <= rd_data;
     end
   end
 
   // MODEL VIEW
   always_comb begin
     if (zero_mode) word_ready = 2'd2;
-    else if ((prefetch_count != '0) && prefetch[0].last) word_ready = 2'd2;
+    else if ((prefetch_count != '0) && head_word.last) word_ready = 2'd2;
     else if (prefetch_count >= 2'd2) word_ready = 2'd2;
     else word_ready = prefetch_count;
   end
 
-  assign word_data[0] = zero_mode ? '0 : prefetch[0].data;
-  assign word_data[1] = (zero_mode || prefetch[0].last) ? '0 : prefetch[1].data;
+  assign word_data[0] = zero_mode ? '0 : head_word.data;
+  assign word_data[1] = (zero_mode || head_word.last) ? '0 : second_word.data;
 
 endmodule

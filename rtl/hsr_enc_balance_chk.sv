@@ -24,7 +24,9 @@ module hsr_enc_balance_chk
     input logic [                1:0] count_after_pop,
     input logic                       landing,
     input logic [                1:0] prefetch_count,
-    input logic [                1:0] prefetch_pop
+    input logic [                1:0] prefetch_pop,
+    input logic [       PREFETCH-1:0] head_slot,
+    input logic [       PREFETCH-1:0] land_slot
 );
 
   // OCCUPANCY
@@ -45,6 +47,21 @@ module hsr_enc_balance_chk
 
   prefetch_pop_held :
   assert property (@(posedge clk) disable iff (!rst_n) prefetch_pop <= prefetch_count);
+
+  // The held words run from the head slot, and a landing word takes the slot after them.
+  logic [PREFETCH-1:0] chk_land_slot;
+
+  always_comb begin
+    chk_land_slot = head_slot;
+    for (int step = 0; step < 32'(prefetch_count); step++) begin
+      chk_land_slot = {chk_land_slot[PREFETCH-2:0], chk_land_slot[PREFETCH-1]};
+    end
+  end
+
+  prefetch_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+      head_slot
+  ) && land_slot == chk_land_slot);
 
   // ELEMENTS
   element_not_empty :
@@ -85,5 +102,7 @@ bind hsr_enc_balance hsr_enc_balance_chk #(
     .count_after_pop  (count_after_pop),
     .landing          (landing),
     .prefetch_count   (prefetch_count),
-    .prefetch_pop     (prefetch_pop)
+    .prefetch_pop     (prefetch_pop),
+    .head_slot        (head_slot),
+    .land_slot        (land_slot)
 );
