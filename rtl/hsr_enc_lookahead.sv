@@ -27,14 +27,25 @@ module hsr_enc_lookahead
 
   typedef logic signed [RES_W-1:0] res_t;
 
-  function automatic res_t map_predict(input res_t left, input res_t above, input res_t above_left);
-    res_t low;
-    res_t high;
-    low  = (left < above) ? left : above;
-    high = (left < above) ? above : left;
-    if (above_left >= high) return low;
-    if (above_left <= low) return high;
-    return left + above - above_left;
+  // Residual of the median-adaptive prediction. The three outcomes of the median are
+  // subtracted while the compares run, so that the compares only select.
+  function automatic res_t map_error(input res_t src, input res_t left, input res_t above,
+                                     input res_t above_left);
+    res_t from_left;
+    res_t from_above;
+    res_t from_gradient;
+    logic left_less;
+    logic corner_high;
+    logic corner_low;
+    from_left = src - left;
+    from_above = src - above;
+    from_gradient = src - left - above + above_left;
+    left_less = left < above;
+    corner_high = (above_left >= left) && (above_left >= above);
+    corner_low = (above_left <= left) && (above_left <= above);
+    if (corner_high) return left_less ? from_left : from_above;
+    if (corner_low) return left_less ? from_above : from_left;
+    return from_gradient;
   endfunction
 
   // Both differences are formed at once by prefix adders and the sign of one picks.
@@ -380,16 +391,14 @@ module hsr_enc_lookahead
         res_t left;
         res_t above;
         res_t above_left;
-        res_t pred;
         src = res_t'(cpix_comp(flat_group.pix[i], k));
         left = res_t'(cpix_comp((i == 0) ? flat_prev : flat_group.pix[(i+2)%3], k));
         above = res_t'(cpix_comp(flat_group.above[i], k));
         above_left =
             res_t'(cpix_comp((i == 0) ? flat_group.above_left : flat_group.above[(i+2)%3], k));
-        if (flat_group.line_first && i == 0) pred = res_t'(edge_pred[k]);
-        else if (flat_group.row_first) pred = left;
-        else pred = map_predict(left, above, above_left);
-        flat_dpcm_error[k][i] = src - pred;
+        if (flat_group.line_first && i == 0) flat_dpcm_error[k][i] = src - res_t'(edge_pred[k]);
+        else if (flat_group.row_first) flat_dpcm_error[k][i] = src - left;
+        else flat_dpcm_error[k][i] = map_error(src, left, above, above_left);
       end
     end
 
