@@ -109,6 +109,14 @@ compared against the group's bit count offset by the fullness already known,
 and the QP of each of the 16 regions is formed in advance, so the last step
 is a select.
 
+The rate model's drain stage runs one group ahead of the decisions. It starts
+in the second cycle after the line start, when the line budget and the
+configuration terms registered in the cycle before are settled, and it forms
+both limits on ``F(n - 2)`` and both compares of ``T1`` and ``T2``. The
+threshold stage then only selects. Group 1 is ready five cycles after the line
+start, which is the earliest that the three-cycle cadence of the decisions
+asks for it in the encoder and the decoder.
+
 Input repair
 ~~~~~~~~~~~~
 
@@ -326,7 +334,12 @@ Flow control
   draining at the configured rate the FIFOs do not fill during an active line.
 * A slice engine advances all its stages on one enable. It stalls only when
   its rate buffer lacks room for the next words, which the rate model rules out
-  while the link drains.
+  while the link drains. The mux-word model gives the core its stall one cycle
+  ahead, and the core registers it, so the stall's register sits beside the
+  core's loads.
+* A balance FIFO keeps its three prefetched words in fixed slots with a one-hot
+  head, so a pop of the mux-word model moves the head, the counts and the RAM
+  read, and never the words.
 * The chunk packer keeps strict order and starts chunk ``(L, s)`` only once
   it is complete in the rate buffer.
 * The chunk demux passes every beat through a two-entry input FIFO, so that
