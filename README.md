@@ -269,10 +269,19 @@ None is a known data corruption or hang.
   spread is synthesis's own. The colour-history pick carries the chosen
   entry's 38-bit pixel through the 32-way tree; a copy of the entries read by
   the registered index is the next step. The decoder's funnel and front fail
-  from the front's `drop_len_s1`, which drives about 130 loads per bit. A
-  registered form of the rate model's configuration terms broke the
-  free-coding proof and was taken back. The engines laid out unit by unit
-  (`make pnr`) meet 480 MHz with positive slack at both corners.
+  from the front's `drop_len_s1`, which drives about 130 loads per bit. The
+  engines laid out unit by unit (`make pnr`) meet 480 MHz with positive slack
+  at both corners.
+- The figures of the synthesis tables are those of the release RTL. Since
+  then the rate model's drain stage forms its limits from registered terms,
+  the core registers the mux-word model's stall from its next value, the
+  balance FIFOs keep their prefetched words in fixed slots and the lookahead
+  forms the median residual beside its compares. `make synth.hsr_enc.large`
+  has not been run on that RTL. A run with the rate model and the stall
+  changed, and the other three not yet, estimated -32 ps, with the rate
+  model's bound and limit stages at +118 and +355 ps and the worst path in the
+  colour-history pick. `make synth.hsr_dec.large` has not been run after the
+  change.
 - The colour-history match is 57,443 of the encoder engine's 149,511 cells
   (`make synth.hsr_enc.large`), down from 98,496: 42% less, not the half that
   was the target. Spreading its first stage (per-entry distortion and
