@@ -150,7 +150,13 @@ module hsr_enc_balance
   assign popped_last = ((prefetch_pop != '0) && head_word.last)
                      || ((prefetch_pop == 2'd2) && second_word.last);
   assign count_after_pop = prefetch_count - prefetch_pop;
-  assign rd_en = (ram_count != '0) && room[prefetch_pop];
+  always_comb begin
+    case (prefetch_pop)
+      2'd0: rd_en = (ram_count != '0) && room[0];
+      2'd1: rd_en = (ram_count != '0) && room[1];
+      default: rd_en = (ram_count != '0) && room[2];
+    endcase
+  end
 
   // Both counts and the next read address are formed from flops, and the late read enable
   // picks one.
