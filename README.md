@@ -282,6 +282,14 @@ None is a known data corruption or hang.
   model's bound and limit stages at +118 and +355 ps and the worst path in the
   colour-history pick. `make synth.hsr_dec.large` has not been run after the
   change.
+- Formal after the rate model's change: `make formal.rate_ctrl.free` passed
+  (390 s) and `enc_balance.occupancy` and `enc_balance.order` passed on the
+  new balance FIFO, but `rate_ctrl.coarse` had not finished. Its abc pdr
+  engine had proved three of the nine properties after about 7,100 s of its
+  own time, on a machine loaded by other jobs, against 420 s for the whole
+  proof alone on the release RTL. The drain stage reads three more per-line
+  terms registered from the line budget, and the proof may need them related
+  to the budget by invariants of the environment.
 - The colour-history match is 57,443 of the encoder engine's 149,511 cells
   (`make synth.hsr_enc.large`), down from 98,496: 42% less, not the half that
   was the target. Spreading its first stage (per-entry distortion and
