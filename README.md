@@ -277,11 +277,14 @@ None is a known data corruption or hang.
   the core registers the mux-word model's stall from its next value, the
   balance FIFOs keep their prefetched words in fixed slots and the lookahead
   forms the median residual beside its compares. `make synth.hsr_enc.large`
-  has not been run on that RTL. A run with the rate model and the stall
-  changed, and the other three not yet, estimated -32 ps, with the rate
-  model's bound and limit stages at +118 and +355 ps and the worst path in the
-  colour-history pick. `make synth.hsr_dec.large` has not been run after the
-  change.
+  on that RTL (before the balance FIFO's last change, a case on its room
+  flags) estimated -0 ps, the worst path in the colour-history pick. Its list
+  of endpoints gives the rate model's bound and limit stages +174 and +336 ps,
+  its QP stage +90 ps, the lookahead +80 ps, the balance FIFO pops +124 ps,
+  the mux-word model +190 ps and paths from the core's stall register +918
+  ps. The loop's left-neighbour recurrence fell to -80 ps in that run without
+  a change of its own. The run's path tables and
+  `make synth.hsr_dec.large` were not taken.
 - Formal after the rate model's change: `make formal.rate_ctrl.free` passed
   (390 s) and `enc_balance.occupancy` and `enc_balance.order` passed on the
   new balance FIFO, but `rate_ctrl.coarse` had not finished. Its abc pdr
