@@ -317,10 +317,30 @@ None is a known data corruption or hang.
   spread is synthesis's own. The colour-history pick carries the chosen
   entry's 38-bit pixel through the 32-way tree; a copy of the entries read by
   the registered index is the next step. The decoder's funnel and front fail
-  from the front's `drop_len_s1`, which drives about 130 loads per bit. A
-  registered form of the rate model's configuration terms broke the
-  free-coding proof and was taken back. The engines laid out unit by unit
-  (`make pnr`) meet 480 MHz with positive slack at both corners.
+  from the front's `drop_len_s1`, which drives about 130 loads per bit. The
+  engines laid out unit by unit (`make pnr`) meet 480 MHz with positive slack
+  at both corners.
+- The figures of the synthesis tables are those of the release RTL. Since
+  then the rate model's drain stage forms its limits from registered terms,
+  the core registers the mux-word model's stall from its next value, the
+  balance FIFOs keep their prefetched words in fixed slots and the lookahead
+  forms the median residual beside its compares. `make synth.hsr_enc.large`
+  on that RTL (before the balance FIFO's last change, a case on its room
+  flags) estimated -0 ps, the worst path in the colour-history pick. Its list
+  of endpoints gives the rate model's bound and limit stages +174 and +336 ps,
+  its QP stage +90 ps, the lookahead +80 ps, the balance FIFO pops +124 ps,
+  the mux-word model +190 ps and paths from the core's stall register +918
+  ps. The loop's left-neighbour recurrence fell to -80 ps in that run without
+  a change of its own. The run's path tables and
+  `make synth.hsr_dec.large` were not taken.
+- Formal after the rate model's change: `make formal.rate_ctrl.free` passed
+  (390 s) and `enc_balance.occupancy` and `enc_balance.order` passed on the
+  new balance FIFO, but `rate_ctrl.coarse` had not finished. Its abc pdr
+  engine had proved three of the nine properties after about 7,100 s of its
+  own time, on a machine loaded by other jobs, against 420 s for the whole
+  proof alone on the release RTL. The drain stage reads three more per-line
+  terms registered from the line budget, and the proof may need them related
+  to the budget by invariants of the environment.
 - The colour-history match is 57,443 of the encoder engine's 149,511 cells
   (`make synth.hsr_enc.large`), down from 98,496: 42% less, not the half that
   was the target. Spreading its first stage (per-entry distortion and
