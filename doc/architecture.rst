@@ -127,14 +127,6 @@ compared against the group's bit count offset by the fullness already known,
 and the QP of each of the 16 regions is formed in advance, so the last step
 is a select.
 
-The rate model's drain stage runs one group ahead of the decisions. It starts
-in the second cycle after the line start, when the line budget and the
-configuration terms registered in the cycle before are settled, and it forms
-both limits on ``F(n - 2)`` and both compares of ``T1`` and ``T2``. The
-threshold stage then only selects. Group 1 is ready five cycles after the line
-start, which is the earliest that the three-cycle cadence of the decisions
-asks for it in the encoder and the decoder.
-
 Input repair
 ~~~~~~~~~~~~
 
