@@ -909,15 +909,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       tall, "text", 682);
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
-  const std::map<std::string, std::string> known = {
-      {"err_refused_rate",
-       "with CRC_EN = 1 both blocks add SLICE_WIDTH to a rate out of range (BPP_X16 = 100 at W = 288 reads "
-       "CFG_REFUSAL 0x0a, expected 0x08), because the RTL judges the width check with the field also when "
-       "BPP_X16 is outside 128 to 288"},
-      {"err_update_hold_edges",
-       "the refused frame at BPP_X16 = 100 reads CFG_REFUSAL 0x0a on both blocks, expected 0x08, as "
-       "err_refused_rate"},
-  };
+  const std::map<std::string, std::string> known = {};
   for (TestCase& test : tests) {
     const auto found = known.find(test.name);
     if (found == known.end()) continue;
