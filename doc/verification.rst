@@ -991,6 +991,34 @@ the loop, not in the colour-history match or the decision.
   ``dv/mutants/equiv/<id>.eqy`` (gold against gate, with the unmutated
   submodules read as black boxes) or ``<id>.sby`` (a miter of both copies).
 
+A miter starts both copies from the same state, the flops without reset
+included, and proves by unbounded k-induction that their outputs and flops stay
+equal. Where the difference is unreachable only because of what the unit's
+neighbours do, the miter assumes exactly that and no more, and the row says so:
+
+* M50 assumes the demux's chunk-size bound, ``1 <= B(L) <= 23040`` and so at most
+  90 beats a chunk. The two compares differ only at beat 255. The induction
+  needs the invariant that ties the buffer's beat count to the beats still to
+  come, and fails without it.
+* M48 assumes that a bank's ``CRC_EN`` holds while its frame runs. The flag
+  differs only until the first beat with ``CRC_EN`` leaves the input FIFO, and
+  that beat is shown to open a chunk. Without the assumption a bounded run finds
+  a counterexample to the invariant within seven cycles.
+* A RAM array or the CRC step can be cut to zero in both copies
+  (``formal/*_cut.sv``) when the mutated line does not feed it. The CRC step
+  cut in M48 still leaves the check's enable and the received field free, so a
+  difference in the enable would reach ``crc_fail``.
+
+M49 remains survived. It changes only the front's check for a word past the
+chunk's end, and the decoder's rate model keeps every request within
+``B(L) - 32`` on an accepted configuration, whatever the chunk holds. A test
+cannot reach that check, and equivalence needs a proof over the front and the
+rate control, which has not been written. The model was checked for this by
+flipping every bit below ``B(L) - 32`` of every chunk of one frame, one flip at
+a time, in six configurations (8 to 18 bpp, ``W`` = 288 to 360, text, ui,
+gradient and noise images). None of these decodes requested a word past the
+chunk.
+
 Make's ``-j`` sets how many mutants run at once, one for every two jobs.
 ``MUTANT_FLAGS=--record`` writes the outcomes into the table.
 
