@@ -1042,7 +1042,11 @@ the loop, not in the colour-history match or the decision.
   small configuration of the top testbench with only the block that holds the
   mutated file, the model-based stand-in on the other side, and compiles the
   verilated model without optimization. A test that needs both blocks in RTL
-  (``reset_first_cycle``) builds both.
+  (``reset_first_cycle``) builds both. The packer's CRC rows M39 and M40 also
+  build both, because ``crc_field_positions`` fails against the stand-in
+  decoder. The stand-in outputs a frame only after its last chunk has arrived,
+  so in that test it still holds pixels of frame 2 when frame 4 starts, which
+  the bench rejects as a reuse of that frame's bank.
 * A mutant is killed when its test fails: a difference from the model, a
   checker assertion or a bench's cycle watchdog. The wall-clock limit of 30
   minutes per test is only a guard, and reaching it fails the target.
