@@ -544,6 +544,12 @@ test                                      checks
 ``crc_initial_offset``                    ``I = f + 32 + 18`` on noise at
                                           ``W = 288`` exact, one less refused
                                           with ``RATE_MODEL``
+``crc_field_beat_aligned``                ``I = f + 32 + 18`` on noise at
+                                          ``W = 352``, where ``B(L) mod 256``
+                                          is 0 and a chunk has a one bit
+                                          within 256 bits below the field
+                                          (the case list fails otherwise);
+                                          encoder chunks and pixels exact
 ``crc_field_positions``                   one frame each at ``B(L) mod 256``
                                           of 0, 1, 31, 32 and 255, so the field
                                           ends a beat, crosses a beat boundary

@@ -1,6 +1,7 @@
 #include "crc_cases.h"
 
 #include <algorithm>
+#include <limits>
 #include <map>
 #include <random>
 #include <set>
@@ -373,6 +374,27 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
   offset.configs.push_back(too_low);
   offset.images.push_back({"noise", 905});
   offset.expect_refusal = true;
+
+  // A field alone in the last beat with data close below it. The lowest offset on noise leaves
+  // little padding, and a one bit within 256 bits of the field shows whether the beat before
+  // the field's own beat is stepped and sent whole.
+  hsr::Config aligned = lowest;
+  aligned.slices = std::min(2, all);
+  aligned.slice_width = 352;
+  aligned.init_offset = hsr::flush_bound(aligned) + 18;
+  TestCase& near_field = add("crc_field_beat_aligned",
+                             "B(L) mod 256 = 0 at I = f + 32 + 18 on noise, with a one bit within 256 bits below "
+                             "the field in some chunk",
+                             aligned, "noise", 932);
+  int closest = std::numeric_limits<int>::max();
+  for (const hsr::Chunk& chunk : chunks_of(near_field, aligned, 0))
+    for (int bit = int(chunk.bits) - hsr::kCrcBits - 1; bit >= 0; --bit)
+      if (chunk.bytes[size_t(bit) >> 3] >> (7 - (bit & 7)) & 1) {
+        closest = std::min(closest, int(chunk.bits) - hsr::kCrcBits - 1 - bit);
+        break;
+      }
+  if (aligned.refusal(build) != 0 || hsr::line_budget(aligned, 0) % 256 != 0 || closest >= 256)
+    throw std::logic_error("crc_field_beat_aligned: no one bit within 256 bits below a beat-aligned field");
 
   // field positions against beat boundaries
   hsr::Config position = make_config(8, 128, std::min(2, all), hsr::kMinSliceWidth, 2, 2, true);
