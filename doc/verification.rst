@@ -564,6 +564,12 @@ test                                      checks
 ``crc_initial_offset``                    ``I = f + 32 + 18`` on noise at
                                           ``W = 288`` exact, one less refused
                                           with ``RATE_MODEL``
+``crc_field_beat_aligned``                ``I = f + 32 + 18`` on noise at
+                                          ``W = 352``, where ``B(L) mod 256``
+                                          is 0 and a chunk has a one bit
+                                          within 256 bits below the field
+                                          (the case list fails otherwise);
+                                          encoder chunks and pixels exact
 ``crc_field_positions``                   one frame each at ``B(L) mod 256``
                                           of 0, 1, 31, 32 and 255, so the field
                                           ends a beat, crosses a beat boundary
@@ -1064,7 +1070,11 @@ the loop, not in the colour-history match or the decision.
   small configuration of the top testbench with only the block that holds the
   mutated file, the model-based stand-in on the other side, and compiles the
   verilated model without optimization. A test that needs both blocks in RTL
-  (``reset_first_cycle``) builds both.
+  (``reset_first_cycle``) builds both. The packer's CRC rows M39 and M40 also
+  build both, because ``crc_field_positions`` fails against the stand-in
+  decoder. The stand-in outputs a frame only after its last chunk has arrived,
+  so in that test it still holds pixels of frame 2 when frame 4 starts, which
+  the bench rejects as a reuse of that frame's bank.
 * A mutant is killed when its test fails: a difference from the model, a
   checker assertion or a bench's cycle watchdog. The wall-clock limit of 30
   minutes per test is only a guard, and reaching it fails the target.
