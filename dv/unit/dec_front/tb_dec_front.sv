@@ -33,6 +33,7 @@ module tb_dec_front
     input  logic [  GROUP_BITS_W-1:0]                         cfg_worst_group,
     input  logic [               9:0]                         cfg_flush_bound,
     input  logic [          QP_W-1:0]                         cfg_qp_max,
+    input  logic                                              cfg_crc_en,
     // frame start answer
     input  logic                                              sof_refuse,
     // chunk stream
@@ -49,6 +50,7 @@ module tb_dec_front
     output logic [              15:0]                         grp_width,
     // events
     output logic [   NUM_ENGINES-1:0]                         demux_slice_err,
+    output logic [   NUM_ENGINES-1:0]                         demux_crc_fail,
     output logic [   NUM_ENGINES-1:0]                         front_slice_err,
     output logic                                              sof_early,
     output logic                                              stray_beat,
@@ -70,6 +72,7 @@ module tb_dec_front
   logic                                          rx_row_first;
   logic                                          rx_frame_first;
   logic                                          rx_parity;
+  logic       [NUM_ENGINES-1:0]                  rx_damaged;
 
   logic       [NUM_ENGINES-1:0]                  chunk_valid;
   logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_end_bits;
@@ -120,6 +123,7 @@ module tb_dec_front
     cfg.worst_group       = cfg_worst_group;
     cfg.flush_bound       = cfg_flush_bound;
     cfg.qp_max            = cfg_qp_max;
+    cfg.crc_en            = cfg_crc_en;
   end
 
   assign cfg_bank[0] = cfg;
@@ -183,10 +187,11 @@ module tb_dec_front
       .rx_row_first  (rx_row_first),
       .rx_frame_first(rx_frame_first),
       .rx_parity     (rx_parity),
+      .rx_damaged    (rx_damaged),
       .frame_abort   (frame_abort),
       .abort_done    (abort_done),
       .slice_err     (demux_slice_err),
-      .crc_fail      (),
+      .crc_fail      (demux_crc_fail),
       .sof_early     (sof_early),
       .stray_beat    (stray_beat)
   );
@@ -206,7 +211,7 @@ module tb_dec_front
         .wr_row_first     (rx_row_first),
         .wr_frame_first   (rx_frame_first),
         .wr_parity        (rx_parity),
-        .wr_damaged       (demux_slice_err[engine]),
+        .wr_damaged       (rx_damaged[engine]),
         .chunk_valid      (chunk_valid[engine]),
         .chunk_end_bits   (chunk_end_bits[engine]),
         .chunk_row_first  (chunk_row_first[engine]),

@@ -21,6 +21,7 @@ bool verbose = false;
 constexpr int kEngines = 2;
 constexpr int kCoarseCost = 18;
 constexpr int kWordBits = 48;
+constexpr int kCrcBits = 32;
 
 enum Mode { kDpcm = 0, kBp = 1, kIch = 2, kCoarse = 3 };
 
@@ -30,6 +31,7 @@ struct Config {
   int slices = 1, width = 288, slice_height = 2, frame_height = 4, bpp_x16 = 128;
   int model_size = 8192, init_offset = 6144, qp_base = 5, flat_delta = 4, act_delta = 1,
       act_th = 48, ramp_step = 16, start_extra = 0;
+  bool crc_en = false;
   int rc_th[15] = {1024, 2048, 3072, 4096, 4608, 5120, 5376, 5632,
                    5888, 6144, 6400, 6656, 6912, 7168, 7680};
   int rc_ofs[16] = {-8, -6, -4, -3, -2, -1, 0, 0, 0, 1, 2, 3, 4, 5, 6, 8};
@@ -50,6 +52,7 @@ struct Config {
       lmax[k] = std::max(54, longest + (k == 0 ? 7 : 0));
       flush += lmax[k] + 47;
     }
+    if (crc_en) flush += kCrcBits;
     qp_max = 2 * bd - 1;
   }
 };
@@ -272,6 +275,11 @@ class LineWriter {
     }
 
     // Mux words in the request order of the decoder model.
+    // With the CRC the coded data ends 32 bits before B(L). The first group that needs a word
+    // reaching past that end is a slice error from that group on, unless a planted error stops
+    // the line first.
+    const size_t coded_end = budget - (cfg_.crc_en ? kCrcBits : 0);
+    int past_end_group = -1;
     std::vector<uint8_t> chunk;
     std::vector<size_t> word_start[3];
     int fill[3] = {0, 0, 0};
@@ -279,6 +287,10 @@ class LineWriter {
     for (int n = 0; n < groups; n++) {
       for (int s = 0; s < 3; s++) {
         while (fill[s] < cfg_.lmax[s]) {
+          if (past_end_group < 0 && chunk.size() + kWordBits > coded_end &&
+              (error_group < 0 || n < error_group)) {
+            past_end_group = n;
+          }
           word_start[s].push_back(chunk.size());
           for (int i = 0; i < kWordBits; i++) {
             size_t at = pos[s] + i;
@@ -295,6 +307,12 @@ class LineWriter {
           std::exit(1);
         }
       }
+    }
+    past_end_written_ = past_end_group >= 0;
+    if (past_end_written_) {
+      in_error = true;
+      past_end_lines_++;
+      for (int n = past_end_group; n < groups; n++) out[out.size() - groups + n].error = 1;
     }
     if (chunk.size() > budget) {
       if (!in_error) {
@@ -329,11 +347,15 @@ class LineWriter {
   }
 
   long padding_min() const { return padding_min_; }
+  bool past_end_written() const { return past_end_written_; }
+  long past_end_lines() const { return past_end_lines_; }
 
  private:
   const Config& cfg_;
   std::mt19937& rng_;
   long padding_min_ = 1L << 30;
+  bool past_end_written_ = false;
+  long past_end_lines_ = 0;
 };
 
 struct Beat {
@@ -360,6 +382,24 @@ std::vector<Beat> chunk_beats(const Chunk& chunk, bool frame_start) {
     out[b].user = frame_start && b == 0;
   }
   return out;
+}
+
+// CRC-32C of the chunk's beats with the field and everything after it taken as zero, written
+// into the last 32 bits of the budget, most significant bit first.
+void put_crc(Chunk& chunk, uint32_t seed) {
+  const uint32_t budget = chunk.budget;
+  const uint32_t field_start = budget - kCrcBits;
+  const uint32_t beats = (budget + 255) / 256;
+  uint32_t crc = ~seed;
+  for (uint32_t b = 0; b < beats; b++) {
+    for (uint32_t bit_index = 0; bit_index < 256; bit_index++) {
+      uint32_t i = 256 * b + 8 * (bit_index >> 3) + 7 - (bit_index & 7);
+      uint32_t d = (i < field_start) ? chunk.bits[i] : 0;
+      crc = ((crc ^ d) & 1) ? (crc >> 1) ^ 0x82F63B78u : crc >> 1;
+    }
+  }
+  const uint32_t r = ~crc;
+  for (int j = 0; j < kCrcBits; j++) chunk.bits[field_start + j] = (r >> (31 - j)) & 1;
 }
 
 uint32_t field(const uint32_t* words, int lsb, int width) {
@@ -436,9 +476,10 @@ bool same(const Record& got, const Record& want) {
 
 struct CaseResult {
   long groups = 0, checked = 0, mismatches = 0, cycles = 0;
-  long front_errors = 0, demux_errors = 0, word_waits = 0;
+  long front_errors = 0, demux_errors = 0, crc_fails = 0, word_waits = 0;
   long coarse = 0, stuffed = 0;
   long short_frames = 0, dropped = 0, pad_faults = 0;
+  long past_end_lines = 0;
   bool timeout = false;
 };
 
@@ -495,6 +536,7 @@ class Bench {
     top_->cfg_worst_group = c.worst;
     top_->cfg_flush_bound = c.flush;
     top_->cfg_qp_max = c.qp_max;
+    top_->cfg_crc_en = c.crc_en;
     top_->sof_refuse = 0;
   }
 
@@ -599,6 +641,8 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
         Chunk chunk = writer.write(fraction[slice], row_line, row_line == 0, line == 0,
                                    frame & 1, error_group, kind, size_cap, records, pad_fault,
                                    &pad_written);
+        if (writer.past_end_written() && error_group < 0) planned_errors++;
+        if (cfg.crc_en) put_crc(chunk, static_cast<uint32_t>(16 * line + slice));
         if (pad_written) {
           pad_lines--;
           planned_errors++;
@@ -626,6 +670,8 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
       }
     }
   }
+
+  result.past_end_lines = writer.past_end_lines();
 
   Vtb_dec_front* top = bench.top();
   bench.configure(cfg);
@@ -703,6 +749,7 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
     }
     result.front_errors += __builtin_popcount(top->front_slice_err);
     result.demux_errors += __builtin_popcount(top->demux_slice_err);
+    result.crc_fails += __builtin_popcount(top->demux_crc_fail);
     result.short_frames += top->sof_early;
 
     bench.high();
@@ -724,6 +771,10 @@ CaseResult run_case(Bench& bench, const Config& cfg, std::mt19937& rng, int fram
   if (result.front_errors != planned_errors) {
     std::printf("FAIL: %ld front slice errors, %d written\n", result.front_errors,
                 planned_errors);
+    result.mismatches++;
+  }
+  if (result.crc_fails != 0) {
+    std::printf("FAIL: %ld chunk CRC mismatches\n", result.crc_fails);
     result.mismatches++;
   }
   if (result.short_frames != (cut_first ? 1 : 0)) {
@@ -825,6 +876,35 @@ int main(int argc, char** argv) {
       failed++;
     }
     if (Verilated::gotFinish()) break;
+  }
+  // CRC ON
+  // Register defaults with the CRC on, two slices and two slice rows. The rate model keeps every
+  // word below B(L) - 32, which the writer checks, so the demultiplexer's CRC check and the
+  // front must report no error.
+  if (!Verilated::gotFinish()) {
+    std::mt19937 crc_rng(seed);
+    Config cfg;
+    cfg.crc_en = true;
+    cfg.slices = kEngines;
+    cfg.slice_height = 4;
+    cfg.frame_height = 8;
+    cfg.derive();
+    CaseResult r = run_case(bench, cfg, crc_rng, 2, 0, 0, false, false, false, 100, 100);
+    bool ok = r.mismatches == 0 && !r.timeout && r.word_waits == 0 && !Verilated::gotFinish();
+    if (r.past_end_lines != 0) {
+      std::printf("FAIL: %ld lines run past the coded end on an accepted configuration\n",
+                  r.past_end_lines);
+      ok = false;
+    }
+    std::printf(
+        "crc case: I %d f' %d: %5ld groups, %ld errors, %ld framing errors, %6ld cycles: %s\n",
+        cfg.init_offset, cfg.flush, r.groups, r.front_errors, r.demux_errors, r.cycles,
+        ok ? "pass" : "FAIL");
+    if (ok) {
+      passed++;
+    } else {
+      failed++;
+    }
   }
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
