@@ -1100,6 +1100,21 @@ a time, in six configurations (8 to 18 bpp, ``W`` = 288 to 360, text, ui,
 gradient and noise images). None of these decodes requested a word past the
 chunk.
 
+The decoder front's unit bench does not reach the check either, although it now
+drives ``CRC_EN = 1`` (it writes the chunk CRC and counts the demultiplexer's
+CRC mismatches, and a wrong seed is flagged on every chunk). The words of a line
+exceed its content by less than ``f``, so a request past ``B(L) - 32`` needs a
+line-end fullness above ``I - f'``. The rate control's checker asserts that bound
+(``a_full_line_end``), and a refused configuration such as a small initial
+offset or 7 bpp at ``W`` = 288 stops the simulation there. Verilator ignores the
+scope of ``$assertoff``, so the bound cannot be lifted for one case without
+lifting every assertion, and we did not do that. With the assertions off in a
+trial build that was not kept, 7 bpp still gave no request past ``B(L) - 32``.
+Giving the rate model ``f`` instead of ``f'`` with the CRC on keeps the checker
+quiet, but no line of 200 random configurations went past ``B(L) - 32`` because
+the margin in practice is wider than the field. The mutant, applied by hand to a
+copy of the RTL, passes all 41 cases of the unit bench.
+
 Make's ``-j`` sets how many mutants run at once, one for every two jobs.
 ``MUTANT_FLAGS=--record`` writes the outcomes into the table.
 
