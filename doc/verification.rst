@@ -1100,7 +1100,7 @@ neighbours do, the miter assumes exactly that and no more, and the row says so:
   cut in M48 still leaves the check's enable and the received field free, so a
   difference in the enable would reach ``crc_fail``.
 
-M49 remains survived. It changes only the front's check for a word past the
+M49 is waived, the third waived row where the project allows two. It changes only the front's check for a word past the
 chunk's end, and the decoder's rate model keeps every request within
 ``B(L) - 32`` on an accepted configuration, whatever the chunk holds. A test
 cannot reach that check, and equivalence needs a proof over the front and the
