@@ -1011,9 +1011,9 @@ full log is in ``build/tb/<front end>/results/<suite>/<build>/<test>/log``.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs: the
-30 of the first draw, less the rows whose lines are gone, and the later draws
-on the chunk CRC's lines.
+The mutant table ``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, ``M01``
+to ``M50`` less the eight rows retired because their lines are gone. ``M39``
+to ``M50`` were drawn on the chunk CRC's lines.
 Each row is a one-line fault that is applied only to a copy of ``rtl/`` and run
 against the test that the row names. A row is done when that test fails on the
 copy, when the mutant is proved equivalent to the original, or when it is
