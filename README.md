@@ -220,24 +220,26 @@ and `make eq` proves all ten routed netlists equal to their RTL. `make gate`
 passes on the small build's synthesized encoder and decoder of the final RTL:
 `basic_rgb8`, and every control output known after reset from unknown state.
 
-Formal proofs, `make formal` (times from the CI run of the final RTL, beside
-the other lanes; a run fails past 2,700 s):
+Formal proofs, `make formal` (times from a run of `bash .ci/run` on a clean
+clone of this landing's RTL, beside the other lanes; a run fails past
+2,700 s):
 
 | run | unit and property | engine | depth | result |
 |---|---|---|---|---|
-| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M` | abc pdr | unbounded | pass (1,350 s) |
-| `rate_ctrl.free` | the same with free groups possible | smtbmc | 14 | pass (377 s) |
-| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (17 s) |
-| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc | 12 | pass (790 s) |
-| `ich.history` | `hsr_ich`: valid entries distinct, move to front, with the induction invariants | smtbmc | 12 | pass (175 s) |
-| `ich.history_small` | the same at 8 entries of 6-bit pixels | abc pdr | unbounded | pass (223 s) |
-| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (12 s) |
-| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (36 s) |
-| `fifo.depth3`, `fifo.depth4` | `hsr_fifo`: count, flags, order | k-induction | unbounded | pass (4 s, 4 s) |
-| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (77 s) |
-| `dec_rxbuf.head` | `hsr_dec_rxbuf`: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding | k-induction | unbounded | pass (7 s) |
-| `dec_rxbuf.bound` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | k-induction (bitwuzla) | unbounded | pass (40 s) |
+| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M` | abc pdr | unbounded | pass (981 s) |
+| `rate_ctrl.free` | the same with free groups possible | smtbmc | 14 | pass (406 s) |
+| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (21 s) |
+| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc | 12 | pass (743 s) |
+| `ich.history` | `hsr_ich`: valid entries distinct, move to front, with the induction invariants | smtbmc | 12 | pass (204 s) |
+| `ich.history_small` | the same at 8 entries of 6-bit pixels | abc pdr | unbounded | pass (231 s) |
+| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (13 s) |
+| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (48 s) |
+| `fifo.depth3`, `fifo.depth4` | `hsr_fifo`: count, flags, order | k-induction | unbounded | pass (3 s, 3 s) |
+| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (87 s) |
+| `dec_rxbuf.head` | `hsr_dec_rxbuf`: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding | k-induction | unbounded | pass (12 s) |
+| `dec_rxbuf.bound` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | k-induction (bitwuzla) | unbounded | pass (47 s) |
 | `dec_rxbuf.full` | `hsr_dec_rxbuf`: a full buffer is reached under the same assumptions (witness) | abc bmc3 | 264 | pass (35 s) |
+| `crc_step` | `hsr_crc_step`: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear) | smtbmc | combinational | pass (17 s) |
 
 The receive buffer's proofs assume that every chunk is one slice line of
 `B(L)` bits in `ceil(B(L) / 256)` beats with `1 <= B(L) <= 23040`, the rate
@@ -289,9 +291,12 @@ and mutants 1,832 s. Before the lanes, CI without the mutants took 3,972 s.
 
 ## Known issues
 
-This is release 1.1 (`VERSION` reads `0x00010001`): release 1.0 and the chunk
-CRC. Each line below is a missed target, a weakness or a check not made, with
-its figure and reason. None is a known data corruption or hang.
+`VERSION` reads `0x00010000` (release 1.0). The chunk CRC is built and tested
+at the top level on both builds, and `VERSION` moves to 1.1 once its closure
+runs are made on the merged RTL: synthesis of both tops (`make synth`) and the
+layout and equivalence of the merged receive buffer. Each line below is a
+missed target, a weakness or a check not made, with its figure and reason.
+None is a known data corruption or hang.
 
 - Latency is under two line times only with blanking. With zero horizontal
   blanking, where the line time is the active cycles alone, the large build
