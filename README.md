@@ -158,59 +158,56 @@ the suite's bit-exact comparison of the RTL against the same model stands
 behind it.
 
 Synthesis of the large build at the ASAP7 slow corner (RVT, 2,083 ps), macros
-as black boxes of their Liberty timing, `make synth.hsr_enc.large` (399 s) on
-the final RTL and `make synth.hsr_dec.large` after the decoder front's timing
-change (1,227 s on a machine loaded by other jobs, 291 s for the same RTL
-before the change). The slack is synthesis's estimate of the layout; the named
-paths are report slacks with ideal clocks.
+as black boxes of their Liberty timing. The decoder's figures are from
+`make synth.hsr_dec.large` on this landing's merged RTL (on a machine loaded
+by CI). The encoder's are from the release RTL (`make synth.hsr_enc.large`,
+399 s); the encoder of this landing was not synthesized at full size, and the
+runs made on its parts are listed below the tables. The estimate is
+synthesis's estimate of the layout; the named paths are report slacks with
+ideal clocks.
 
-| block | cells | registers | area µm² | macros | slack (estimate) |
+| block | cells | registers | area µm² | macros | estimate |
 |---|---|---|---|---|---|
-| `hsr_enc` | 1,212,429 | 180,773 | 231,744 | 104 | -100 ps (missed) |
-| `hsr_dec` | 473,342 | 82,569 | 121,443 | 112 | -29 ps (missed) |
-| one encoder engine | 149,511 | | 28,637 | 13 | |
-| of it, the colour-history match | 57,443 | | 7,418 | 0 | |
-| one decoder engine | 56,616 | | 14,810 | 14 | |
+| `hsr_enc` (release RTL) | 1,212,429 | 180,773 | 231,744 | 104 | -100 ps (missed) |
+| `hsr_dec` | 479,011 | 82,814 | 122,227 | 112 | +24 ps inside the modules, -20 ps across the demux's border into the front (missed) |
+| one encoder engine (release RTL) | 149,511 | | 28,637 | 13 | |
+| of it, the colour-history match (release RTL) | 57,443 | | 7,418 | 0 | |
 
 | named path | report slack |
 |---|---|
-| encoder loop (`hsr_enc_loop`) | +31 ps |
-| encoder colour-history pick, the cycle after the decision (worst reg2reg) | -252 ps |
-| encoder decision stage | +100 ps |
-| encoder lookahead | -14 ps |
-| encoder mux-word model / balance FIFO pops | +39 / -108 ps |
-| rate model, report to fullness (enc / dec) | +48 / +400 ps |
-| rate model, fullness to QP (enc / dec) | -5 / +150 ps |
-| rate model, threshold and bound stages (enc / dec) | -29 / -66 ps |
-| decoder loop | +54 ps |
-| decoder prefix decode / stuffing | +31 / +261 ps |
-| decoder funnel and front | -137 ps |
-| decoder colour history | +24 ps |
-| balance FIFO, rate buffer, receive buffer macro inputs | +299, +1,014, +197 ps |
-| chunk packer in / out, demux in / out | +554 / +640, +434 / +279 ps |
+| encoder loop (`hsr_enc_loop`), release RTL | +31 ps |
+| encoder colour-history pick, release RTL | -252 ps |
+| encoder decision stage, release RTL | +100 ps |
+| encoder lookahead, release RTL | -14 ps |
+| encoder mux-word model / balance FIFO pops, release RTL | +39 / -108 ps |
+| rate model, report to fullness (enc release / dec) | +48 / +389 ps |
+| rate model, fullness to QP (enc release / dec) | -5 / +152 ps |
+| rate model, threshold and bound stages (enc release / dec) | -29 / -52 ps |
+| rate model, limit stage (dec) | +326 ps |
+| decoder loop | +59 ps |
+| decoder prefix decode / stuffing | +15 / +103 ps |
+| decoder funnel and front (worst reg2reg) | -192 ps |
+| decoder colour history | -53 ps |
+| receive buffer macro inputs | +36 ps |
+| demux in / out | +299 / +299 ps |
 
-The estimate's worst encoder path runs from the mux-word model's stall flop
-to the core's stall input (-100 ps). The decoder's runs from the register
-bank to the front's configuration port, at the border of a kept module
-(-29 ps); inside the modules the estimate meets the clock with 20 ps to spare,
-its latest path being the stuffing share into a funnel's word request.
+The decoder's worst path runs from the front's stuffing share (`stuff_s2`,
+131 loads after its inverter) into a funnel's word request, and its colour
+history now misses from the pixel position (`x_q`) into the history's apply
+stage, whose RTL did not change. Runs on the encoder's changed parts, each on
+its own line of work:
 
-The decoder front's worst path (-137 ps) starts in the rate model's queue of
-groups in flight and runs through the report's stuffing share into the word
-request of a funnel. The decoder's worst reg2reg path (-284 ps) lies in the
-back end, from the pixel position (`x_q`) to its first prediction stage
-(`bc_dq_s1`), whose RTL did not change. In the run before the front's
-change the same path was at -107 ps and the front's at -232 ps.
-
-The colour-history pick was reworked after these figures, and the large build
-has not been synthesized since. On the small build, `make synth.hsr_enc.small`
-(381 s) gives the match 65,667 cells per engine against 58,054 before the
-rework, and report slacks of +75 ps for the pick (`enc_ich_pick`, -145 ps
-before) and -134 ps for the whole match (`enc_ich_match`), whose worst path is
-now the distortion sum of the cycle after the start. The match still has one
-unit per pixel, which misses the target of 49,248 cells per engine. The small
-build's figures for the match differ from the large build's by about 1% (58,054
-against 57,443 before the rework), although the module is the same.
+- `make synth.hsr_enc.small` after the colour-history rework (381 s): the
+  match is 65,667 cells per engine (58,054 before on the same build, target
+  49,248), the pick +75 ps (-145 ps before) and the whole match -134 ps, its
+  worst path the distortion sum of the cycle after the start.
+- `make synth.hsr_enc.large` with the registered stall, the balance FIFO's
+  fixed slots, the lookahead's subtraction beside its compares and a
+  registered rate-model drain stage: estimate -0 ps, bound and limit stages
+  +174 and +336 ps, QP stage +90 ps, lookahead +80 ps, balance FIFO pops
+  +124 ps, mux-word model +190 ps, and the loop's left-neighbour recurrence
+  -80 ps without a change of its own. The registered drain stage was taken
+  back (known issues), so these figures are not those of the landed RTL.
 
 Layout, equivalence and gate level: `tools/README.rst` holds the tables of
 `make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. All
