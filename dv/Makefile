@@ -154,7 +154,8 @@ COVERAGE_LARGE_TESTS ?= reset_encoder_mid_traffic short_frames_backpressure err_
   ycbcr10_200 ycbcr12_288 ich_thrash ich_ui bp_ich_random_00 bp_left_edge bp_edge_offsets \
   bp_left_edge_offsets backpressure mid_frame_write refused_width err_enc_short_line \
   err_enc_early_start_mid_line err_enc_extra_lines err_tlast_early err_tlast_missing err_tkeep_hole \
-  err_short_frame_line err_extra_chunks err_field_ich_index reset_decoder_mid_traffic underrun_slow_link
+  err_short_frame_line err_extra_chunks err_field_ich_index reset_decoder_mid_traffic underrun_slow_link \
+  err_short_frame_mid_chunk basic_rgb8_crc_off
 COVERAGE_TESTS ?= small/* $(addprefix large/,$(COVERAGE_LARGE_TESTS))
 # rate_129_3840 stays in test but not here: under the counters it takes about half an hour
 # alone, longer than the rest of the run. The coverage figures are taken without it.
