@@ -186,6 +186,7 @@ class TopBench {
     const Config& cfg = frame.config;
     hsr::Config model;
     model.bit_depth = cfg.depth_code == 1 ? 10 : cfg.depth_code == 2 ? 12 : 8;
+    model.crc_en = false;  // FORMAT is written with CRC_EN clear
     model.ycbcr = cfg.ycbcr;
     model.slices = cfg.slices;
     model.slice_width = cfg.width;

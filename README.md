@@ -100,9 +100,14 @@ requirements' figures.
 
 The input-ready figure excludes the hold on each frame's first beat while its
 configuration bank is loaded. The figures were read from the `measure` lines
-of `make test` in the CI run of this landing's final RTL, where the top-level
-suite passed 275 tests on the two builds with 14 listed known failures and
-the five unit benches passed. Every
+of `make test` in a run of `bash .ci/run` on a clean clone of this landing's
+RTL (on a machine also running synthesis), where the top-level suite passed
+355 tests on the two builds with 14 listed known failures. In that run the
+`enc_input` unit bench failed, because its top-level check wrote `FORMAT`
+without `CRC_EN` but coded the model's frames with the CRC on; the check now
+codes them with the CRC off, as written. That fix, the coverage and mutant
+fixes below and the decoder front bench's CRC wiring came after the run, and
+the full run was not repeated. Every
 throughput test checks the two-line latency bound; on the large build the
 twelve zero-blanking throughput tests and `zero_blanking_latency` miss it and
 are listed as known failures, as is `zero_blanking_latency` on the small
@@ -252,39 +257,45 @@ package with 8 entries of 6-bit pixels in place of the 32 entries of 38 bits.
 Coverage, `make coverage` (Verilator line and branch coverage per block,
 every cover property of `rtl/hsr_enc_cov.sv` and `rtl/hsr_dec_cov.sv` hit,
 90% per block required). The small build runs the whole suite except
-`rate_129_3840`, the large build a selection of 45 tests
+`rate_129_3840`, the large build a selection of 47 tests
 (`COVERAGE_LARGE_TESTS` in `dv/Makefile`). Exclusions, each with its reason,
 are in `dv/coverage_exclusions.tsv` and cover only the cover modules, the
 checkers and the macro simulation models.
 
 | build | block | lines | branches |
 |---|---|---|---|
-| small (suite) | `hsr_enc` | 97.9% (599 of 612) | 96.9% (769 of 794) |
-| small (suite) | `hsr_dec` | 95.9% (520 of 542) | 96.6% (628 of 650) |
-| large (45 tests) | `hsr_enc` | 97.9% (596 of 609) | 96.8% (767 of 792) |
-| large (45 tests) | `hsr_dec` | 95.7% (513 of 536) | 96.4% (623 of 646) |
+| small (suite) | `hsr_enc` | 96.3% (652 of 677) | 96.6% (802 of 830) |
+| small (suite) | `hsr_dec` | 95.1% (547 of 575) | 96.5% (664 of 688) |
+| large (45 tests) | `hsr_enc` | 96.3% (649 of 674) | 96.6% (800 of 828) |
+| large (45 tests) | `hsr_dec` | 94.9% (540 of 569) | 96.2% (658 of 684) |
 
-These figures come from the CI run of the final RTL, in which every cover
-property was hit. The coverage build took 777 s and its run 1,055 s, beside
-the other lanes.
+These figures come from the run of `bash .ci/run` above, with the large
+build's selection of 45 tests. Every cover property was hit on the small
+build; on the large build `c_dec_crc_cut_unchecked` and `c_crc_off` were not,
+so the selection gained `err_short_frame_mid_chunk` and `basic_rgb8_crc_off`,
+which hit them on the small build. The selection with them has not run. The
+coverage build took 966 s and its run 1,099 s, beside the other lanes.
 
 Mutants (deliberate test bugs applied to copies of `rtl/`), table
-`dv/mutants/mutants.tsv`, `make mutants`: 30 rows, every one run in CI on
-the final RTL: 25 killed by the test their row names, M11, M27 and M30
-proved equivalent (`dv/mutants/equiv.py`, run again by `make mutants`), and
-M06 and M20 waived with their reasons. M28 is now killed by `bp_far_offsets`
-(runs of seven to nine colours away from the left edge). The mutant lane took
-1,832 s with eight jobs; 505 of 778 of its compiles hit the compiler cache
-in an earlier run with four jobs. Each row is now found by its text and its
+`dv/mutants/mutants.tsv`, `make mutants`: 42 rows, M39 to M50 on the chunk
+CRC's lines. In the run of `bash .ci/run` above, 31 rows were killed by the
+test their row names and M11, M27, M30, M44, M47, M48 and M50 were proved
+equivalent (`dv/mutants/equiv.py`, run again by `make mutants`); M06, M20
+and M49 are waived with their reasons, one more than the two allowed. M05
+survived there, because `rate_fraction_3` no longer shows the lost fraction
+with the CRC on; its row now also runs `rate_fraction_3_crc_off`, which kills
+it (`dv/mutants/run.py --ids M05`). The five decoder-front rows were run
+again on the front bench with its CRC wiring and were killed. The mutant lane
+took 2,398 s with eight jobs. Each row is now found by its text and its
 occurrence in the file, and `make mutants` first checks that every row still
 resolves to its line (`dv/mutants/anchors.py`).
 
-CI (`bash .ci/run` on a clean clone, eight cores): the run of the final RTL took 2,020 s from
-start to end, above the half hour that CI aims at. The lanes' own times,
-each measured beside the others: lint 228 s, elab 8 s, formal 782 s, then
-test 2,008 s (the unit benches run beside the top-level suite; the longest
-are `enc_input` at 1,963 s and `rate_129_3840` at 706 s), coverage 1,861 s
-and mutants 1,832 s. Before the lanes, CI without the mutants took 3,972 s.
+CI (`bash .ci/run` on a clean clone, eight cores): the run above took about
+2,550 s from start to end, on a machine also running synthesis, above the
+half hour that CI aims at. The lanes' own times, each measured beside the
+others: lint 369 s, elab 16 s, formal 981 s, test 2,499 s (the unit benches
+run beside the top-level suite; `enc_input` took 1,900 s), coverage 2,110 s
+and mutants 2,398 s.
 
 ## Known issues
 
