@@ -1017,8 +1017,8 @@ to ``M50`` were drawn on the chunk CRC's lines.
 Each row is a one-line fault that is applied only to a copy of ``rtl/`` and run
 against the test that the row names. A row is done when that test fails on the
 copy, when the mutant is proved equivalent to the original, or when it is
-waived with a reason. At most two rows may be waived, and three are (M06, M20
-and M49), which the README lists as a known issue.
+waived with a reason. At most two rows may be waived, and two are (M20 and
+M49).
 
 ==========  ==============================================================
 column      holds
@@ -1094,6 +1094,15 @@ neighbours do, the miter assumes exactly that and no more, and the row says so:
   90 beats a chunk. The two compares differ only at beat 255. The induction
   needs the invariant that ties the buffer's beat count to the beats still to
   come, and fails without it.
+* M06 assumes that the rate model's configuration is one the configuration
+  check accepts, from each line start until the drain of the line's last group,
+  which is the only window in which the T1 sign check is written. The miter
+  takes the check's ``M >= I + X`` and ``I >= f + c`` and a floor of 141 bits
+  on ``f``, the flush words of the three substreams that the derived ``f``
+  always holds. Then ``M - X >= 159`` while ``d(n) < 128``, so neither
+  ``M - X + d(n)`` nor the mutant's ``M - X - d(n)`` is negative. The check's
+  limits alone are not enough, because with the floor removed the port
+  comparison fails at step 6 of a bounded run.
 * M48 assumes that a bank's ``CRC_EN`` holds while its frame runs. The flag
   differs only until the first beat with ``CRC_EN`` leaves the input FIFO, and
   that beat is shown to open a chunk. Without the assumption a bounded run finds
@@ -1103,8 +1112,8 @@ neighbours do, the miter assumes exactly that and no more, and the row says so:
   cut in M48 still leaves the check's enable and the received field free, so a
   difference in the enable would reach ``crc_fail``.
 
-M49 is waived, the third waived row where the project allows two. It changes only the front's check for a word past the
-chunk's end, and the decoder's rate model keeps every request within
+M49 is waived. It changes only the front's check for a word past the chunk's
+end, and the decoder's rate model keeps every request within
 ``B(L) - 32`` on an accepted configuration, whatever the chunk holds. A test
 cannot reach that check, and equivalence needs a proof over the front and the
 rate control, which has not been written. The model was checked for this by
