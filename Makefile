@@ -104,16 +104,29 @@ elab: $(addprefix elab.,$(RUNS))
 # TESTBENCH
 # The unit benches with the model's self-test run beside the top-level build and suite. Their
 # logs are printed in that order once both have ended, so that the suite's closing count comes
-# last.
+# last. The whole-encoder check of enc_input links the encoder models of the top-level build, so
+# it starts when that build ends and runs beside the suite.
 UNIT_BENCHES := enc_core:run enc_mux:run enc_input:run dec_front:test dec_abort:raster dec_crc:test
+TB_BUILD = $(or $(BUILD),$(CURDIR)/build/tb)/$(or $(FRONTEND),verilator)
+ENC_INPUT_TOP := $(BUILD_DIR)/unit/enc_input_top
 
 test:
-	@mkdir -p $(BUILD_DIR); rm -f $(BUILD_DIR)/test-unit.rc; status=0; \
-	{ $(MAKE) --no-print-directory test-unit > $(BUILD_DIR)/test-unit.log 2>&1; \
-	  echo $$? > $(BUILD_DIR)/test-unit.rc; } & \
-	$(MAKE) --no-print-directory -C dv test > $(BUILD_DIR)/test-top.log 2>&1 || status=1; \
-	wait; cat $(BUILD_DIR)/test-unit.log $(BUILD_DIR)/test-top.log; \
-	[ "$$(cat $(BUILD_DIR)/test-unit.rc 2>/dev/null)" = 0 ] || status=1; exit $$status
+	@mkdir -p $(BUILD_DIR)/unit; rm -f $(BUILD_DIR)/test-unit.rc $(ENC_INPUT_TOP).rc; status=0; \
+	{ $(MAKE) --no-print-directory test-unit UNIT_BENCHES="$(patsubst enc_input:run,enc_input:run-input,$(UNIT_BENCHES))" \
+	    > $(BUILD_DIR)/test-unit.log 2>&1; echo $$? > $(BUILD_DIR)/test-unit.rc; } & \
+	if $(MAKE) --no-print-directory -C dv build > $(BUILD_DIR)/test-top.log 2>&1; then \
+	  { start=$$(date +%s); \
+	    $(MAKE) --no-print-directory -j1 -C dv/unit/enc_input run-top BUILD=$(abspath $(BUILD_DIR))/unit/enc_input \
+	      TOP_MODELS=$(TB_BUILD) $(if $(CONFIGS),BUILDS="$(CONFIGS)") > $(ENC_INPUT_TOP).log 2>&1; \
+	    echo "$$? $$(( $$(date +%s) - start ))" > $(ENC_INPUT_TOP).rc; } & \
+	  $(MAKE) --no-print-directory -C dv test >> $(BUILD_DIR)/test-top.log 2>&1 || status=1; \
+	else echo "FAIL  enc_input whole encoder: the top-level build failed" > $(ENC_INPUT_TOP).log; status=1; fi; \
+	wait; cat $(BUILD_DIR)/test-unit.log $(ENC_INPUT_TOP).log; \
+	[ "$$(cat $(BUILD_DIR)/test-unit.rc 2>/dev/null)" = 0 ] || status=1; \
+	set -- $$(cat $(ENC_INPUT_TOP).rc 2>/dev/null || echo none 0); \
+	if [ "$$1" = 0 ]; then echo "PASS  unit bench enc_input whole encoder ($$2 s)"; \
+	else echo "FAIL  unit bench enc_input whole encoder (exit status $$1, $$2 s, log $(ENC_INPUT_TOP).log)"; status=1; fi; \
+	cat $(BUILD_DIR)/test-top.log; exit $$status
 
 # COVERAGE AND MUTANTS
 coverage:
