@@ -51,6 +51,13 @@ PLUSARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # and the mutant runs lower it to save compile time.
 MODEL_OPT ?= $(if $(filter coverage,$(VARIANT)),OPT_FAST=-O1 OPT_SLOW=-O0,OPT_FAST=-O2 OPT_SLOW=-O1) OPT_GLOBAL=-O2
 MACROS := $(wildcard $(RTL)/macro_models.f)
+# RTL_PATHS=relative verilates from the folder above RTL and reads the sources by their path from
+# there, so the file names in the model's messages do not depend on where the tree lies. The
+# mutant runs use it: a mutant's copy then changes only the C++ that its line reaches, and the
+# rest is found in the compiler cache. Coverage keeps absolute names for its annotation.
+RTL_PATHS ?= absolute
+VERILATE_DIR := $(if $(filter relative,$(RTL_PATHS)),$(abspath $(RTL)/..),$(ROOT))
+RTL_READ := $(if $(filter relative,$(RTL_PATHS)),$(notdir $(abspath $(RTL))),$(RTL))
 
 TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
 # RTL_DEPENDS= keeps existing models while the RTL is being edited
@@ -95,11 +102,11 @@ $(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS) $(WRAP_$(2))
 	@test -n "$(VERILATE)" || { echo "no front end command for FRONTEND=$(FRONTEND) (tools/tools.mk defines SIM_VERILATE)"; exit 1; }
 	@test -f $(RTL)/hsr_$(2).f || { echo "rtl/hsr_$(2).f is missing"; exit 1; }
 	@mkdir -p $$(@D)
-	cd $(ROOT) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module $(or $(TOP_$(2)),hsr_$(2)) --Mdir $$(@D) \
-	  $(addprefix -F ,$(MACROS)) $(or $(SOURCES_$(2)),-GNUM_SLICES=$(word 1,$(PARAMS_$(1))) \
+	cd $(VERILATE_DIR) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module $(or $(TOP_$(2)),hsr_$(2)) --Mdir $$(@D) \
+	  $(if $(MACROS),-F $(RTL_READ)/macro_models.f) $(or $(SOURCES_$(2)),-GNUM_SLICES=$(word 1,$(PARAMS_$(1))) \
 	  -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
-	  -F $(RTL)/hsr_$(2).f) $(WRAP_$(2)) \
-	  $(if $(filter coverage,$(VARIANT)),$(RTL)/hsr_$(2)_cov.sv)
+	  -F $(RTL_READ)/hsr_$(2).f) $(WRAP_$(2)) \
+	  $(if $(filter coverage,$(VARIANT)),$(RTL_READ)/hsr_$(2)_cov.sv)
 	$(MAKE) -C $$(@D) -f Vhsr_$(2).mk $$(if $$(findstring jobserver,$$(MAKEFLAGS)),,-j $(BUILD_JOBS)) \
 	  Vhsr_$(2)__ALL.a libverilated.a $(MODEL_OPT)
 endef

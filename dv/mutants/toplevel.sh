@@ -14,7 +14,8 @@ fi
 # BUILD
 # Only the mutated block is verilated; the bench's model-based stand-in takes the other side.
 # The model and the bench's main file are compiled without optimization, because each mutant
-# runs only short tests.
+# runs only short tests. The copy is read by relative paths, so the C++ that the mutated line does
+# not reach is the same for every row and comes from the compiler cache.
 case $block in
   enc | dec) blocks=$block out=verilator-$block-only ;;
   both) blocks="enc dec" out=verilator ;;
@@ -24,7 +25,7 @@ mkdir -p "$build/tb"
 if [ -n "${HSR_MUTANT_COMMON:-}" ] && [ ! -d "$build/tb/common" ]; then
   cp -rp "$HSR_MUTANT_COMMON" "$build/tb/common"
 fi
-make -C "$(dirname "$0")/.." build CONFIGS=small BLOCKS="$blocks" RTL="$rtl" BUILD="$build/tb" \
+make -C "$(dirname "$0")/.." build CONFIGS=small BLOCKS="$blocks" RTL="$rtl" RTL_PATHS=relative BUILD="$build/tb" \
   MODEL_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" CXXFLAGS="-O0 -std=c++17 -Wall -Wno-unused-parameter" > "$build/build.log" 2>&1 || {
   echo "MUTANT-BUILD-ERROR"
   grep -m3 '%Error\|error:' "$build/build.log"
