@@ -113,9 +113,8 @@ def main():
     env = dict(os.environ)
     if any("toplevel.sh" in r["test"] for r in running):
         common = build / "common"
-        objects = ["hsr_model.o", "hsr_model_errors.o", "images.o", "cases.o", "stream_errors.o", "rate_cases.o"]
-        result = subprocess.run(["make", "-C", str(ROOT / "dv"), f"BUILD={common}", "-j2"] +
-                                [str(common / "common" / o) for o in objects], capture_output=True, text=True)
+        result = subprocess.run(["make", "-C", str(ROOT / "dv"), f"BUILD={common}", "-j2", "common"],
+                                capture_output=True, text=True)
         if result.returncode != 0:
             print(result.stdout + result.stderr)
             sys.exit("mutants: the bench's shared objects do not build")
@@ -144,11 +143,21 @@ def main():
     broken = set()
     outcomes = {}
     start = time.time()
+    # Longest first, so that no long build starts last: rows with both blocks in RTL, then one
+    # block, then the unit benches, and within each the commands with more tests.
+    def weight(command):
+        words = command.split()
+        if "toplevel.sh" not in command:
+            return (0, 0)
+        return (2 if words[4] == "both" else 1, len(words) - 5)
+
+    jobs = [("baseline", c, i) for i, c in enumerate(commands)] + [("mutant", r, None) for r in running]
+    jobs.sort(key=lambda job: weight(job[1] if job[0] == "baseline" else job[1]["test"]), reverse=True)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(baseline, c, i): ("baseline", c) for i, c in enumerate(commands)}
-        # top-level rows first, as they build the largest models and run the longest tests
-        ordered = sorted(running, key=lambda r: "toplevel.sh" not in r["test"])
-        futures.update({pool.submit(mutate, r): ("mutant", r) for r in ordered})
+        futures = {}
+        for what, item, index in jobs:
+            future = pool.submit(baseline, item, index) if what == "baseline" else pool.submit(mutate, item)
+            futures[future] = (what, item)
         for future in as_completed(futures):
             what, item = futures[future]
             outcome, detail = future.result()
