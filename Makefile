@@ -132,10 +132,11 @@ test:
 coverage:
 	$(MAKE) -C dv coverage
 
-# Each mutant builds and runs only its own test, two compile jobs at a time, so make's -j sets how
-# many run together. Rows proved equivalent are proved again by their own proofs, beside the
-# mutant runs. The anchor check runs first and fails the target on a row that no longer finds its
-# line.
+# Each mutant builds and runs only its own test, and make's -j sets how many rows run together.
+# A row's build is mostly the single-threaded verilation and a few compiles that miss the cache,
+# and its tests run one at a time, so every job runs a row. Rows proved equivalent are proved
+# again by their own proofs, beside the mutant runs. The anchor check runs first and fails the
+# target on a row that no longer finds its line.
 MAKE_JOBS := $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS)))
 MUTANT_JOBS ?= $(or $(MAKE_JOBS),2)
 MUTANT_FLAGS ?=
@@ -146,7 +147,7 @@ mutants:
 	{ python3 dv/mutants/equiv.py $$(awk -F'\t' '/^#/ { next } !column { for (i = 1; i <= NF; i++) if ($$i == "result") column = i; next } \
 	    $$column ~ /^equivalent/ { print $$1 }' dv/mutants/mutants.tsv) \
 	    --build $(MUTANT_BUILD)/equiv > $(MUTANT_BUILD)/equiv.log 2>&1; echo $$? > $(MUTANT_BUILD)/equiv.rc; } & \
-	python3 dv/mutants/run.py --jobs $$(( ($(MUTANT_JOBS) + 1) / 2 )) --build $(MUTANT_BUILD) \
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) --build $(MUTANT_BUILD) \
 	  $(MUTANT_FLAGS) || status=1; \
 	wait; cat $(MUTANT_BUILD)/equiv.log; [ "$$(cat $(MUTANT_BUILD)/equiv.rc 2>/dev/null)" = 0 ] || status=1; \
 	echo "mutants: $$(( $$(date +%s) - start )) s with $(MUTANT_JOBS) jobs on $$(nproc) cores"; \

@@ -6,7 +6,7 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -143,8 +143,12 @@ def main():
     broken = set()
     outcomes = {}
     start = time.time()
+    # ORDER
     # Longest first, so that no long build starts last: rows with both blocks in RTL, then one
-    # block, then the unit benches, and within each the commands with more tests.
+    # block, then the unit benches, and within each the commands with more tests. The top-level
+    # jobs but one are held until the shortest baseline with both blocks has ended. Its build fills
+    # the compiler cache with the unmutated C++ of both blocks, which the held builds then share;
+    # the unit benches run meanwhile.
     def weight(command):
         words = command.split()
         if "toplevel.sh" not in command:
@@ -153,24 +157,36 @@ def main():
 
     jobs = [("baseline", c, i) for i, c in enumerate(commands)] + [("mutant", r, None) for r in running]
     jobs.sort(key=lambda job: weight(job[1] if job[0] == "baseline" else job[1]["test"]), reverse=True)
+    primers = [job for job in jobs if job[0] == "baseline" and weight(job[1])[0] == 2]
+    primer = min(primers, key=lambda job: weight(job[1])[1]) if primers else None
+    held = [job for job in jobs if primer and job is not primer and weight(job[1] if job[0] == "baseline"
+                                                                           else job[1]["test"])[0] > 0]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {}
-        for what, item, index in jobs:
+
+        def submit(what, item, index):
             future = pool.submit(baseline, item, index) if what == "baseline" else pool.submit(mutate, item)
             futures[future] = (what, item)
-        for future in as_completed(futures):
-            what, item = futures[future]
-            outcome, detail = future.result()
-            if what == "baseline":
-                if outcome != "pass":
-                    broken.add(item)
-                print(f"BASELINE   {'pass' if outcome == 'pass' else 'FAIL'} {item}"
-                      f"{'' if outcome == 'pass' else ': ' + outcome + ' ' + detail}", flush=True)
-                continue
-            outcomes[item["id"]] = (outcome, detail)
-            word = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
-            print(f"{word.upper():<11}{item['id']}  {item['unit']:<10} {item['file']}:{lines[item['id']]}  {detail}",
-                  flush=True)
+            return future
+
+        pending = {submit(*job) for job in jobs if not any(job is other for other in held)}
+        while pending:
+            done, pending = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                what, item = futures[future]
+                if primer and what == "baseline" and item == primer[1]:
+                    pending |= {submit(*job) for job in held}
+                outcome, detail = future.result()
+                if what == "baseline":
+                    if outcome != "pass":
+                        broken.add(item)
+                    print(f"BASELINE   {'pass' if outcome == 'pass' else 'FAIL'} {item}"
+                          f"{'' if outcome == 'pass' else ': ' + outcome + ' ' + detail}", flush=True)
+                    continue
+                outcomes[item["id"]] = (outcome, detail)
+                word = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+                print(f"{word.upper():<11}{item['id']}  {item['unit']:<10} {item['file']}:{lines[item['id']]}  "
+                      f"{detail}", flush=True)
     for row in running:
         if row["test"] in broken:
             outcomes.pop(row["id"], None)
