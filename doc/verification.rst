@@ -1050,7 +1050,7 @@ front rows are in the word queue and the substream decoder, not in the receive
 buffer or the error paths, and the encoder core rows are in the lookahead and
 the loop, not in the colour-history match or the decision.
 
-``make mutants`` runs an anchor check, ``dv/mutants/run.py`` and then the proofs:
+``make mutants`` runs an anchor check, then ``dv/mutants/run.py`` and the proofs:
 
 * ``dv/mutants/anchors.py`` resolves every row first. A row is found by its
   text and its occurrence, so a line shifted by an edit elsewhere in the file
@@ -1078,12 +1078,20 @@ the loop, not in the colour-history match or the decision.
   decoder. The stand-in outputs a frame only after its last chunk has arrived,
   so in that test it still holds pixels of frame 2 when frame 4 starts, which
   the bench rejects as a reuse of that frame's bank.
+* ``toplevel.sh`` verilates its copy from the folder above it, reading the
+  sources as ``rtl/...`` (``RTL_PATHS=relative`` in ``dv/Makefile``). The
+  generated C++ then names no build folder, so a row compiles only the files
+  that its line reaches and finds the rest in the compiler cache. The
+  top-level rows and baselines are held until the shortest baseline with both
+  blocks in RTL has ended and filled the cache. The unit-bench rows run
+  meanwhile, and then the rest start longest first.
 * A mutant is killed when its test fails: a difference from the model, a
   checker assertion or a bench's cycle watchdog. The wall-clock limit of 30
   minutes per test is only a guard, and reaching it fails the target.
 * A row marked ``equivalent`` is proved again by ``dv/mutants/equiv.py`` from
   ``dv/mutants/equiv/<id>.eqy`` (gold against gate, with the unmutated
   submodules read as black boxes) or ``<id>.sby`` (a miter of both copies).
+  The proofs run beside the mutant runs.
 
 A miter starts both copies from the same state, the flops without reset
 included, and proves by unbounded k-induction that their outputs and flops stay

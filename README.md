@@ -297,6 +297,25 @@ others: lint 369 s, elab 16 s, formal 981 s, test 2,499 s (the unit benches
 run beside the top-level suite; `enc_input` took 1,900 s), coverage 2,110 s
 and mutants 2,398 s.
 
+Since that run the lanes do less work:
+
+- `make test` verilates the encoder once per build. The whole-encoder check of
+  `enc_input` links the encoder models of the top-level build and runs beside
+  the suite, and every seed of the bench runs as its own process. The 16
+  seeds of the input harness take 28 s in all, three at a time. The rest of
+  the bench's 1,900 s went into its four models, built one after another,
+  and its eight whole-encoder seeds.
+- Each top-level mutant reads its copy of `rtl/` by relative paths, so its
+  build compiles only the C++ that its line reaches and takes the rest from
+  the compiler cache. A rate-buffer mutant differs from the unmutated model in
+  2 of 42 files, and its build took 171 s after the unmutated one's 631 s.
+  The top-level rows start once a baseline with both blocks has filled the
+  cache, every make job runs a row, and the proofs of the equivalent rows run
+  beside them.
+- The coverage lane runs as many tests at a time as there are cores.
+
+A full run of `bash .ci/run` with these changes has not been measured yet.
+
 ## Known issues
 
 `VERSION` reads `0x00010000` (release 1.0). The chunk CRC is built and tested
@@ -384,10 +403,12 @@ None is a known data corruption or hang.
   12 cycles. `ich.lag` is bounded at 12, `rate_ctrl.free` at 14 (its induction
   needs invariants not yet written) and `enc_balance.order` at 12. The rate
   model is proved only at widths below the minimum slice width.
-- CI takes longer than the half-hour aim (figure above). The unit bench
-  `enc_input`, the coverage lane and the mutant lane set the length, and the
-  CRC's tests and mutant rows added to each. The `enc_input` bench was not
-  shortened.
+- CI took longer than the half-hour aim in its last full run (figures
+  above). The changes listed there remove the input bench's own encoder
+  builds and most of the mutant lane's compiles, but their effect on a full
+  run is not measured. The coverage lane's large build and the top-level
+  suite are unchanged, and the unit-bench mutants still compile their whole
+  bench for every row.
 - Decoder backpressure: in the main testbench's tests the decoder never
   drops `s_axis_tready` inside a chunk; mid-chunk stalls on the decoder side
   come only from the link withholding `tvalid`. No cover point shows that the
