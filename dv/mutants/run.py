@@ -145,10 +145,13 @@ def main():
     start = time.time()
     # ORDER
     # Longest first, so that no long build starts last: rows with both blocks in RTL, then one
-    # block, then the unit benches, and within each the commands with more tests. The top-level
-    # jobs but one are held until the shortest baseline with both blocks has ended. Its build fills
-    # the compiler cache with the unmutated C++ of both blocks, which the held builds then share;
-    # the unit benches run meanwhile.
+    # block, then the unit benches, and within each the commands with more tests. A unit-bench row
+    # waits for the baseline of its command, and every other top-level job for the shortest
+    # baseline with both blocks in RTL. Those builds fill the compiler cache with the unmutated
+    # C++, so a held build compiles only what its line reaches.
+    def command_of(job):
+        return job[1] if job[0] == "baseline" else job[1]["test"]
+
     def weight(command):
         words = command.split()
         if "toplevel.sh" not in command:
@@ -156,11 +159,19 @@ def main():
         return (2 if words[4] == "both" else 1, len(words) - 5)
 
     jobs = [("baseline", c, i) for i, c in enumerate(commands)] + [("mutant", r, None) for r in running]
-    jobs.sort(key=lambda job: weight(job[1] if job[0] == "baseline" else job[1]["test"]), reverse=True)
+    jobs.sort(key=lambda job: weight(command_of(job)), reverse=True)
     primers = [job for job in jobs if job[0] == "baseline" and weight(job[1])[0] == 2]
     primer = min(primers, key=lambda job: weight(job[1])[1]) if primers else None
-    held = [job for job in jobs if primer and job is not primer and weight(job[1] if job[0] == "baseline"
-                                                                           else job[1]["test"])[0] > 0]
+
+    def gate(job):
+        if "toplevel.sh" in command_of(job):
+            return primer[1] if primer and job is not primer else None
+        return command_of(job) if job[0] == "mutant" else None
+
+    held = {}
+    for job in jobs:
+        if gate(job) is not None:
+            held.setdefault(gate(job), []).append(job)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {}
 
@@ -169,13 +180,13 @@ def main():
             futures[future] = (what, item)
             return future
 
-        pending = {submit(*job) for job in jobs if not any(job is other for other in held)}
+        pending = {submit(*job) for job in jobs if gate(job) is None}
         while pending:
             done, pending = wait(pending, return_when=FIRST_COMPLETED)
             for future in done:
                 what, item = futures[future]
-                if primer and what == "baseline" and item == primer[1]:
-                    pending |= {submit(*job) for job in held}
+                if what == "baseline":
+                    pending |= {submit(*job) for job in held.pop(item, [])}
                 outcome, detail = future.result()
                 if what == "baseline":
                     if outcome != "pass":

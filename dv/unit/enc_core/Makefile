@@ -37,25 +37,37 @@ TB_SRCS := tb_cfg_banks.sv
 VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_enc_core -O2 -CFLAGS "-O1 -std=c++17"
 
+# The models are verilated from the folder above RTL, with its files named from there. The
+# generated C++ then does not depend on where the tree lies, and a mutant's copy of rtl/ finds
+# every file its line does not reach in the compiler cache.
+RTL_HOME := $(abspath $(RTL)/..)
+from_home = $(foreach file,$(1),$(if $(filter $(RTL)/%,$(file)),$(patsubst \
+  $(RTL)/%,$(notdir $(abspath $(RTL)))/%,$(file)),$(abspath $(file))))
+VERILATE := cd $(RTL_HOME) && $(VERILATOR)
+
 .PHONY: all run trace lint clean
 
 all: run
 
 $(BUILD)/Vtb_enc_core: $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp tb_config.h
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD) -o Vtb_enc_core $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp
+	$(VERILATE) $(VFLAGS) --Mdir $(abspath $(BUILD)) -o Vtb_enc_core \
+	  $(call from_home,$(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp)
 
 $(BUILD)/rate/Vtb_rate_ctrl: $(RATE_SRCS) $(TB_SRCS) tb_rate_ctrl.sv tb_rate_ctrl.cpp tb_config.h
 	@mkdir -p $(BUILD)/rate
-	$(VERILATOR) $(subst tb_enc_core,tb_rate_ctrl,$(VFLAGS)) --Mdir $(BUILD)/rate -o Vtb_rate_ctrl $(RATE_SRCS) $(TB_SRCS) tb_rate_ctrl.sv tb_rate_ctrl.cpp
+	$(VERILATE) $(subst tb_enc_core,tb_rate_ctrl,$(VFLAGS)) --Mdir $(abspath $(BUILD))/rate -o Vtb_rate_ctrl \
+	  $(call from_home,$(RATE_SRCS) $(TB_SRCS) tb_rate_ctrl.sv tb_rate_ctrl.cpp)
 
 $(BUILD)/large/Vtb_enc_core: $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp tb_config.h
 	@mkdir -p $(BUILD)/large
-	$(VERILATOR) $(VFLAGS) -GMAX_SLICE_WIDTH=960 --Mdir $(BUILD)/large -o Vtb_enc_core $(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp
+	$(VERILATE) $(VFLAGS) -GMAX_SLICE_WIDTH=960 --Mdir $(abspath $(BUILD))/large -o Vtb_enc_core \
+	  $(call from_home,$(CORE_SRCS) $(TB_SRCS) tb_enc_core.sv tb_enc_core.cpp)
 
 $(BUILD)/linebuf/Vtb_linebuf: $(LINEBUF_SRCS) tb_linebuf.sv tb_linebuf.cpp
 	@mkdir -p $(BUILD)/linebuf
-	$(VERILATOR) $(subst tb_enc_core,tb_linebuf,$(VFLAGS)) -GMAX_SLICE_WIDTH=960 --Mdir $(BUILD)/linebuf -o Vtb_linebuf $(LINEBUF_SRCS) tb_linebuf.sv tb_linebuf.cpp
+	$(VERILATE) $(subst tb_enc_core,tb_linebuf,$(VFLAGS)) -GMAX_SLICE_WIDTH=960 --Mdir $(abspath $(BUILD))/linebuf \
+	  -o Vtb_linebuf $(call from_home,$(LINEBUF_SRCS) tb_linebuf.sv tb_linebuf.cpp)
 
 run: $(BUILD)/linebuf/Vtb_linebuf $(BUILD)/Vtb_enc_core $(BUILD)/large/Vtb_enc_core $(BUILD)/rate/Vtb_rate_ctrl
 	@set -e; for seed in $(SEEDS); do $(BUILD)/linebuf/Vtb_linebuf +seed=$$seed +max_width=960; done
