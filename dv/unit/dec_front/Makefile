@@ -36,15 +36,17 @@ USED_SOURCES := \
 SOURCES := $(RTL)/hsr_pkg.sv $(USED_SOURCES) $(OWN_SOURCES) tb_dec_front.sv
 SIM     := $(BUILD)/obj/Vtb_dec_front
 
+include ../rtl_home.mk
+
 .PHONY: all test lint format clean trace
 
 all: $(SIM)
 
 $(SIM): $(SOURCES) test_dec_front.cpp | $(BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
-		--top-module tb_dec_front --Mdir $(BUILD)/obj -O2 \
-		-CFLAGS "-O2 -std=c++17" $(SOURCES) $(abspath test_dec_front.cpp) \
-		> $(BUILD)/build.log 2>&1 || (tail -40 $(BUILD)/build.log; exit 1)
+	$(VERILATE) --cc --exe --build -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
+		--top-module tb_dec_front --Mdir $(abspath $(BUILD))/obj -O2 \
+		-CFLAGS "-O2 -std=c++17" $(call from_home,$(SOURCES) test_dec_front.cpp) \
+		> $(abspath $(BUILD))/build.log 2>&1 || (tail -40 $(abspath $(BUILD))/build.log; exit 1)
 
 test: $(SIM)
 	($(SIM) +seed=$(SEED) +cases=$(CASES); echo $$? > $(BUILD)/test.status) | tee $(BUILD)/test.log; exit $$(cat $(BUILD)/test.status)

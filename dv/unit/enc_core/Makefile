@@ -37,13 +37,7 @@ TB_SRCS := tb_cfg_banks.sv
 VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_enc_core -O2 -CFLAGS "-O1 -std=c++17"
 
-# The models are verilated from the folder above RTL, with its files named from there. The
-# generated C++ then does not depend on where the tree lies, and a mutant's copy of rtl/ finds
-# every file its line does not reach in the compiler cache.
-RTL_HOME := $(abspath $(RTL)/..)
-from_home = $(foreach file,$(1),$(if $(filter $(RTL)/%,$(file)),$(patsubst \
-  $(RTL)/%,$(notdir $(abspath $(RTL)))/%,$(file)),$(abspath $(file))))
-VERILATE := cd $(RTL_HOME) && $(VERILATOR)
+include ../rtl_home.mk
 
 .PHONY: all run trace lint clean
 
