@@ -1079,12 +1079,13 @@ the loop, not in the colour-history match or the decision.
   so in that test it still holds pixels of frame 2 when frame 4 starts, which
   the bench rejects as a reuse of that frame's bank.
 * ``toplevel.sh`` verilates its copy from the folder above it, reading the
-  sources as ``rtl/...`` (``RTL_PATHS=relative`` in ``dv/Makefile``). The
-  generated C++ then names no build folder, so a row compiles only the files
-  that its line reaches and finds the rest in the compiler cache. The
+  sources as ``rtl/...`` (``RTL_PATHS=relative`` in ``dv/Makefile``), and so
+  do the encoder core and decoder front benches (``dv/unit/rtl_home.mk``).
+  The generated C++ then names no build folder, so a row compiles only the
+  files that its line reaches and finds the rest in the compiler cache. The
   top-level rows and baselines are held until the shortest baseline with both
-  blocks in RTL has ended and filled the cache. The unit-bench rows run
-  meanwhile, and then the rest start longest first.
+  blocks in RTL has ended, and each unit-bench row until its own baseline has
+  ended. The jobs start longest first.
 * A mutant is killed when its test fails: a difference from the model, a
   checker assertion or a bench's cycle watchdog. The wall-clock limit of 30
   minutes per test is only a guard, and reaching it fails the target.

@@ -305,13 +305,13 @@ Since that run the lanes do less work:
   seeds of the input harness take 28 s in all, three at a time. The rest of
   the bench's 1,900 s went into its four models, built one after another,
   and its eight whole-encoder seeds.
-- Each top-level mutant reads its copy of `rtl/` by relative paths, so its
-  build compiles only the C++ that its line reaches and takes the rest from
+- Each top-level mutant reads its copy of `rtl/` by relative paths, and so
+  do the rows on the encoder core and decoder front benches. A row's build
+  then compiles only the C++ that its line reaches and takes the rest from
   the compiler cache. A rate-buffer mutant differs from the unmutated model in
   2 of 42 files, and its build took 171 s after the unmutated one's 631 s.
-  The top-level rows start once a baseline with both blocks has filled the
-  cache, every make job runs a row, and the proofs of the equivalent rows run
-  beside them.
+  A row waits for a baseline that fills the cache, every make job runs a row,
+  and the proofs of the equivalent rows run beside them.
 - The coverage lane runs as many tests at a time as there are cores.
 
 A full run of `bash .ci/run` with these changes has not been measured yet.
@@ -407,8 +407,8 @@ None is a known data corruption or hang.
   above). The changes listed there remove the input bench's own encoder
   builds and most of the mutant lane's compiles, but their effect on a full
   run is not measured. The coverage lane's large build and the top-level
-  suite are unchanged, and the unit-bench mutants still compile their whole
-  bench for every row.
+  suite are unchanged, and the rows on the two smallest benches (`enc_mux`
+  and `dec_crc`) still compile their whole bench.
 - Decoder backpressure: in the main testbench's tests the decoder never
   drops `s_axis_tready` inside a chunk; mid-chunk stalls on the decoder side
   come only from the link withholding `tvalid`. No cover point shows that the
