@@ -304,7 +304,11 @@ Since that run the lanes do less work:
   the suite, and every seed of the bench runs as its own process. The 16
   seeds of the input harness take 28 s in all, three at a time. The rest of
   the bench's 1,900 s went into its four models, built one after another,
-  and its eight whole-encoder seeds.
+  and its eight whole-encoder seeds. On the small build alone, without the
+  compiler cache, the bench took 553 s before (466 s of it verilating the
+  encoder) and 179 s after, leaving out the top-level build's encoder model
+  that `make test` builds in any case. Both ran on a loaded machine, and
+  every seed printed the same result line.
 - Each top-level mutant reads its copy of `rtl/` by relative paths, and so
   do the rows on the encoder core and decoder front benches. A row's build
   then compiles only the C++ that its line reaches and takes the rest from
