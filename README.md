@@ -314,8 +314,9 @@ Since that run the lanes do less work:
   then compiles only the C++ that its line reaches and takes the rest from
   the compiler cache. A rate-buffer mutant differs from the unmutated model in
   2 of 42 files, and its build took 171 s after the unmutated one's 631 s.
-  A row waits for a baseline that fills the cache, every make job runs a row,
-  and the proofs of the equivalent rows run beside them.
+  A row waits for a baseline that fills the cache, and every make job runs a
+  row. The proofs of the seven equivalent rows (830 s on a loaded machine)
+  ran after the rows and now run beside them.
 - The coverage lane runs as many tests at a time as there are cores.
 
 A full run of `bash .ci/run` with these changes has not been measured yet.
