@@ -6,7 +6,7 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -113,9 +113,8 @@ def main():
     env = dict(os.environ)
     if any("toplevel.sh" in r["test"] for r in running):
         common = build / "common"
-        objects = ["hsr_model.o", "hsr_model_errors.o", "images.o", "cases.o", "stream_errors.o", "rate_cases.o"]
-        result = subprocess.run(["make", "-C", str(ROOT / "dv"), f"BUILD={common}", "-j2"] +
-                                [str(common / "common" / o) for o in objects], capture_output=True, text=True)
+        result = subprocess.run(["make", "-C", str(ROOT / "dv"), f"BUILD={common}", "-j2", "common"],
+                                capture_output=True, text=True)
         if result.returncode != 0:
             print(result.stdout + result.stderr)
             sys.exit("mutants: the bench's shared objects do not build")
@@ -144,24 +143,61 @@ def main():
     broken = set()
     outcomes = {}
     start = time.time()
+    # ORDER
+    # Longest first, so that no long build starts last: rows with both blocks in RTL, then one
+    # block, then the unit benches, and within each the commands with more tests. A unit-bench row
+    # waits for the baseline of its command, and every other top-level job for the shortest
+    # baseline with both blocks in RTL. Those builds fill the compiler cache with the unmutated
+    # C++, so a held build compiles only what its line reaches.
+    def command_of(job):
+        return job[1] if job[0] == "baseline" else job[1]["test"]
+
+    def weight(command):
+        words = command.split()
+        if "toplevel.sh" not in command:
+            return (0, 0)
+        return (2 if words[4] == "both" else 1, len(words) - 5)
+
+    jobs = [("baseline", c, i) for i, c in enumerate(commands)] + [("mutant", r, None) for r in running]
+    jobs.sort(key=lambda job: weight(command_of(job)), reverse=True)
+    primers = [job for job in jobs if job[0] == "baseline" and weight(job[1])[0] == 2]
+    primer = min(primers, key=lambda job: weight(job[1])[1]) if primers else None
+
+    def gate(job):
+        if "toplevel.sh" in command_of(job):
+            return primer[1] if primer and job is not primer else None
+        return command_of(job) if job[0] == "mutant" else None
+
+    held = {}
+    for job in jobs:
+        if gate(job) is not None:
+            held.setdefault(gate(job), []).append(job)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(baseline, c, i): ("baseline", c) for i, c in enumerate(commands)}
-        # top-level rows first, as they build the largest models and run the longest tests
-        ordered = sorted(running, key=lambda r: "toplevel.sh" not in r["test"])
-        futures.update({pool.submit(mutate, r): ("mutant", r) for r in ordered})
-        for future in as_completed(futures):
-            what, item = futures[future]
-            outcome, detail = future.result()
-            if what == "baseline":
-                if outcome != "pass":
-                    broken.add(item)
-                print(f"BASELINE   {'pass' if outcome == 'pass' else 'FAIL'} {item}"
-                      f"{'' if outcome == 'pass' else ': ' + outcome + ' ' + detail}", flush=True)
-                continue
-            outcomes[item["id"]] = (outcome, detail)
-            word = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
-            print(f"{word.upper():<11}{item['id']}  {item['unit']:<10} {item['file']}:{lines[item['id']]}  {detail}",
-                  flush=True)
+        futures = {}
+
+        def submit(what, item, index):
+            future = pool.submit(baseline, item, index) if what == "baseline" else pool.submit(mutate, item)
+            futures[future] = (what, item)
+            return future
+
+        pending = {submit(*job) for job in jobs if gate(job) is None}
+        while pending:
+            done, pending = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                what, item = futures[future]
+                if what == "baseline":
+                    pending |= {submit(*job) for job in held.pop(item, [])}
+                outcome, detail = future.result()
+                if what == "baseline":
+                    if outcome != "pass":
+                        broken.add(item)
+                    print(f"BASELINE   {'pass' if outcome == 'pass' else 'FAIL'} {item}"
+                          f"{'' if outcome == 'pass' else ': ' + outcome + ' ' + detail}", flush=True)
+                    continue
+                outcomes[item["id"]] = (outcome, detail)
+                word = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+                print(f"{word.upper():<11}{item['id']}  {item['unit']:<10} {item['file']}:{lines[item['id']]}  "
+                      f"{detail}", flush=True)
     for row in running:
         if row["test"] in broken:
             outcomes.pop(row["id"], None)
