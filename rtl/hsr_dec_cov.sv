@@ -7,6 +7,8 @@ module hsr_dec_cov #(
     input logic                  s_axis_tvalid,
     input logic                  s_axis_tready,
     input logic                  s_axis_tlast,
+    input logic                  s_axis_tuser,
+    input logic                  stream_open,
     input logic                  m_axis_tvalid,
     input logic                  m_axis_tready,
     input logic                  psel,
@@ -49,6 +51,12 @@ module hsr_dec_cov #(
   // COVER POINTS
   c_dec_link_stall_mid_chunk :
   cover property (@(posedge clk) disable iff (!rst_n) in_chunk && s_axis_tvalid && !s_axis_tready);
+
+  // With the stream open, ready low on a beat that is no frame start comes only from the demux's
+  // full input FIFO, so this counts the receive buffers holding off the link.
+  c_dec_input_backpressure_mid_chunk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_chunk && stream_open && s_axis_tvalid && !s_axis_tready && !s_axis_tuser);
 
   c_dec_output_stall :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
@@ -127,6 +135,8 @@ bind hsr_dec hsr_dec_cov #(
     .s_axis_tvalid  (s_axis_tvalid),
     .s_axis_tready  (s_axis_tready),
     .s_axis_tlast   (s_axis_tlast),
+    .s_axis_tuser   (s_axis_tuser),
+    .stream_open    (stream_open),
     .m_axis_tvalid  (m_axis_tvalid),
     .m_axis_tready  (m_axis_tready),
     .psel           (psel),
@@ -163,7 +173,9 @@ module hsr_chunk_demux_cov
     input logic                    frame_load,
     input logic                    frame_crc_en,
     input logic                    start_early,
-    input logic                    chunk_open        // a chunk is partly accepted
+    input logic                    chunk_open,       // a chunk is partly accepted
+    input logic                    input_full,
+    input logic                    start_in_frame    // frame start held inside a frame
 );
 
   logic [CHUNK_KEEP_W-1:0] keep_expected;
@@ -182,6 +194,13 @@ module hsr_chunk_demux_cov
 
   c_dec_error_tkeep_hole :
   cover property (@(posedge clk) disable iff (!rst_n) beat_accept && (|(~s_axis_tkeep & keep_expected)));
+
+  // INPUT FIFO
+  c_dec_demux_input_full :
+  cover property (@(posedge clk) disable iff (!rst_n) input_full);
+
+  c_dec_abort_waits_input_full :
+  cover property (@(posedge clk) disable iff (!rst_n) start_in_frame && input_full);
 
   // CHUNK CRC
   // The row-last flag of each beat follows it through the demux's two-entry input FIFO.
@@ -256,7 +275,9 @@ bind hsr_chunk_demux hsr_chunk_demux_cov u_hsr_chunk_demux_cov (
     .frame_load     (state == ST_LOAD),
     .frame_crc_en   (cfg.crc_en),
     .start_early    (start_early),
-    .chunk_open     (beat_count != '0)
+    .chunk_open     (beat_count != '0),
+    .input_full     (input_full),
+    .start_in_frame (start_in_frame)
 );
 
 module hsr_dec_back_cov
