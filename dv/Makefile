@@ -82,7 +82,7 @@ $(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
 
 COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/hsr_model_errors.o $(BUILD)/common/images.o \
                   $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o $(BUILD)/common/rate_cases.o \
-                  $(BUILD)/common/crc_cases.o
+                  $(BUILD)/common/crc_cases.o $(BUILD)/common/backpressure_cases.o
 
 # built ahead when test and coverage run side by side, as both link these objects
 common: $(COMMON_OBJECTS)
@@ -155,7 +155,7 @@ COVERAGE_LARGE_TESTS ?= reset_encoder_mid_traffic short_frames_backpressure err_
   bp_left_edge_offsets backpressure mid_frame_write refused_width err_enc_short_line \
   err_enc_early_start_mid_line err_enc_extra_lines err_tlast_early err_tlast_missing err_tkeep_hole \
   err_short_frame_line err_extra_chunks err_field_ich_index reset_decoder_mid_traffic underrun_slow_link \
-  err_short_frame_mid_chunk basic_rgb8_crc_off
+  err_short_frame_mid_chunk basic_rgb8_crc_off dec_backpressure_long_holds dec_backpressure_abort
 COVERAGE_TESTS ?= small/* $(addprefix large/,$(COVERAGE_LARGE_TESTS))
 # rate_129_3840 stays in test but not here: under the counters it takes about half an hour
 # alone, longer than the rest of the run. The coverage figures are taken without it.

@@ -133,6 +133,23 @@ struct MidChunkStalls {
   long encoder_last = 0, decoder_last = 0;  // of those, with the chunk's last beat held
 };
 
+// Decoder input ready inside a chunk, per frame of the chunk
+struct InputFalls {
+  std::vector<long> falls;           // s_axis_tready high in one cycle and low in the next
+  std::vector<long> stalled_cycles;  // tready low with a beat offered
+  bool ready_before = false;
+  int chunk_frame = 0;
+};
+
+// Frame 0 ended by the link while the decoder input is full
+struct HeldCut {
+  long cycle = -1;
+  long beats = 0;               // beats of frame 0 the decoder took before the cut
+  bool inside_chunk = false;
+  long start_held = 0;          // cycles frame 1's start waited with the output held
+  long start_taken = -1;
+};
+
 // TESTBENCH
 template <class Enc, class Dec>
 class Bench : public BenchCore<Enc, Dec> {
@@ -203,6 +220,8 @@ class Bench : public BenchCore<Enc, Dec> {
     produced_.assign(frames, 0);
     accepted_.assign(frames, 0);
     decoder_beats_.assign(frames, 0);
+    input_falls_.falls.assign(frames, 0);
+    input_falls_.stalled_cycles.assign(frames, 0);
     for (const FramePlan& frame : frames_) any_refused_ |= frame.refusal != 0;
     if (test_.hold_frame >= 0) {
       const int hold = test_.hold_frame;
@@ -699,6 +718,7 @@ class Bench : public BenchCore<Enc, Dec> {
           enc_frame_ < source_frame_ - 1)
         ++measurements_.bank_wait_cycles;
     }
+    if (test_.min_input_falls > 0 || test_.cut_under_hold) count_input_falls(link_fire);
     count_mid_chunk_stalls(chunk_fire, link_fire);
     watch_underrun();
     if (chunk_fire) take_chunk_beat();
@@ -728,6 +748,34 @@ class Bench : public BenchCore<Enc, Dec> {
     if (link_fire) link_in_chunk_ = !dec_.s_axis_tlast;
   }
 
+  // A link beat refused inside a chunk must be offered again unchanged, so a changed or dropped
+  // beat here is a fault of the link model itself.
+  void count_input_falls(bool link_fire) {
+    InputFalls& input = input_falls_;
+    const bool ready = dec_.s_axis_tready;
+    const int frame = input.chunk_frame;
+    if (link_in_chunk_ && input.ready_before && !ready) ++input.falls[frame];
+    if (link_in_chunk_ && dec_.s_axis_tvalid && !ready && !dec_.s_axis_tuser) ++input.stalled_cycles[frame];
+    input.ready_before = ready;
+
+    const bool offered = dec_.s_axis_tvalid;
+    ChunkBeat beat;
+    read_words(dec_.s_axis_tdata, beat.data);
+    beat.keep = uint32_t(dec_.s_axis_tkeep);
+    beat.last = dec_.s_axis_tlast;
+    beat.user = dec_.s_axis_tuser;
+    if (link_refused_ && !(offered && beat == refused_beat_))
+      fail("link model withdrew or changed a beat that the decoder refused at cycle " + std::to_string(cycle_));
+    link_refused_ = offered && !ready;
+    refused_beat_ = beat;
+    if (link_fire) input.chunk_frame = link_queue_.front().frame;
+
+    if (cut_.cycle >= 0 && offered && beat.user) {
+      if (!ready && !dec_.m_axis_tready) ++cut_.start_held;
+      if (ready && cut_.start_taken < 0) cut_.start_taken = cycle_;
+    }
+  }
+
   // A gap inside an output line, and the decoder irq with only UNDERRUN enabled, before the
   // closing checks enable the other bits.
   void watch_underrun() {
@@ -744,10 +792,23 @@ class Bench : public BenchCore<Enc, Dec> {
       const bool stalled = test_.encoder_stall > 0 && cycle_ % (2 * test_.encoder_stall) < test_.encoder_stall;
       enc_ready_ = !stalled && chance(test_.encoder_ready_percent);
       dec_ready_ = chance(test_.decoder_ready_percent);
+      if (test_.output_hold > 0 && output_held()) dec_ready_ = false;
+      if (test_.cut_under_hold && cut_.start_held < kCutHoldCycles && cut_.start_taken < 0) dec_ready_ = false;
     } else {
       enc_ready_ = true;
       dec_ready_ = true;
     }
+  }
+
+  // Holds and runs of the decoder output alternate, starting with a hold.
+  bool output_held() {
+    if (output_phase_left_ <= 0) {
+      output_holding_ = !output_holding_;
+      const long length = output_holding_ ? test_.output_hold : std::max(1L, test_.output_run);
+      output_phase_left_ = test_.output_hold_random ? 1 + long(Core::random_() % uint32_t(length)) : length;
+    }
+    --output_phase_left_;
+    return output_holding_;
   }
 
   // PIXEL SOURCE
@@ -826,7 +887,8 @@ class Bench : public BenchCore<Enc, Dec> {
     link.frame = enc_frame_;
     link.link_end = frame.beat_link_end[enc_beat_];
     // the link already holds frame 0's first beat, offered across the release of rst_n
-    if (!(early_beats_ && enc_frame_ == 0 && enc_beat_ == 0)) link_queue_.push_back(link);
+    const bool after_cut = cut_.cycle >= 0 && enc_frame_ == cut_frame_;
+    if (!(early_beats_ && enc_frame_ == 0 && enc_beat_ == 0) && !after_cut) link_queue_.push_back(link);
     produced_[enc_frame_] = link.link_end;
     if (trace_ && want.last) {
       const hsr::Chunk& chunk = frame.expected.chunks[frame.beat_chunk[enc_beat_]];
@@ -893,6 +955,7 @@ class Bench : public BenchCore<Enc, Dec> {
   }
 
   void drive_link() {
+    if (test_.cut_under_hold) cut_when_full();
     if (!link_presenting_ && !link_queue_.empty()) {
       const LinkBeat& head = link_queue_.front();
       // A frame's first beat waits for the decoder's own configuration writes.
@@ -908,6 +971,28 @@ class Bench : public BenchCore<Enc, Dec> {
     dec_.s_axis_tkeep = beat.keep;
     dec_.s_axis_tlast = beat.last;
     dec_.s_axis_tuser = beat.user;
+  }
+
+  // CUT UNDER HOLD
+  // The decoder output is held from the start, so the receive buffers fill and the demux's input
+  // FIFO ends up with two beats that no buffer takes. Ready, as the last edge left it, is then
+  // low between beats, and the link ends frame 0 there instead of offering its next beat. Frame
+  // 1's start has to wait behind those two beats until the output is released.
+  static constexpr long kCutHoldCycles = 256;
+
+  void cut_when_full() {
+    if (cut_.cycle >= 0 || link_presenting_ || link_queue_.empty() || dec_.s_axis_tready) return;
+    const LinkBeat& head = link_queue_.front();
+    if (head.frame != 0 || head.beat.user || decoder_beats_[0] < 2) return;
+    cut_.cycle = cycle_;
+    cut_.beats = decoder_beats_[0];
+    cut_.inside_chunk = link_in_chunk_;
+    while (!link_queue_.empty() && link_queue_.front().frame == 0) link_queue_.pop_front();
+    cut_frame_ = 0;
+    dec_lost_frames_ = 1;
+    dec_extra_status_ |= kShortFrame;
+    printf("link ends frame 0 at cycle %ld after %ld beats, %s, with the decoder input full\n", cycle_, cut_.beats,
+           cut_.inside_chunk ? "inside a chunk" : "at a chunk boundary");
   }
 
   void advance_link() {
@@ -995,8 +1080,10 @@ class Bench : public BenchCore<Enc, Dec> {
         return;
       }
     }
-    if (test_.reset_case == ResetCase::kEncoderMidFrame && out_frame_ == 1 && out_line_ == 0 && out_beat_ == 0)
-      dec_apb_.expect(kStatus, kShortFrame, kShortFrame, "SHORT_FRAME after the encoder reset");
+    if ((test_.reset_case == ResetCase::kEncoderMidFrame || test_.cut_under_hold) && out_frame_ == 1 &&
+        out_line_ == 0 && out_beat_ == 0)
+      dec_apb_.expect(kStatus, kShortFrame, kShortFrame,
+                      test_.cut_under_hold ? "SHORT_FRAME after the cut frame" : "SHORT_FRAME after the encoder reset");
     FramePlan& frame = frames_[out_frame_];
     const int width = frame.received.width;
     const int beat = build_.pixels_per_beat;
@@ -1277,7 +1364,30 @@ class Bench : public BenchCore<Enc, Dec> {
         fail("cover point missed: a chunk's last beat was never held on both ports");
     }
     if (test_.cover_coarse_fraction) cover_coarse_fraction();
+    if (test_.min_input_falls > 0) check_input_falls();
+    if (test_.cut_under_hold) check_held_cut();
     return errors_.empty();
+  }
+
+  void check_input_falls() {
+    for (size_t f = 0; f < frames_.size(); ++f) {
+      printf("measure input_ready_falls %ld in chunks of frame %zu (minimum %d), %ld cycles with a beat refused\n",
+             input_falls_.falls[f], f, test_.min_input_falls, input_falls_.stalled_cycles[f]);
+      if (errors_.empty() && input_falls_.falls[f] < test_.min_input_falls)
+        fail("cover point missed: decoder s_axis_tready fell " + std::to_string(input_falls_.falls[f]) +
+             " times inside chunks of frame " + std::to_string(f) + ", minimum " +
+             std::to_string(test_.min_input_falls));
+    }
+  }
+
+  void check_held_cut() {
+    printf("measure held_cut frame 0 ended at cycle %ld after %ld beats %s, frame 1 start waited %ld cycles with "
+           "the output held and moved at cycle %ld\n", cut_.cycle, cut_.beats,
+           cut_.inside_chunk ? "inside a chunk" : "at a chunk boundary", cut_.start_held, cut_.start_taken);
+    if (!errors_.empty()) return;
+    if (cut_.cycle < 0) fail("cover point missed: the decoder input never filled while its output was held");
+    else if (cut_.start_held < kCutHoldCycles)
+      fail("frame 1's start waited only " + std::to_string(cut_.start_held) + " cycles with the output held");
   }
 
   // Coarse groups per frame, and group 0 of every line free, which the width check with the CRC
@@ -1479,6 +1589,12 @@ class Bench : public BenchCore<Enc, Dec> {
   long quantization_clamped_ = 0, quantization_checked_ = 0;
   Measurements measurements_;
   MidChunkStalls stalls_;
+  InputFalls input_falls_;
+  HeldCut cut_;
+  bool link_refused_ = false;
+  ChunkBeat refused_beat_;
+  bool output_holding_ = false;
+  long output_phase_left_ = 0;
   UnderrunWatch underrun_;
   bool enc_in_chunk_ = false, link_in_chunk_ = false;
 };

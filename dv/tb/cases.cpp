@@ -1,5 +1,6 @@
 #include "cases.h"
 
+#include "backpressure_cases.h"
 #include "crc_cases.h"
 #include "stream_errors.h"
 
@@ -673,6 +674,7 @@ std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
   if (name == "test") {
     for (TestCase& test : crc_cases(build)) tests.push_back(test);
     add_crc_off_copies(tests);
+    for (TestCase& test : backpressure_cases(build)) tests.push_back(test);
   }
   return tests;
 }

@@ -48,6 +48,13 @@ struct TestCase {
   int link_valid_percent = 65;
   long encoder_stall = 0;  // cycles of tready low on the encoder output, then as many of random stalls
 
+  // decoder output holds, with backpressure set
+  long output_hold = 0;             // cycles of m_axis_tready low at a time
+  long output_run = 0;              // cycles between holds, at decoder_ready_percent
+  bool output_hold_random = false;  // each hold and run drawn from 1 to its figure
+  int min_input_falls = 0;          // per frame, s_axis_tready falls inside a chunk at least
+  bool cut_under_hold = false;      // frame 0 ends inside a chunk while the decoder input is full
+
   ResetCase reset_case = ResetCase::kNone;
 
   bool exact_start_extra = false;  // START_EXTRA exactly as the decoder start rule gives
