@@ -111,7 +111,9 @@ With backpressure on, the link model is bypassed. Both outputs see a random
 beats reach the decoder with a random ``tvalid`` (65 %), so stalls fall in the
 middle of chunks and lines. A test can change the three figures, and can add a
 long stall of the encoder output (``tready`` low for ``N`` cycles, then ``N``
-cycles of random stalls, repeated).
+cycles of random stalls, repeated). It can also hold the decoder output off
+in turns of holds and runs, of fixed or random length, with the random
+``tready`` inside the runs (Decoder input backpressure below).
 
 ``one_slice_line_timing`` programs ``START_EXTRA`` exactly as the decoder
 start rule gives it, ``ceil(max(0, B - W x r))`` with the longest ``B(L)`` of
@@ -708,8 +710,10 @@ the output buffers and the raster output with hundreds of aborts a seed. The
 real input-side abort is tested at the top level, from the decoder's ports:
 ``err_short_frame_mid_chunk`` starts a frame in the middle of a chunk,
 ``err_short_frame_line``, ``err_chunk_missing``, ``err_tlast_missing_abort``
-and ``err_tkeep_extra_abort_mid_chunk`` start one after part of a frame, and
-``reset_encoder_mid_traffic`` leaves the decoder a short frame.
+and ``err_tkeep_extra_abort_mid_chunk`` start one after part of a frame,
+``reset_encoder_mid_traffic`` leaves the decoder a short frame, and
+``dec_backpressure_abort`` starts one while beats of the old frame wait in
+the demux's input FIFO.
 
 The ``make test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), every throughput point at
@@ -718,6 +722,78 @@ build, where it takes several times as long as on the small one, the same row
 at product timing on both builds (``rate_129_3840_product``), 64 lines of the
 product geometry with no blanking, 64 lines with backpressure, sixteen larger
 random runs and every mode on wide frames. CI does not run it.
+
+Decoder input backpressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the other tests the decoder drains its receive buffers faster than the
+link fills them, so its ``s_axis_tready`` stays high inside chunks. The tests
+below hold the decoder output off until the buffers are full. The chunk
+demux's input FIFO then fills behind a beat that its buffer refuses, and
+``s_axis_tready`` falls inside the chunk. The encoder output is always ready
+and the link offers a beat in every cycle (85 % in
+``dec_backpressure_random_holds``), so the chunks queue in front of the
+decoder. The link model offers a refused beat again until it moves, and the
+testbench fails if the beat on the port changes or drops meanwhile. Chunks and
+pixels are compared with the model as in every test.
+
+Each test counts per frame the times that ``s_axis_tready`` fell between a
+chunk's first beat and its ``tlast`` beat, prints them as
+``input_ready_falls`` with the cycles in which a beat was refused, and fails
+if any frame has fewer than 50. A receive buffer holds four chunks or 256
+beats. Once the buffers are full, a buffer that holds four chunks refuses the
+first beat of the next one until its oldest chunk is done, which gives about
+one fall per chunk. A buffer of fewer, longer chunks refuses on its beat count
+and frees a beat at a time, which gives several falls per chunk. The first
+fill takes about seven slice lines, and the frames are sized so that each one
+gives well over 50 falls after it. A change that stops the buffers from
+filling, in the holds, the link model or the buffer depth, then fails the test
+instead of passing with a handful of falls.
+
+=================================  ============================================
+test                               checks
+=================================  ============================================
+``dec_backpressure_long_holds``    8-bit RGB at 8 bpp on every slice at
+                                   ``W = 288``, two frames of 48 lines (small
+                                   build) or 24 (large), the second with BP
+                                   and ICH on; the decoder output is held for
+                                   3,000 cycles in every 4,000
+``dec_backpressure_random_holds``  holds of 1 to 2,400 cycles after runs of 1
+                                   to 800 cycles at 70 % ready, link valid
+                                   85 %; 10-bit YCbCr at 16 bpp (two slices of
+                                   1,280 pixels for 8 lines on the small
+                                   build, where a chunk takes 80 beats, and
+                                   every slice at ``W = 480`` for 16 lines on
+                                   the large), then 8-bit RGB at 10 bpp on
+                                   every slice at ``W = 288``
+``dec_backpressure_random_ready``  a first hold of 10,000 cycles, then the
+                                   output ready in 15 % (small) or 3 %
+                                   (large) of cycles, about 0.3 pixels a cycle
+                                   on either build; 12-bit RGB at 18 bpp and
+                                   10-bit RGB at 16 bpp on two slices of
+                                   ``MAX_SLICE_WIDTH``, 8 lines each
+``dec_backpressure_abort``         the output held from the start; once ready
+                                   is low between two beats of frame 0 (the
+                                   input FIFO full), the link ends frame 0
+                                   there and offers frame 1's start, which
+                                   must wait 256 cycles with the output held
+                                   before it is released at 60 % ready;
+                                   ``SHORT_FRAME`` at frame 1's first pixel and
+                                   in the closing reads, ``FRAME_COUNT`` 1,
+                                   ``SLICE_ERR`` and ``CRC_ERR`` zero, frame 0
+                                   exact up to the line in progress at the
+                                   abort, which may end in fill beats, and
+                                   frame 1 exact (cover:
+                                   ``c_dec_abort_waits_input_full``)
+=================================  ============================================
+
+``dec_backpressure_abort`` is a known failure. At the abort the back end's
+checker ``a_grp_hold`` fires, because the front empties its group FIFO while
+the back end, held by the output, has not taken the head group. Both sides
+drop that group by design (``architecture.rst``, Frame abort), and the pixels
+of both frames and ``SHORT_FRAME`` at frame 1 pass, but the closing reads are
+skipped once a checker has failed. The checker needs the abort as an
+exception, as ``a_abort_empty`` has.
 
 Images
 ~~~~~~
@@ -778,7 +854,9 @@ Corner cases
 * Backpressure in the middle of a chunk, on both outputs. Every backpressure
   test counts the cycles in which the encoder output's ``tready`` is low, and
   those in which the link withholds ``tvalid``, between a chunk's first and
-  last beat, and fails if either count is zero where its stalls are on.
+  last beat, and fails if either count is zero where its stalls are on. The
+  decoder input backpressure tests count the falls of the decoder's
+  ``s_axis_tready`` inside chunks and fail below 50 in a frame.
 * A register write in the middle of a frame that must act only from the next
   frame.
 * Widths that are not multiples of 3 or 16, the largest width and the
@@ -858,6 +936,16 @@ cover property                            block  hit when
                                                  chunk
 ``c_dec_link_stall_mid_chunk``            dec    ``s_axis_tready`` low inside a
                                                  chunk
+``c_dec_input_backpressure_mid_chunk``    dec    ``s_axis_tready`` low inside a
+                                                 chunk on an offered beat
+                                                 without ``tuser`` while the
+                                                 stream is enabled, which only a
+                                                 full input FIFO of the demux
+                                                 causes
+``c_dec_demux_input_full``                dec    the demux's input FIFO full
+``c_dec_abort_waits_input_full``          dec    a frame start inside a frame
+                                                 held while the demux's input
+                                                 FIFO is full
 ``c_dec_output_stall``                    dec    ``m_axis_tready`` low
 ``c_*_register_write_mid_frame``          both   an APB write while a frame is
                                                  open
