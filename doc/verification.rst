@@ -745,8 +745,8 @@ beats. Once the buffers are full, a buffer that holds four chunks refuses the
 first beat of the next one until its oldest chunk is done, which gives about
 one fall per chunk. A buffer of fewer, longer chunks refuses on its beat count
 and frees a beat at a time, which gives several falls per chunk. The first
-fill takes about seven slice lines, and the frames are sized so that each one
-gives well over 50 falls after it. A change that stops the buffers from
+fill takes about seven slice lines, and the frames are sized for at least 75
+falls each on the suite's seeds. A change that stops the buffers from
 filling, in the holds, the link model or the buffer depth, then fails the test
 instead of passing with a handful of falls.
 
@@ -765,12 +765,13 @@ test                               checks
                                    build, where a chunk takes 80 beats, and
                                    every slice at ``W = 480`` for 16 lines on
                                    the large), then 8-bit RGB at 10 bpp on
-                                   every slice at ``W = 288``
+                                   every slice at ``W = 288`` for 40 lines
+                                   (small) or 16 (large)
 ``dec_backpressure_random_ready``  a first hold of 10,000 cycles, then the
                                    output ready in 15 % (small) or 3 %
                                    (large) of cycles, about 0.3 pixels a cycle
-                                   on either build; 12-bit RGB at 18 bpp and
-                                   10-bit RGB at 16 bpp on two slices of
+                                   on either build; 12-bit and 10-bit RGB at
+                                   18 bpp on two slices of
                                    ``MAX_SLICE_WIDTH``, 8 lines each
 ``dec_backpressure_abort``         the output held from the start; once ready
                                    is low between two beats of frame 0 (the

@@ -75,17 +75,18 @@ std::vector<TestCase> backpressure_cases(const hsr::Build& build) {
   tests.push_back(random_holds);
 
   // RANDOM READY ON LARGE CHUNKS
-  // Four chunks at 18 bpp on the widest slices exceed a buffer's 256 beats, as do four at 16 bpp
-  // on the small build, so the buffer refuses on its beat count and frees a beat at a time.
+  // Four chunks at 18 bpp on the widest slices exceed a buffer's 256 beats, so the buffer refuses
+  // on its beat count and frees a beat at a time. At 16 bpp and W = 960 four chunks take 240
+  // beats, and the large build would refuse only once per chunk.
   // A first hold of 10,000 cycles fills the buffers within frame 0, and the ready share then
   // gives about 0.3 pixels a cycle on either build, a sixth of what two engines decode.
   TestCase sparse = make_test("dec_backpressure_random_ready",
                               "decoder output held for the first 10,000 cycles, then ready in 15 % (small build) "
-                              "or 3 % (large) of cycles, 12-bit RGB at 18 bpp and 10-bit RGB at 16 bpp on two of "
-                              "the widest slices",
+                              "or 3 % (large) of cycles, 12-bit and 10-bit RGB at 18 bpp on two of the widest "
+                              "slices",
                               1105);
   sparse.configs = {make_config(12, false, 288, std::min(2, all), build.max_slice_width, 8, true),
-                    make_config(10, false, 256, std::min(2, all), build.max_slice_width, 8, false)};
+                    make_config(10, false, 288, std::min(2, all), build.max_slice_width, 8, false)};
   sparse.images = {{"text", 1105}, {"text", 1106}};
   sparse.decoder_ready_percent = 30 / beat;
   sparse.output_hold = 10000;
