@@ -788,13 +788,10 @@ test                               checks
                                    ``c_dec_abort_waits_input_full``)
 =================================  ============================================
 
-``dec_backpressure_abort`` is a known failure. At the abort the back end's
-checker ``a_grp_hold`` fires, because the front empties its group FIFO while
-the back end, held by the output, has not taken the head group. Both sides
-drop that group by design (``architecture.rst``, Frame abort), and the pixels
-of both frames and ``SHORT_FRAME`` at frame 1 pass, but the closing reads are
-skipped once a checker has failed. The checker needs the abort as an
-exception, as ``a_abort_empty`` has.
+At the abort the front empties its group FIFO while the back end, held by the
+output, may not have taken the head group. Both sides drop that group by design
+(``architecture.rst``, Frame abort), so the back end's checker
+``a_grp_hold`` accepts a group dropped in the abort's cycle.
 
 Images
 ~~~~~~

@@ -36,11 +36,12 @@ module hsr_dec_back_chk
 );
 
   // GROUP HANDSHAKE
+  // A frame abort drops the head group on both sides of the handshake.
   a_grp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grp_valid && !grp_ready |=> grp_valid && $stable(
+                   grp_valid && !grp_ready |=> abort_q || (grp_valid && $stable(
       grp
-  ))
+  )))
   else $error("hsr_dec_back: group record changed or dropped before it was taken");
 
   a_grp_known :

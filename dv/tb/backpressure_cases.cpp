@@ -105,10 +105,6 @@ std::vector<TestCase> backpressure_cases(const hsr::Build& build) {
   abort.images = {{"text", 1107}, {"ui", 1108}};
   abort.decoder_ready_percent = 60;
   abort.cut_under_hold = true;
-  abort.known_failure = true;
-  abort.purpose += ". Known failure: the back end's checker (a_grp_hold) fires at the abort, because the front "
-                   "empties its group FIFO while the back end, held by the output, has not taken the head group, "
-                   "which both sides drop by design; the closing register reads are skipped after it";
   tests.push_back(abort);
 
   return tests;
