@@ -105,7 +105,7 @@ address     register         access  reset value
 ==========  ===============  ======  ==========================================
 0x000       ``ID``           RO      ``0x48534501`` (encoder),
                                      ``0x48534402`` (decoder)
-0x004       ``VERSION``      RO      ``0x00010000``
+0x004       ``VERSION``      RO      ``0x00010001``
 0x008       ``BUILD``        RO      ``0x03C00088`` (large),
                                      ``0x05000022`` (small)
 0x010       ``CTRL``         RW      ``0x00000000``
@@ -161,7 +161,7 @@ Reset values are decimal unless they have a prefix.
 register         bits       field                access  reset       meaning
 ===============  =========  ===================  ======  ==========  ============================
 ``ID``           [31:0]     ``ID``               RO      see map
-``VERSION``      [15:0]     ``MINOR``            RO      0           release 1.0
+``VERSION``      [15:0]     ``MINOR``            RO      1           release 1.1
 \                [31:16]    ``MAJOR``            RO      1
 ``BUILD``        [3:0]      ``NUM_SLICES``       RO      parameter
 \                [7:4]      ``PIXELS_PER_BEAT``  RO      parameter
