@@ -148,19 +148,17 @@ thrash images, and ffmpeg's testsrc2, smptehdbars and mandelbrot), measured by
 
 | build | source | rate | median dB | min dB | target | measured on |
 |---|---|---|---|---|---|---|
-| large | 8-bit | 8 bpp | 49.64 | 14.47 | missed (minimum) | the model-based stand-ins |
-| large | 10-bit | 10 bpp | 55.99 | 16.21 | missed (minimum) | the model-based stand-ins |
+| large | 8-bit | 8 bpp | 49.64 | 14.47 | missed (minimum) | the RTL, 48 of 48 bit-exact |
+| large | 10-bit | 10 bpp | 55.99 | 16.21 | missed (minimum) | the RTL |
 | small | 8-bit | 8 bpp | 49.36 | 14.36 | missed (minimum) | the RTL, 48 of 48 bit-exact |
 | small | 10-bit | 10 bpp | 52.89 | 17.07 | missed (minimum) | the RTL |
 
 Images below 30 dB at the target points: white noise (14.4 to 21.5 dB) and the
 33-colour thrash image (16.3 to 21.9 dB), whose content carries more
 information than 3:1 allows. Mandelbrot at 8 bpp codes at 32.94 dB on the
-small build's RTL and 30.15 dB on the large build's stand-ins. The report also
-prints PSNR against slice width at 8 bpp. The large build's quality run used
-the stand-ins (the reference model in place of each block) for lack of time;
-the suite's bit-exact comparison of the RTL against the same model stands
-behind it.
+small build's RTL and 30.15 dB on the large build's. The report also prints
+PSNR against slice width at 8 bpp. The large build's run took about 5,200 s,
+3,200 s of it the encoder model's compile, on a machine loaded by other jobs.
 
 Synthesis of the large build at the ASAP7 slow corner (RVT, 2,083 ps), macros
 as black boxes of their Liberty timing. The decoder's figures are from
