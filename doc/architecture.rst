@@ -127,6 +127,27 @@ compared against the group's bit count offset by the fullness already known,
 and the QP of each of the 16 regions is formed in advance, so the last step
 is a select.
 
+The rate model works through the stages below. Its drain stage runs one group
+ahead of the decisions and starts two cycles after the line start, once the
+line budget and the line terms summed from it have settled. The two conditions
+of ``free(n)`` (``rate_control.rst``) each bound ``F(n - 2)``, and the drain
+stage forms both limits, their order and their signs, so the threshold stage
+only selects. Group 1 is ready five cycles after the line start, which is the
+earliest that the three-cycle cadence of the decisions asks for it in the
+encoder and the decoder.
+
+==================  ==========================================================
+stage               work
+==================  ==========================================================
+line start          ``B(L)``, ``d(0)`` and the fraction after group 0
+line terms          ``B(L)`` plus the registered configuration sums
+drain               ``d(n)``, ``D(n - 1)``, ``c (G - 1 - n)`` and the ramp,
+                    both limits on ``F(n - 2)``, their order and signs
+threshold           limit select, region thresholds less the ramp
+region and coarse   region count, QP select, free compare
+report              fullness and stuffing from the group's content
+==================  ==========================================================
+
 Input repair
 ~~~~~~~~~~~~
 

@@ -59,15 +59,24 @@ module hsr_rate_ctrl
 
   // CONFIGURATION CONSTANTS
   // Registered every cycle. The first use is one cycle after line_start.
-  sum_t                                                  cfg_mx_q;  // M - X
-  sum_t                                                  cfg_ixm_q;  // I + X - M
-  sum_t                                                  cfg_xgf_q;  // X + c (G - 1) + f
-  sum_t                                                  cfg_ifx_q;  // I - f - X
-  logic [            1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_q;  // [act][flat][region]
-  logic [GROUP_IDX_W+4:0]                                cfg_cg_full;
-  logic [     NUM_TH-1:0]                                cfg_init_above_q;  // I >= RC_TH[k]
-  logic [      BPP_W+1:0]                                cfg_group_bits_q;  // 3 bpp_x16
-  logic [      BPP_W+1:0]                                cfg_last_bits_q;  // p_last x bpp_x16
+  sum_t                                                   cfg_mx_q;  // M - X
+  sum_t                                                   cfg_ixm_q;  // I + X - M
+  sum_t                                                   cfg_xgf_q;  // X + c (G - 1) + f
+  sum_t                                                   cfg_ifx_q;  // I - f - X
+  sum_t                                                   cfg_mxx_q;  // M - 2 X
+  sum_t                                                   cfg_mxc_q;  // M - X - c
+  sum_t                                                   cfg_ifm_q;  // I - f - M
+  sum_t                                                   cfg_ifxx_q;  // I - f - 2 X
+  sum_t                                                   cfg_ifxc_q;  // I - f - X - c
+  full_t                                                  cfg_cg2_q;  // c (G - 2)
+  logic  [GROUP_IDX_W-1:0]                                cfg_groups_q;
+  logic  [            7:0]                                cfg_ramp_q;
+  full_t [     NUM_TH-1:0]                                cfg_th_q;
+  logic  [            1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_q;  // [act][flat][region]
+  logic  [GROUP_IDX_W+4:0]                                cfg_cg_full;
+  logic  [     NUM_TH-1:0]                                cfg_init_above_q;  // I >= RC_TH[k]
+  logic  [      BPP_W+1:0]                                cfg_group_bits_q;  // 3 bpp_x16
+  logic  [      BPP_W+1:0]                                cfg_last_bits_q;  // p_last x bpp_x16
 
   assign cfg_cg_full = ({cfg.groups, 4'b0} + {4'b0, cfg.groups, 1'b0});
 
@@ -77,6 +86,17 @@ module hsr_rate_ctrl
     cfg_xgf_q <= sum_t'(cfg.worst_group) + sum_t'(cfg_cg_full) - sum_t'(COARSE_COST) +
         sum_t'(cfg.flush_bound);
     cfg_ifx_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.worst_group);
+    cfg_mxx_q <= sum_t'(cfg.model_size) - sum_t'({cfg.worst_group, 1'b0});
+    cfg_mxc_q <= sum_t'(cfg.model_size) - sum_t'(cfg.worst_group) - sum_t'(COARSE_COST);
+    cfg_ifm_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.model_size);
+    cfg_ifxx_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) -
+        sum_t'({cfg.worst_group, 1'b0});
+    cfg_ifxc_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.worst_group) -
+        sum_t'(COARSE_COST);
+    cfg_cg2_q <= full_t'(cfg_cg_full) - full_t'(2 * COARSE_COST);
+    cfg_groups_q <= cfg.groups;
+    cfg_ramp_q <= cfg.ramp_step;
+    cfg_th_q <= cfg.rc_th;
     for (int k = 0; k < NUM_TH; k++) begin
       cfg_init_above_q[k] <= (cfg.init_offset >= cfg.rc_th[k]);
     end
@@ -121,6 +141,11 @@ module hsr_rate_ctrl
   logic [WIDTH_W+BPP_W:0] line_total;
   logic [      BPP_W+1:0] cfg_bpp3;
   logic [      BPP_W+1:0] line_t0;
+  logic                   line_prep;  // cycle after line_start
+  logic [     FRAC_W-1:0] line_fr1;  // drain fraction after group 0
+  sum_t                   line_k2_t1;  // B + I - f - M
+  sum_t                   line_k2_x;  // line_k2 - X
+  sum_t                   line_k2_c;  // line_k2 - c
 
   assign line_fr0   = row_start ? '0 : line_fr_carry;
   assign line_total = (WIDTH_W + BPP_W + 1)'(cfg.width_bpp) + (WIDTH_W + BPP_W + 1)'(line_fr0);
@@ -130,17 +155,25 @@ module hsr_rate_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_fr_carry <= '0;
-    end else if (line_start) begin
-      line_fr_carry <= line_total[FRAC_W-1:0];
+      line_prep     <= 1'b0;
+    end else begin
+      if (line_start) line_fr_carry <= line_total[FRAC_W-1:0];
+      line_prep <= line_start;
     end
   end
 
+  // The line terms below settle in the cycle after line_start, from the registered
+  // configuration, and the drain stage starts a cycle later to read them.
   always_ff @(posedge clk) begin
     if (line_start) begin
       line_budget <= LINE_BITS_W'(line_total >> FRAC_W);
       line_d0     <= DRAIN_W'(line_t0 >> FRAC_W);
+      line_fr1    <= line_t0[FRAC_W-1:0];
     end
-    line_k2 <= sum_t'(line_budget) + cfg_ifx_q;
+    line_k2    <= sum_t'(line_budget) + cfg_ifx_q;
+    line_k2_t1 <= sum_t'(line_budget) + cfg_ifm_q;
+    line_k2_x  <= sum_t'(line_budget) + cfg_ifxx_q;
+    line_k2_c  <= sum_t'(line_budget) + cfg_ifxc_q;
   end
 
   // DRAIN STAGE
@@ -185,25 +218,19 @@ module hsr_rate_ctrl
   logic                    bound_t1_low;  // T1 < T2
   logic                    bound_t1_neg;
   logic                    bound_t2_neg;
-  wide_t                   bound_t1_part;  // T1 - T2 + line_k2
   sum_t  [            1:0] bound_by_t1;  // limits by T1
-  sum_t  [            1:0] bound_t2_part;  // limits by T2, less line_k2
-  sum_t  [            1:0] bound_by_t2;
+  sum_t  [            1:0] bound_by_t2;  // limits by T2
   sum_t  [            1:0] bound_limit;
   full_t                   drain_rest;
 
   // A free group needs max(0, F(n-2) + Xp - d(n-1)) <= min(T1, T2) with T1 = M - X + d(n) and
   // T2 = B + I - f - X - c (G-1-n) - D(n-1), so both bounds fold into one limit on F(n-2).
-  // All terms but line_k2 are summed in the drain stage, so the threshold stage holds one add
-  // and one compare against line_k2 ahead of the select. Neither bound can overflow SUM_W, so
-  // their order is the sign of an exact difference.
+  // The line terms are known when the drain stage runs, so it forms both limits and both
+  // compares, and the threshold stage only selects. Neither bound can overflow SUM_W, so their
+  // order is the sign of an exact difference.
   assign drain_rest = drain_coarse_rest + drain_sum;
 
   always_comb begin
-    bound_t1_low   = bound_t1_part < wide_t'(line_k2);
-    bound_t2_neg   = line_k2 < sum_t'(bound_rest);
-    bound_by_t2[0] = line_k2 + bound_t2_part[0];
-    bound_by_t2[1] = line_k2 + bound_t2_part[1];
     if (bound_t1_low ? bound_t1_neg : bound_t2_neg) begin
       bound_limit = '1;
     end else if (bound_t1_low) begin
@@ -222,11 +249,12 @@ module hsr_rate_ctrl
       bound_valid <= 1'b0;
       limit_valid <= 1'b0;
     end else if (line_start) begin
-      drain_valid <= (cfg.groups > GROUP_IDX_W'(1));
+      drain_valid <= 1'b0;
       bound_valid <= 1'b0;
       limit_valid <= 1'b0;
     end else begin
-      if (drain_move) drain_valid <= ~drain_last;
+      if (line_prep) drain_valid <= (cfg_groups_q > GROUP_IDX_W'(1));
+      else if (drain_move) drain_valid <= ~drain_last;
       if (drain_move) bound_valid <= 1'b1;
       else if (bound_move) bound_valid <= 1'b0;
       if (bound_move) limit_valid <= 1'b1;
@@ -235,24 +263,24 @@ module hsr_rate_ctrl
   end
 
   always_ff @(posedge clk) begin
-    if (line_start) begin
+    if (line_prep) begin
       drain_group       <= GROUP_IDX_W'(1);
-      drain_last        <= (cfg.groups == GROUP_IDX_W'(2));
-      drain_fraction    <= line_t0[FRAC_W-1:0];
-      drain_sum         <= full_t'(line_t0[BPP_W+1:FRAC_W]);
-      drain_prev        <= DRAIN_W'(line_t0 >> FRAC_W);
-      drain_coarse_rest <= full_t'(cfg_cg_full) - full_t'(2 * COARSE_COST);
+      drain_last        <= (cfg_groups_q == GROUP_IDX_W'(2));
+      drain_fraction    <= line_fr1;
+      drain_sum         <= full_t'(line_d0);
+      drain_prev        <= line_d0;
+      drain_coarse_rest <= cfg_cg2_q;
       drain_ramp        <= '0;
     end else if (drain_move) begin
       drain_group       <= drain_group + 1'b1;
-      drain_last        <= (drain_group + GROUP_IDX_W'(2) == cfg.groups);
+      drain_last        <= (drain_group + GROUP_IDX_W'(2) == cfg_groups_q);
       drain_fraction    <= drain_total[FRAC_W-1:0];
       drain_sum         <= drain_sum + full_t'(drain_group_bits);
       drain_prev        <= drain_group_bits;
       drain_coarse_rest <= drain_coarse_rest - full_t'(COARSE_COST);
       if ((GROUP_IDX_W + 1)'(drain_group) + (GROUP_IDX_W + 1)'(RAMP_SPAN + 1) >
-          (GROUP_IDX_W + 1)'(cfg.groups)) begin
-        drain_ramp <= drain_ramp + full_t'(cfg.ramp_step);
+          (GROUP_IDX_W + 1)'(cfg_groups_q)) begin
+        drain_ramp <= drain_ramp + full_t'(cfg_ramp_q);
       end else begin
         drain_ramp <= '0;
       end
@@ -266,14 +294,13 @@ module hsr_rate_ctrl
       bound_drain <= drain_group_bits;
       bound_drain_prev <= drain_prev;
       bound_rest <= drain_rest;
+      bound_t1_low <= wide_t'(drain_group_bits) + wide_t'(drain_rest) < wide_t'(line_k2_t1);
       bound_t1_neg <= (cfg_mx_q + sum_t'(drain_group_bits)) < 0;
-      bound_t1_part <= wide_t'(drain_group_bits) + wide_t'(drain_rest) + wide_t'(cfg_mx_q);
-      bound_by_t1[0]   <= cfg_mx_q + sum_t'(drain_group_bits) + sum_t'(drain_prev) -
-          sum_t'(cfg.worst_group);
-      bound_by_t1[1]   <= cfg_mx_q + sum_t'(drain_group_bits) + sum_t'(drain_prev) -
-          sum_t'(COARSE_COST);
-      bound_t2_part[0] <= sum_t'(drain_prev) - sum_t'(drain_rest) - sum_t'(cfg.worst_group);
-      bound_t2_part[1] <= sum_t'(drain_prev) - sum_t'(drain_rest) - sum_t'(COARSE_COST);
+      bound_t2_neg <= line_k2 < sum_t'(drain_rest);
+      bound_by_t1[0] <= cfg_mxx_q + sum_t'(drain_group_bits) + sum_t'(drain_prev);
+      bound_by_t1[1] <= cfg_mxc_q + sum_t'(drain_group_bits) + sum_t'(drain_prev);
+      bound_by_t2[0] <= line_k2_x + sum_t'(drain_prev) - sum_t'(drain_rest);
+      bound_by_t2[1] <= line_k2_c + sum_t'(drain_prev) - sum_t'(drain_rest);
       bound_ramp <= drain_ramp;
     end
     if (bound_move) begin
@@ -282,7 +309,7 @@ module hsr_rate_ctrl
       limit_drain <= bound_drain;
       limit_full  <= bound_limit;
       for (int k = 0; k < NUM_TH; k++) begin
-        limit_region_th[k] <= sum_t'(cfg.rc_th[k]) - sum_t'(bound_ramp);
+        limit_region_th[k] <= sum_t'(cfg_th_q[k]) - sum_t'(bound_ramp);
       end
     end
   end
@@ -355,6 +382,7 @@ module hsr_rate_ctrl
   logic [    DRAIN_W-1:0]           result_drain;
   logic                             result_last;
   logic                             result_feeds;
+  logic                             region_ready;  // region_go but for line_start
   logic                             region_go;
   logic                             region_first;  // n = 0
   logic                             region_early;  // n < 2: state of the line start
@@ -363,8 +391,12 @@ module hsr_rate_ctrl
   logic [     NUM_TH-1:0]           region_above;
   logic [   REGION_W-1:0]           region_index;
 
-  assign region_go = line_active & ~line_start & ~result_valid & (region_first | limit_valid) & (region_early | reported_valid[0]);
-  assign limit_take = region_go & ~region_first;
+  // The threshold stage moves on region_ready, which leaves out line_start. A line start clears
+  // every stage, so the late line_start stays off the stage enables.
+  assign region_ready = line_active & ~result_valid & (region_first | limit_valid) &
+      (region_early | reported_valid[0]);
+  assign region_go = region_ready & ~line_start;
+  assign limit_take = region_ready & ~region_first;
   assign reported_pop = region_go & ~region_early;
 
   // The region operand is I for groups 0 and 1 and the reported fullness after that. It is
@@ -439,9 +471,9 @@ module hsr_rate_ctrl
       result_qp[1] <= qp_table_q[region_act][1][region_index];
       result_coarse <= ~region_free;
       result_drain <= region_first ? line_d0 : limit_drain;
-      result_last <= region_first ? (cfg.groups == GROUP_IDX_W'(1)) : limit_last;
+      result_last <= region_first ? (cfg_groups_q == GROUP_IDX_W'(1)) : limit_last;
       result_feeds  <= (GROUP_IDX_W + 1)'(dec_group) + (GROUP_IDX_W + 1)'(2) <
-          (GROUP_IDX_W + 1)'(cfg.groups);
+          (GROUP_IDX_W + 1)'(cfg_groups_q);
     end
   end
 
