@@ -65,9 +65,7 @@ module hsr_rate_ctrl
   sum_t                                                   cfg_ifx_q;  // I - f - X
   sum_t                                                   cfg_mxx_q;  // M - 2 X
   sum_t                                                   cfg_mxc_q;  // M - X - c
-  sum_t                                                   cfg_ifm_q;  // I - f - M
   sum_t                                                   cfg_ifxx_q;  // I - f - 2 X
-  sum_t                                                   cfg_ifxc_q;  // I - f - X - c
   full_t                                                  cfg_cg2_q;  // c (G - 2)
   logic  [GROUP_IDX_W-1:0]                                cfg_groups_q;
   logic  [            7:0]                                cfg_ramp_q;
@@ -88,11 +86,8 @@ module hsr_rate_ctrl
     cfg_ifx_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.worst_group);
     cfg_mxx_q <= sum_t'(cfg.model_size) - sum_t'({cfg.worst_group, 1'b0});
     cfg_mxc_q <= sum_t'(cfg.model_size) - sum_t'(cfg.worst_group) - sum_t'(COARSE_COST);
-    cfg_ifm_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.model_size);
     cfg_ifxx_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) -
         sum_t'({cfg.worst_group, 1'b0});
-    cfg_ifxc_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.worst_group) -
-        sum_t'(COARSE_COST);
     cfg_cg2_q <= full_t'(cfg_cg_full) - full_t'(2 * COARSE_COST);
     cfg_groups_q <= cfg.groups;
     cfg_ramp_q <= cfg.ramp_step;
@@ -171,9 +166,9 @@ module hsr_rate_ctrl
       line_fr1    <= line_t0[FRAC_W-1:0];
     end
     line_k2    <= sum_t'(line_budget) + cfg_ifx_q;
-    line_k2_t1 <= sum_t'(line_budget) + cfg_ifm_q;
+    line_k2_t1 <= sum_t'(line_budget) + cfg_ifx_q - cfg_mx_q;
     line_k2_x  <= sum_t'(line_budget) + cfg_ifxx_q;
-    line_k2_c  <= sum_t'(line_budget) + cfg_ifxc_q;
+    line_k2_c  <= sum_t'(line_budget) + cfg_ifx_q - sum_t'(COARSE_COST);
   end
 
   // DRAIN STAGE
