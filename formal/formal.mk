@@ -4,8 +4,8 @@
 # "expect fail" (a witness that a state is reached) returns 0 only when it finds its trace.
 SBY ?= sby
 FORMAL_DIR ?= $(BUILD_DIR)/formal
-# CI runs the proofs beside the simulation builds, where the longest (rate_ctrl.coarse, about
-# 420 s alone) took over 1,000 s, so the time-out leaves room for that.
+# CI runs the proofs beside the simulation builds, where a proof can take two to three times its
+# time alone, so the time-out leaves room for that.
 FORMAL_TIMEOUT ?= 2700
 
 FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance.occupancy enc_balance.order ich.history \

@@ -3,13 +3,11 @@ coarse
 free
 
 [options]
-coarse: mode prove
-free: mode bmc
-free: depth 14
+mode prove
+depth 4
 
 [engines]
-coarse: abc pdr
-free: smtbmc boolector
+smtbmc boolector
 
 [script]
 coarse: read_slang hsr_pkg.sv hsr_rate_ctrl.sv hsr_rate_ctrl_fv.sv --top hsr_rate_ctrl_fv -G WIDTH=10 -G BPP_X16=135 -G MODEL=185 -G INIT=30 -G WORST=155 -G FLUSH=12
