@@ -185,16 +185,20 @@ ideal clocks.
 | encoder decision stage, release RTL | +100 ps |
 | encoder lookahead, release RTL | -14 ps |
 | encoder mux-word model / balance FIFO pops, release RTL | +39 / -108 ps |
-| rate model, report to fullness (enc release / dec) | +48 / +389 ps |
-| rate model, fullness to QP (enc release / dec) | -5 / +152 ps |
-| rate model, threshold and bound stages (enc release / dec) | -29 / -52 ps |
-| rate model, limit stage (dec) | +326 ps |
+| rate model, report to fullness (enc / dec, registered drain stage) | +85 / +385 ps |
+| rate model, fullness to QP (enc / dec, registered drain stage) | +201 / +155 ps |
+| rate model, threshold and bound stages (enc / dec, registered drain stage) | +106 / +145 ps |
+| rate model, limit stage (enc / dec, registered drain stage) | +546 / +361 ps |
 | decoder loop | +59 ps |
 | decoder prefix decode / stuffing | +15 / +103 ps |
 | decoder funnel and front (worst reg2reg) | -192 ps |
 | decoder colour history | -53 ps |
 | receive buffer macro inputs | +36 ps |
 | demux in / out | +299 / +299 ps |
+
+The rate model's rows come from the two runs with the registered drain stage
+listed below; on the release RTL they were -5 ps (encoder, fullness to QP)
+and -29 / -52 ps (threshold and bound stages).
 
 The decoder's worst path runs from the front's stuffing share (`stuff_s2`,
 131 loads after its inverter) into a funnel's word request, and its colour
@@ -212,7 +216,24 @@ its own line of work:
   +174 and +336 ps, QP stage +90 ps, lookahead +80 ps, balance FIFO pops
   +124 ps, mux-word model +190 ps, and the loop's left-neighbour recurrence
   -80 ps without a change of its own. The registered drain stage was taken
-  back (known issues), so these figures are not those of the landed RTL.
+  back at first, because its coarse proof did not finish.
+- `make synth.hsr_enc.large` with the registered drain stage back, now with
+  its proof (3,413 s on a machine at a load of about 50): estimate +56 ps,
+  1,296,362 cells, 192,338 registers, area 241,812 µm²; rate model bound
+  stage +106 ps, limit stage +546 ps, fullness to QP +201 ps, report to
+  fullness +85 ps. The one rate-model endpoint that failed was the sign bit of
+  the configuration term `I - f - M` (-5.7 ps, after the lookahead's
+  configuration select), and the line terms now form that term and `I - f -
+  X - c` from the registered `I - f - X` and `M - X` instead. A sequential
+  equivalence check of the two forms passed (yosys `equiv_induct`), and the
+  encoder was not synthesized again after that change. The worst paths of
+  that run are the colour-history match (-101 ps) and the loop (-48 ps).
+- `make synth.hsr_dec.large` with the registered drain stage, before the same
+  change (1,130 s): estimate +68 ps, 482,524 cells, 85,838 registers, area
+  123,194 µm²; rate model bound stage +145 ps, limit stage +361 ps, fullness
+  to QP +155 ps, report to fullness +385 ps. Its worst paths lie outside the
+  rate model, in the funnels (-159 ps) and the back's above pixel (-176 ps
+  reg2reg).
 
 Layout, equivalence and gate level: `tools/README.rst` holds the tables of
 `make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. All
@@ -228,8 +249,8 @@ clone of this landing's RTL, beside the other lanes; a run fails past
 
 | run | unit and property | engine | depth | result |
 |---|---|---|---|---|
-| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M` | abc pdr | unbounded | pass (981 s) |
-| `rate_ctrl.free` | the same with free groups possible | smtbmc | 14 | pass (406 s) |
+| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M`, every decision by the coarse rule | k-induction | unbounded | pass (470 s) |
+| `rate_ctrl.free` | the same with free groups possible | k-induction | unbounded | pass (495 s) |
 | `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (21 s) |
 | `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc | 12 | pass (743 s) |
 | `ich.history` | `hsr_ich`: valid entries distinct, move to front, with the induction invariants | smtbmc | 12 | pass (204 s) |
@@ -242,6 +263,13 @@ clone of this landing's RTL, beside the other lanes; a run fails past
 | `dec_rxbuf.bound` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | k-induction (bitwuzla) | unbounded | pass (47 s) |
 | `dec_rxbuf.full` | `hsr_dec_rxbuf`: a full buffer is reached under the same assumptions (witness) | abc bmc3 | 264 | pass (35 s) |
 | `crc_step` | `hsr_crc_step`: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear) | smtbmc | combinational | pass (17 s) |
+
+The two rate-model rows come from `make formal.rate_ctrl.coarse` and
+`make formal.rate_ctrl.free` on the registered drain stage, outside CI, on a
+machine at a load of about 50. Their induction rests on invariants that tie
+each registered term to its direct form, each stage to the group it holds,
+and each decision to the coarse rule of `doc/rate_control.rst` evaluated on
+the unit's own fullness.
 
 The receive buffer's proofs assume that every chunk is one slice line of
 `B(L)` bits in `ceil(B(L) / 256)` beats with `1 <= B(L) <= 23040`, the rate
@@ -335,13 +363,13 @@ None is a known data corruption or hang.
   attempt: the funnel shifters and the rate report take separate copies of the
   content length and the commit's end test is registered, which took the path
   from -232 to -137 ps; its worst path now runs from the rate model's queue of
-  groups in flight through the stuffing share into a funnel's word request. A
-  registered form of the rate model's drain and threshold stages met timing
-  (+174 ps) but its unbounded coarse proof had proved three of nine properties
-  after about 7,100 s, so it was taken back and the release stages stand. The
-  balance FIFO pops, the lookahead and the core's stall were redesigned
-  (fixed prefetch slots, subtraction beside the compares, a stall registered
-  inside the core from its next value).
+  groups in flight through the stuffing share into a funnel's word request.
+  The rate model's drain stage now forms both limits from registered
+  configuration and line terms, and its bound, limit and QP stages meet
+  timing in both blocks (figures above). The balance FIFO pops, the lookahead
+  and the core's stall were redesigned (fixed prefetch slots, subtraction
+  beside the compares, a stall registered inside the core from its next
+  value).
 - Port timing: the encoder's `s_axis_tready` depends combinationally on
   `s_axis_tuser` and `s_axis_tvalid`, and both blocks' `pready`, `pslverr`
   and `prdata` follow the APB inputs combinationally. An attempt with input
@@ -378,12 +406,12 @@ None is a known data corruption or hang.
   positive (lowest 15.9 ps, `hsr_enc_ratebuf`).
 - Gate level (`make gate`) covers the small build only and was not run on
   this landing's RTL.
-- Formal: four proofs are bounded. The colour history's distinct entries are
+- Formal: three proofs are bounded. The colour history's distinct entries are
   proved unbounded only at 8 entries of 6-bit pixels; at full size the
   induction step did not finish in 6 minutes, so `ich.history` is bounded at
-  12 cycles. `ich.lag` is bounded at 12, `rate_ctrl.free` at 14 (its induction
-  needs invariants not yet written) and `enc_balance.order` at 12. The rate
-  model is proved only at widths below the minimum slice width.
+  12 cycles. `ich.lag` is bounded at 12 and `enc_balance.order` at 12. The
+  rate model is proved only at widths below the minimum slice width, where a
+  line has four groups and the ramp never resets.
 - CI takes longer than the half-hour aim (figure above). The unit bench
   `enc_input`, the coverage lane and the mutant lane set the length, and the
   CRC's tests and mutant rows added to each. The `enc_input` bench was not
