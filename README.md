@@ -185,10 +185,10 @@ ideal clocks.
 | encoder decision stage, release RTL | +100 ps |
 | encoder lookahead, release RTL | -14 ps |
 | encoder mux-word model / balance FIFO pops, release RTL | +39 / -108 ps |
-| rate model, report to fullness (enc / dec, registered drain stage) | +85 / +385 ps |
-| rate model, fullness to QP (enc / dec, registered drain stage) | +201 / +155 ps |
-| rate model, threshold and bound stages (enc / dec, registered drain stage) | +106 / +145 ps |
-| rate model, limit stage (enc / dec, registered drain stage) | +546 / +361 ps |
+| rate model, report to fullness (enc / dec, registered drain stage) | +161 / +385 ps |
+| rate model, fullness to QP (enc / dec, registered drain stage) | +188 / +155 ps |
+| rate model, threshold and bound stages (enc / dec, registered drain stage) | +139 / +145 ps |
+| rate model, limit stage (enc / dec, registered drain stage) | +332 / +361 ps |
 | decoder loop | +59 ps |
 | decoder prefix decode / stuffing | +15 / +103 ps |
 | decoder funnel and front (worst reg2reg) | -192 ps |
@@ -218,22 +218,23 @@ its own line of work:
   -80 ps without a change of its own. The registered drain stage was taken
   back at first, because its coarse proof did not finish.
 - `make synth.hsr_enc.large` with the registered drain stage back, now with
-  its proof (3,413 s on a machine at a load of about 50): estimate +56 ps,
-  1,296,362 cells, 192,338 registers, area 241,812 µm²; rate model bound
-  stage +106 ps, limit stage +546 ps, fullness to QP +201 ps, report to
-  fullness +85 ps. The one rate-model endpoint that failed was the sign bit of
-  the configuration term `I - f - M` (-5.7 ps, after the lookahead's
-  configuration select), and the line terms now form that term and `I - f -
-  X - c` from the registered `I - f - X` and `M - X` instead. A sequential
-  equivalence check of the two forms passed (yosys `equiv_induct`), and the
-  encoder was not synthesized again after that change. The worst paths of
-  that run are the colour-history match (-101 ps) and the loop (-48 ps).
-- `make synth.hsr_dec.large` with the registered drain stage, before the same
-  change (1,130 s): estimate +68 ps, 482,524 cells, 85,838 registers, area
-  123,194 µm²; rate model bound stage +145 ps, limit stage +361 ps, fullness
-  to QP +155 ps, report to fullness +385 ps. Its worst paths lie outside the
-  rate model, in the funnels (-159 ps) and the back's above pixel (-176 ps
-  reg2reg).
+  its proof (1,667 s on a machine at a load of about 50): estimate +25 ps,
+  1,297,806 cells, 192,074 registers, area 241,970 µm²; rate model bound
+  stage +139 ps, limit stage +332 ps, fullness to QP +188 ps, report to
+  fullness +161 ps, and +22 ps for the whole rate model (the configuration
+  term `I + X - M` after the lookahead's configuration select). The worst
+  paths are the colour-history match (-100 ps) and the loop (-91 ps), neither
+  changed. An earlier run of this form (3,413 s) had one failing rate-model
+  endpoint, the sign bit of the configuration term `I - f - M` (-5.7 ps), so
+  the line terms now form that term and `I - f - X - c` from the registered
+  `I - f - X` and `M - X`; a sequential equivalence check of the two forms
+  passed (yosys `equiv_induct`).
+- `make synth.hsr_dec.large` with the registered drain stage, before that
+  change to the line terms (1,130 s): estimate +68 ps, 482,524 cells, 85,838
+  registers, area 123,194 µm²; rate model bound stage +145 ps, limit stage
+  +361 ps, fullness to QP +155 ps, report to fullness +385 ps. Its worst
+  paths lie outside the rate model, in the funnels (-159 ps) and the back's
+  above pixel (-176 ps reg2reg).
 
 Layout, equivalence and gate level: `tools/README.rst` holds the tables of
 `make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. All
