@@ -340,7 +340,9 @@ None is a known data corruption or hang.
   measures 2.108 to 2.159 line times of 960 cycles in its twelve
   `throughput_*_zero_blanking` tests, and `zero_blanking_latency` (288-pixel
   slices) 2.510 on the large build and 2.451 on the small; these 14 tests are
-  listed known failures. Two attempts were made: `START_BITS` set from the
+  listed known failures. With the registered drain stage the small build's
+  `zero_blanking_latency` measures 2.455 (a suite run outside CI), about one
+  cycle more, and the large build was not run again. Two attempts were made: `START_BITS` set from the
   link rate, and the raster start without its former margins. Together they
   took 0.02 to 0.07 line times off the release figures. A chunk leaves only
   when its slice line is complete and the link sends the line's chunks one
