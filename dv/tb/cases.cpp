@@ -1,5 +1,6 @@
 #include "cases.h"
 
+#include "case_helpers.h"
 #include "crc_cases.h"
 #include "stream_errors.h"
 
@@ -12,31 +13,13 @@ namespace tb {
 
 namespace {
 
-hsr::Config make_config(int bit_depth, bool ycbcr, int bpp_x16, int slices, int width,
-                        int slice_height, int height) {
-  hsr::Config config = hsr::Config::defaults(bit_depth, ycbcr, bpp_x16);
-  config.bp_en = false;
-  config.ich_en = false;
-  config.slices = slices;
-  config.slice_width = width;
-  config.slice_height = slice_height;
-  config.frame_height = height;
-  return config;
-}
-
 class SuiteBuilder {
  public:
   explicit SuiteBuilder(const hsr::Build& build) : build_(build) {}
 
   TestCase& add(const std::string& name, const std::string& purpose, const hsr::Config& config,
                 const std::string& image, uint32_t seed = 1) {
-    TestCase test;
-    test.name = name;
-    test.purpose = purpose;
-    test.configs = {config};
-    test.images = {{image, seed}};
-    test.seed = seed;
-    cases_.push_back(test);
+    cases_.push_back(make_case(name, purpose, config, image, seed));
     return cases_.back();
   }
 

@@ -8,24 +8,13 @@
 #include <stdexcept>
 #include <string>
 
+#include "case_helpers.h"
 #include "hsr_model_errors.h"
 #include "images.h"
 
 namespace tb {
 
 namespace {
-
-hsr::Config make_config(int bit_depth, int bpp_x16, int slices, int width, int slice_height, int height,
-                        bool modes) {
-  hsr::Config config = hsr::Config::defaults(bit_depth, false, bpp_x16);
-  config.bp_en = modes;
-  config.ich_en = modes;
-  config.slices = slices;
-  config.slice_width = width;
-  config.slice_height = slice_height;
-  config.frame_height = height;
-  return config;
-}
 
 // Smallest width the build accepts for this format and rate with CRC_EN = 1.
 int minimum_width(hsr::Config config, const hsr::Build& build) {
@@ -49,46 +38,15 @@ hsr::Config with_residue(hsr::Config config, const hsr::Build& build, int residu
   throw std::logic_error("no width and rate give B(L) mod 256 = " + std::to_string(residue));
 }
 
-hsr::Frame image_of(const TestCase& test, const hsr::Config& config, int frame) {
-  ImageSpec spec = test.images[std::min<size_t>(size_t(frame), test.images.size() - 1)];
-  spec.seed += uint32_t(frame) * 17u;
-  spec.slice_width = config.slice_width;
-  return make_image(spec, config.slices * config.slice_width, config.frame_height, config.bit_depth, config.ycbcr);
-}
-
-std::vector<hsr::Chunk> chunks_of(const TestCase& test, const hsr::Config& config, int frame) {
-  return hsr::encode(config, image_of(test, config, frame)).chunks;
-}
-
-void flip(hsr::Chunk& chunk, uint32_t bit) { chunk.bytes[bit >> 3] ^= uint8_t(0x80 >> (bit & 7)); }
-
 void set_field(hsr::Chunk& chunk, uint32_t value) {
   for (int j = 0; j < hsr::kCrcBits; ++j) {
     const uint32_t bit = chunk.bits - hsr::kCrcBits + uint32_t(j);
-    if ((chunk.bytes[bit >> 3] >> (7 - (bit & 7)) & 1) != (value >> (31 - j) & 1)) flip(chunk, bit);
+    if (chunk_bit(chunk, bit) != int(value >> (31 - j) & 1)) flip(chunk, bit);
   }
-}
-
-void append(std::vector<hsr::StreamBeat>& script, const std::vector<hsr::StreamBeat>& beats) {
-  script.insert(script.end(), beats.begin(), beats.end());
 }
 
 std::string place(const hsr::Chunk& chunk) {
   return "line " + std::to_string(chunk.line) + " slice " + std::to_string(chunk.slice);
-}
-
-std::vector<hsr::PixelBeat> pixel_beats(const hsr::Build& build, const hsr::Frame& frame) {
-  std::vector<hsr::PixelBeat> beats;
-  const int per_beat = build.pixels_per_beat, per_line = frame.width / per_beat;
-  for (int y = 0; y < frame.height; ++y)
-    for (int b = 0; b < per_line; ++b) {
-      hsr::PixelBeat beat;
-      for (int i = 0; i < per_beat; ++i) beat.pixels.push_back(frame.pix[size_t(y) * frame.width + b * per_beat + i]);
-      beat.user = y == 0 && b == 0;
-      beat.last = b == per_line - 1;
-      beats.push_back(beat);
-    }
-  return beats;
 }
 
 // Pixels outside the damaged slice row from the damaged line on must equal the clean decode.
@@ -112,11 +70,7 @@ struct CrcScenario {
 
   const hsr::Config& config() const { return test.configs[0]; }
 
-  long gap() const {
-    const hsr::Config& c = config();
-    const long line = std::max(long(c.slices) * c.slice_width / build.pixels_per_beat, long(c.slice_width));
-    return 4 * line * std::max(1, c.slice_height) + 1000;
-  }
+  long gap() const { return frame_gap(config(), build); }
 
   void frame(const std::vector<hsr::Chunk>& chunks, const hsr::Config& bank) {
     append(plan.dec_script, hsr::stream_beats(chunks));
@@ -257,7 +211,7 @@ struct CrcScenario {
     receiver.crc_en = decoder_crc;
     const hsr::Frame picture = image_of(test, sender, 0);
     plan.enc_banks = {sender};
-    plan.enc_script = pixel_beats(build, picture);
+    append(plan.enc_script, pixel_lines(build, picture));
     const std::vector<hsr::Chunk> chunks = hsr::encode(sender, picture).chunks;
     const hsr::DecodeResult model = hsr::decode(receiver, chunks);
     std::set<int> slices;
@@ -317,13 +271,7 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
   const int beat = build.pixels_per_beat;
   auto add = [&](const std::string& name, const std::string& purpose, const hsr::Config& config,
                  const std::string& image, uint32_t seed) -> TestCase& {
-    TestCase test;
-    test.name = name;
-    test.purpose = purpose;
-    test.configs = {config};
-    test.images = {{image, seed}};
-    test.seed = seed;
-    tests.push_back(test);
+    tests.push_back(make_case(name, purpose, config, image, seed));
     return tests.back();
   };
   auto add_stream = [&](const std::string& name, const std::string& purpose, const hsr::Config& config,
@@ -335,8 +283,8 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
   };
 
   // minimum widths
-  hsr::Config rgb8 = make_config(8, 128, all, hsr::kMinSliceWidth, 2, 4, true);
-  hsr::Config rgb12 = make_config(12, 128, all, hsr::kMinSliceWidth, 2, 4, true);
+  hsr::Config rgb8 = make_config(8, false, 128, all, hsr::kMinSliceWidth, 2, 4, true);
+  hsr::Config rgb12 = make_config(12, false, 128, all, hsr::kMinSliceWidth, 2, 4, true);
   rgb12.slice_width = minimum_width(rgb12, build);
   add("crc_min_width_8b", "8-bit RGB at 8 bpp at the smallest width with CRC_EN = 1, coarse groups measured", rgb8,
       "text", 900)
@@ -364,7 +312,7 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
   below.expect_refusal = true;
 
   // smallest initial offset, on noise at the minimum width
-  hsr::Config lowest = make_config(8, 128, all, hsr::kMinSliceWidth, 2, 4, false);
+  hsr::Config lowest = make_config(8, false, 128, all, hsr::kMinSliceWidth, 2, 4, false);
   lowest.init_offset = hsr::flush_bound(lowest) + 18;
   hsr::Config too_low = lowest;
   too_low.init_offset -= 1;
@@ -397,7 +345,7 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
     throw std::logic_error("crc_field_beat_aligned: no one bit within 256 bits below a beat-aligned field");
 
   // field positions against beat boundaries
-  hsr::Config position = make_config(8, 128, std::min(2, all), hsr::kMinSliceWidth, 2, 2, true);
+  hsr::Config position = make_config(8, false, 128, std::min(2, all), hsr::kMinSliceWidth, 2, 2, true);
   TestCase& positions = add("crc_field_positions",
                             "B(L) mod 256 of 0, 1, 31, 32 and 255, one frame each; 1 and 31 put the field across "
                             "two beats, 32 alone in the last beat",
@@ -422,7 +370,7 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
                          with_residue(tall, build, 1), "ui", 915);
   stalls.configs.push_back(with_residue(tall, build, 32));
   stalls.images.push_back({"text", 916});
-  hsr::Config widest = make_config(8, 288, std::min(2, all), build.max_slice_width, 2, 8, true);
+  hsr::Config widest = make_config(8, false, 288, std::min(2, all), build.max_slice_width, 2, 8, true);
   stalls.configs.push_back(widest);
   stalls.images.push_back({"noise", 914});
   stalls.backpressure = true;
@@ -431,7 +379,7 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
   stalls.cover_last_beat_stall = true;
 
   // CRC_EN written in the middle of a frame
-  hsr::Config on = make_config(8, 160, all, hsr::kMinSliceWidth, 2, 4, true);
+  hsr::Config on = make_config(8, false, 160, all, hsr::kMinSliceWidth, 2, 4, true);
   hsr::Config off = on;
   off.crc_en = false;
   TestCase& toggle = add("crc_enable_mid_frame",
@@ -442,11 +390,11 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
   toggle.read_back_writes = true;
 
   // damaged streams
-  const hsr::Config modes = make_config(8, 160, all, (hsr::kMinSliceWidth + 72) / beat * beat, 2, 4, true);
+  const hsr::Config modes = make_config(8, false, 160, all, (hsr::kMinSliceWidth + 72) / beat * beat, 2, 4, true);
   // Two of the four run at 8 bpp and W = 288, where little of a chunk is padding, so that more
   // flips leave a stream that still parses.
-  const hsr::Config dense = make_config(8, 128, all, hsr::kMinSliceWidth, 2, 4, true);
-  const hsr::Config flip_configs[4] = {modes, dense, dense, make_config(12, 200, all, 320 / beat * beat, 3, 6, true)};
+  const hsr::Config dense = make_config(8, false, 128, all, hsr::kMinSliceWidth, 2, 4, true);
+  const hsr::Config flip_configs[4] = {modes, dense, dense, make_config(12, false, 200, all, 320 / beat * beat, 3, 6, true)};
   const char* flip_images[4] = {"text", "gradient", "ui", "ui"};
   for (int i = 0; i < 4; ++i)
     add_stream("crc_random_flips_" + std::to_string(i),
@@ -486,12 +434,7 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
 
   // Tests that fail on the RTL, each with what it saw.
   const std::map<std::string, std::string> known = {};
-  for (TestCase& test : tests) {
-    const auto found = known.find(test.name);
-    if (found == known.end()) continue;
-    test.known_failure = true;
-    test.purpose += ". Known failure: " + found->second;
-  }
+  mark_known_failures(tests, known);
   return tests;
 }
 

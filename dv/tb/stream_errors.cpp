@@ -5,6 +5,7 @@
 #include <random>
 #include <stdexcept>
 
+#include "case_helpers.h"
 #include "crc_cases.h"
 #include "images.h"
 #include "registers.h"
@@ -13,55 +14,7 @@ namespace tb {
 
 namespace {
 
-hsr::Config make_config(int bit_depth, int bpp_x16, int slices, int width, int slice_height, int height,
-                        bool modes) {
-  hsr::Config config = hsr::Config::defaults(bit_depth, false, bpp_x16);
-  config.bp_en = modes;
-  config.ich_en = modes;
-  config.slices = slices;
-  config.slice_width = width;
-  config.slice_height = slice_height;
-  config.frame_height = height;
-  return config;
-}
-
-hsr::Frame image_of(const TestCase& test, const hsr::Config& config, int frame) {
-  ImageSpec spec = test.images[std::min<size_t>(size_t(frame), test.images.size() - 1)];
-  spec.seed += uint32_t(frame) * 17u;
-  spec.slice_width = config.slice_width;
-  return make_image(spec, config.slices * config.slice_width, config.frame_height, config.bit_depth, config.ycbcr);
-}
-
-// PIXEL SCRIPTS
-std::vector<std::vector<hsr::PixelBeat>> pixel_lines(const hsr::Build& build, const hsr::Frame& frame) {
-  const int beat = build.pixels_per_beat, beats = frame.width / beat;
-  std::vector<std::vector<hsr::PixelBeat>> lines(frame.height);
-  for (int y = 0; y < frame.height; ++y)
-    for (int b = 0; b < beats; ++b) {
-      hsr::PixelBeat pixels;
-      for (int i = 0; i < beat; ++i) pixels.pixels.push_back(frame.pix[size_t(y) * frame.width + b * beat + i]);
-      pixels.user = y == 0 && b == 0;
-      pixels.last = b == beats - 1;
-      lines[y].push_back(pixels);
-    }
-  return lines;
-}
-
-void append(std::vector<hsr::PixelBeat>& script, const std::vector<std::vector<hsr::PixelBeat>>& lines) {
-  for (const auto& line : lines) script.insert(script.end(), line.begin(), line.end());
-}
-
 // CHUNK SCRIPTS
-std::vector<hsr::Chunk> chunks_of(const TestCase& test, const hsr::Config& config, int frame) {
-  return hsr::encode(config, image_of(test, config, frame)).chunks;
-}
-
-void flip(hsr::Chunk& chunk, uint32_t bit) { chunk.bytes[bit >> 3] ^= uint8_t(0x80 >> (bit & 7)); }
-
-void append(std::vector<hsr::StreamBeat>& script, const std::vector<hsr::StreamBeat>& beats) {
-  script.insert(script.end(), beats.begin(), beats.end());
-}
-
 // Index of the first beat of every chunk in a frame's beats.
 std::vector<size_t> chunk_starts(const std::vector<hsr::Chunk>& chunks) {
   std::vector<size_t> starts;
@@ -82,8 +35,6 @@ struct Flip {
   std::vector<uint32_t> bits;
   std::string found;
 };
-
-int chunk_bit(const hsr::Chunk& chunk, uint32_t bit) { return chunk.bytes[bit >> 3] >> (7 - (bit & 7)) & 1; }
 
 // A BP offset field is overwritten with a value from 9 to 15, all other fields take single flips.
 std::vector<std::vector<uint32_t>> changes_of(const hsr::FieldBits& field, const hsr::Chunk& chunk, int kind,
@@ -216,10 +167,7 @@ struct Scenario {
   StreamPlan plan;
 
   const hsr::Config& config() const { return test.configs[0]; }
-  long line_cycles(const hsr::Config& c) const {
-    return std::max(long(c.slices) * c.slice_width / build.pixels_per_beat, long(c.slice_width));
-  }
-  long gap() const { return 4 * line_cycles(config()) * std::max(1, config().slice_height) + 1000; }
+  long gap() const { return frame_gap(config(), build); }
 
   // The decoder's frame 0 is damaged by edit, frame 1 is clean.
   template <class Edit>
@@ -665,21 +613,15 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   const int width = (hsr::kMinSliceWidth + 72) / beat * beat;
   auto add = [&](const std::string& name, const std::string& stream, const std::string& purpose,
                  const hsr::Config& config, const std::string& image, uint32_t seed) -> TestCase& {
-    TestCase test;
-    test.name = name;
-    test.purpose = purpose;
-    test.stream = stream;
-    test.configs = {config};
-    test.images = {{image, seed}};
-    test.seed = seed;
-    test.measure = false;
-    tests.push_back(test);
+    tests.push_back(make_case(name, purpose, config, image, seed));
+    tests.back().stream = stream;
+    tests.back().measure = false;
     return tests.back();
   };
 
   // slice errors
-  const hsr::Config modes = make_config(8, 160, all, width, 2, 4, true);
-  const hsr::Config coarse = make_config(8, 128, all, hsr::kMinSliceWidth, 2, 4, false);
+  const hsr::Config modes = make_config(8, false, 160, all, width, 2, 4, true);
+  const hsr::Config coarse = make_config(8, false, 128, all, hsr::kMinSliceWidth, 2, 4, false);
   add("err_field_header", "field_header", "bit flip in a group header: slice error, fill, next row exact", modes,
       "text", 600);
   add("err_field_prefix", "field_prefix", "bit flip in a size prefix: slice error, fill, next row exact", modes, "ui",
@@ -693,7 +635,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       modes_crc_off, "ui", 602);
   add("err_field_bp_offset", "field_bp_offset", "BP offset field of 9 to 15: slice error from that group", modes,
       "text", 603);
-  hsr::Config edge = make_config(8, 160, all, width, 4, 24, false);
+  hsr::Config edge = make_config(8, false, 160, all, width, 4, 24, false);
   edge.bp_en = true;
   edge.crc_en = false;
   add("bp_left_edge_offsets", "bp_left_edge_offsets",
@@ -704,7 +646,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "ui", 604);
   add("err_field_coarse", "field_coarse", "coarse code 10: slice error from that group", coarse, "noise", 605);
   // The fullness starts at its lowest legal value, so flat groups carry stuffing from group 0.
-  hsr::Config stuffed = make_config(8, 288, all, width, 2, 4, true);
+  hsr::Config stuffed = make_config(8, false, 288, all, width, 2, 4, true);
   stuffed.crc_en = false;
   stuffed.init_offset = hsr::flush_bound(stuffed) + 18;
   add("err_field_stuffing", "field_stuffing",
@@ -764,11 +706,11 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       modes, "ui", 691);
   add("err_tlast_missing_height_3", "tlast_missing",
       "no tlast on a chunk of line 0 in three-line slice rows: fill over lines 1 and 2, next row exact",
-      make_config(8, 160, all, width, 3, 6, true), "text", 692);
+      make_config(8, false, 160, all, width, 3, 6, true), "text", 692);
   add("err_tkeep_extra_height_1_row_end", "tkeep_extra_row_end",
       "one byte lane too many in one-line slice rows: every line ends a row, slice error without fill, exact "
       "SLICE_ERROR interrupt timing",
-      make_config(8, 160, all, width, 1, 4, true), "ui", 693);
+      make_config(8, false, 160, all, width, 1, 4, true), "ui", 693);
   add("err_syntax_tlast_same_line", "syntax_tlast_same_line",
       "a syntax error and a missing tlast on the same chunk of line 0: fill from the syntax error's group",
       modes, "ui", 694);
@@ -781,7 +723,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       modes, "ui", 696);
 
   // chunk counts
-  const hsr::Config count = make_config(8, 160, all, width, 2, 4, true);
+  const hsr::Config count = make_config(8, false, 160, all, width, 2, 4, true);
   add("err_chunk_missing", "chunk_missing",
       "a chunk lost on the link: later chunks shift slice, SHORT_FRAME at the next start, next frame exact", count,
       "ui", 630);
@@ -798,7 +740,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       count, "text", 635);
 
   // encoder input
-  const hsr::Config input = make_config(8, 160, all, width, 2, 4, true);
+  const hsr::Config input = make_config(8, false, 160, all, width, 2, 4, true);
   const char* encoder_cases[][2] = {
       {"enc_short_line", "tlast before a line's last beat: SHORT_LINE, the line completed with its last pixel"},
       {"enc_long_line", "no tlast on a line's last beat: LONG_LINE, beats up to the next tlast dropped"},
@@ -817,7 +759,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
         .backpressure = true;
 
   // refused frames
-  const hsr::Config good = make_config(8, 128, all, hsr::kMinSliceWidth, 2, 2, false);
+  const hsr::Config good = make_config(8, false, 128, all, hsr::kMinSliceWidth, 2, 2, false);
   struct Refusal {
     const char* name;
     std::vector<hsr::Config> configs;
@@ -865,13 +807,13 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   }
 
   // A frame whose registers were written in the cycles right after the previous frame start.
-  hsr::Config other = make_config(10, 200, std::max(1, all - 1), (hsr::kMinSliceWidth + 16) / beat * beat, 1, 3, true);
+  hsr::Config other = make_config(10, false, 200, std::max(1, all - 1), (hsr::kMinSliceWidth + 16) / beat * beat, 1, 3, true);
   other.qp_base += 1;
   other.flat_th = 5;
   TestCase& after_start = add("err_write_after_start", "frame_sequence",
                               "registers written right after a frame start act from the next frame only, three "
                               "frames of two configurations on both blocks",
-                              make_config(8, 160, all, width, 2, 4, true), "ui", 670);
+                              make_config(8, false, 160, all, width, 2, 4, true), "ui", 670);
   after_start.configs.push_back(other);
   after_start.images.push_back(after_start.images[0]);
 
@@ -879,12 +821,12 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   TestCase& hold_edges = add("err_update_hold_edges", "update_hold_edges",
                              "UPDATE_HOLD at the first frame after reset runs the reset values, and after a refused "
                              "frame runs the last accepted frame's settings",
-                             make_config(10, 200, std::max(1, all - 1), (hsr::kMinSliceWidth + 16) / beat * beat, 2, 4, true), "ui", 675);
+                             make_config(10, false, 200, std::max(1, all - 1), (hsr::kMinSliceWidth + 16) / beat * beat, 2, 4, true), "ui", 675);
   hold_edges.configs.push_back(with([](hsr::Config& c) { c.bpp_x16 = 100; }));
   for (int i = 0; i < 3; ++i) hold_edges.images.push_back(hold_edges.images[0]);
 
   // registers and resets
-  const hsr::Config small = make_config(8, 160, all, width, 2, 2, true);
+  const hsr::Config small = make_config(8, false, 160, all, width, 2, 2, true);
   add("err_register_meet", "register_meet",
       "W1C write, reads and IRQ_ENABLE write in the cycle of a FRAME_DONE event, irq rise and fall timing", small,
       "ui", 680);
@@ -895,7 +837,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
   add("err_register_access", "register_access",
       "read-only registers, byte strobes, paddr[1:0], addresses outside the map, prdata outside read accesses",
       small, "text", 684);
-  const hsr::Config tall = make_config(8, 160, all, width, 2, 6, true);
+  const hsr::Config tall = make_config(8, false, 160, all, width, 2, 6, true);
   add("err_reset_encoder_alone", "reset_encoder_alone",
       "encoder reset alone mid-frame while the source goes on: ports closed, registers at reset, EXTRA_LINES, "
       "SHORT_FRAME at the decoder, APB access and beat in the first open cycle, next frame exact",
@@ -910,12 +852,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, std::string> known = {};
-  for (TestCase& test : tests) {
-    const auto found = known.find(test.name);
-    if (found == known.end()) continue;
-    test.known_failure = true;
-    test.purpose += ". Known failure: " + found->second;
-  }
+  mark_known_failures(tests, known);
 }
 
 }  // namespace tb

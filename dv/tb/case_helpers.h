@@ -1,0 +1,98 @@
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "cases.h"
+#include "hsr_model.h"
+#include "hsr_model_errors.h"
+#include "images.h"
+
+namespace tb {
+
+// CONFIGURATIONS AND CASES
+// BP and ICH are both on or both off.
+inline hsr::Config make_config(int bit_depth, bool ycbcr, int bpp_x16, int slices, int width, int slice_height,
+                               int height, bool modes = false) {
+  hsr::Config config = hsr::Config::defaults(bit_depth, ycbcr, bpp_x16);
+  config.bp_en = modes;
+  config.ich_en = modes;
+  config.slices = slices;
+  config.slice_width = width;
+  config.slice_height = slice_height;
+  config.frame_height = height;
+  return config;
+}
+
+inline TestCase make_case(const std::string& name, const std::string& purpose, const hsr::Config& config,
+                          const std::string& image, uint32_t seed) {
+  TestCase test;
+  test.name = name;
+  test.purpose = purpose;
+  test.configs = {config};
+  test.images = {{image, seed}};
+  test.seed = seed;
+  return test;
+}
+
+// Flags the named tests as known failures, each with what it saw.
+inline void mark_known_failures(std::vector<TestCase>& tests, const std::map<std::string, std::string>& known) {
+  for (TestCase& test : tests) {
+    const auto found = known.find(test.name);
+    if (found == known.end()) continue;
+    test.known_failure = true;
+    test.purpose += ". Known failure: " + found->second;
+  }
+}
+
+// FRAMES OF A STREAM TEST
+// Frame f draws its image from the test's image f, or the last one, with the seed moved per frame.
+inline hsr::Frame image_of(const TestCase& test, const hsr::Config& config, int frame) {
+  ImageSpec spec = test.images[std::min<size_t>(size_t(frame), test.images.size() - 1)];
+  spec.seed += uint32_t(frame) * 17u;
+  spec.slice_width = config.slice_width;
+  return make_image(spec, config.slices * config.slice_width, config.frame_height, config.bit_depth, config.ycbcr);
+}
+
+inline std::vector<hsr::Chunk> chunks_of(const TestCase& test, const hsr::Config& config, int frame) {
+  return hsr::encode(config, image_of(test, config, frame)).chunks;
+}
+
+inline void flip(hsr::Chunk& chunk, uint32_t bit) { chunk.bytes[bit >> 3] ^= uint8_t(0x80 >> (bit & 7)); }
+
+inline int chunk_bit(const hsr::Chunk& chunk, uint32_t bit) { return chunk.bytes[bit >> 3] >> (7 - (bit & 7)) & 1; }
+
+template <class Beat>
+void append(std::vector<Beat>& script, const std::vector<Beat>& beats) {
+  script.insert(script.end(), beats.begin(), beats.end());
+}
+
+// A frame's pixel beats, line by line.
+inline std::vector<std::vector<hsr::PixelBeat>> pixel_lines(const hsr::Build& build, const hsr::Frame& frame) {
+  const int beat = build.pixels_per_beat, beats = frame.width / beat;
+  std::vector<std::vector<hsr::PixelBeat>> lines(frame.height);
+  for (int y = 0; y < frame.height; ++y)
+    for (int b = 0; b < beats; ++b) {
+      hsr::PixelBeat pixels;
+      for (int i = 0; i < beat; ++i) pixels.pixels.push_back(frame.pix[size_t(y) * frame.width + b * beat + i]);
+      pixels.user = y == 0 && b == 0;
+      pixels.last = b == beats - 1;
+      lines[y].push_back(pixels);
+    }
+  return lines;
+}
+
+inline void append(std::vector<hsr::PixelBeat>& script, const std::vector<std::vector<hsr::PixelBeat>>& lines) {
+  for (const auto& line : lines) script.insert(script.end(), line.begin(), line.end());
+}
+
+// Idle decoder input ahead of a frame start
+inline long frame_gap(const hsr::Config& config, const hsr::Build& build) {
+  const long line = std::max(long(config.slices) * config.slice_width / build.pixels_per_beat, long(config.slice_width));
+  return 4 * line * std::max(1, config.slice_height) + 1000;
+}
+
+}  // namespace tb
