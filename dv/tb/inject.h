@@ -91,6 +91,10 @@ class StreamBench : public BenchCore<Enc, Dec> {
  private:
   static constexpr int kClosedEdges = 3;
   static constexpr uint32_t kStatusSliceErrorBit = 1u << 2;
+  // UNDERRUN included. It must stay clear, stalls or not: the encoder sends a chunk only once it is
+  // complete and the scripts hold whole chunks, so every chunk comes at up to 256 bits a cycle and
+  // the decoder's input is never behind its start rule.
+  static constexpr uint32_t kStatusAll = 0x7f;
 
   // EXPECTATIONS
   void expect() {
@@ -552,20 +556,20 @@ class StreamBench : public BenchCore<Enc, Dec> {
     for (long i = 0; i < quiet && errors_.empty(); ++i) step();
     if (!errors_.empty()) return;
 
-    auto closing = [&](auto& apb, uint32_t status, int frames, uint32_t refusal, uint32_t slice_err, uint32_t crc_err,
-                       uint32_t enable) {
-      apb.expect(kStatus, status, 0x3f, "STATUS");
+    auto closing = [&](auto& apb, uint32_t status, uint32_t mask, int frames, uint32_t refusal, uint32_t slice_err,
+                       uint32_t crc_err, uint32_t enable) {
+      apb.expect(kStatus, status, mask, "STATUS");
       apb.expect(kFrameCount, uint32_t(frames), ~0u, "FRAME_COUNT");
       apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL");
       apb.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR");
       apb.expect(kCrcErr, crc_err, ~0u, "CRC_ERR");
-      apb.expect(kIrqPending, status & enable, 0x3f, enable ? "IRQ_PENDING with SLICE_ERROR enabled" : "IRQ_PENDING with no enable");
-      apb.write(kIrqEnable, 0x3f, "IRQ_ENABLE");
-      apb.expect(kIrqPending, status, 0x3f, "IRQ_PENDING");
+      apb.expect(kIrqPending, status & enable, mask, enable ? "IRQ_PENDING with SLICE_ERROR enabled" : "IRQ_PENDING with no enable");
+      apb.write(kIrqEnable, mask, "IRQ_ENABLE");
+      apb.expect(kIrqPending, status, mask, "IRQ_PENDING");
     };
-    closing(enc_apb_, enc_status_ & ~cleared_status(plan_.enc_banks), enc_frames_, enc_refusal_, 0, 0, 0);
-    closing(dec_apb_, dec_status_ & ~cleared_status(plan_.dec_banks), dec_frames_, dec_refusal_, dec_slice_err_,
-            dec_crc_err_, plan_.event_beat >= 0 ? kStatusSliceErrorBit : 0);
+    closing(enc_apb_, enc_status_ & ~cleared_status(plan_.enc_banks), kStatusAll, enc_frames_, enc_refusal_, 0, 0, 0);
+    closing(dec_apb_, dec_status_ & ~cleared_status(plan_.dec_banks), kStatusAll, dec_frames_, dec_refusal_,
+            dec_slice_err_, dec_crc_err_, plan_.event_beat >= 0 ? kStatusSliceErrorBit : 0);
     if (plan_.event_beat >= 0 && event_beat_cycle_ < 0) fail("the damaged chunk's event beat never moved");
     run_until_idle();
     const bool enc_pending = (enc_status_ & ~cleared_status(plan_.enc_banks)) != 0;
@@ -584,10 +588,10 @@ class StreamBench : public BenchCore<Enc, Dec> {
       if (dec_status_ & kStatusSliceErrorBit)
         dec_apb_.expect(kStatus, kStatusSliceErrorBit, kStatusSliceErrorBit, "SLICE_ERROR is not cleared through SLICE_ERR");
     }
-    enc_apb_.write(kStatus, 0x3f, "clear STATUS");
-    dec_apb_.write(kStatus, 0x3f, "clear STATUS");
-    enc_apb_.expect(kStatus, 0, 0x3f, "STATUS after clear");
-    dec_apb_.expect(kStatus, 0, 0x3f, "STATUS after clear");
+    enc_apb_.write(kStatus, kStatusAll, "clear STATUS");
+    dec_apb_.write(kStatus, kStatusAll, "clear STATUS");
+    enc_apb_.expect(kStatus, 0, kStatusAll, "STATUS after clear");
+    dec_apb_.expect(kStatus, 0, kStatusAll, "STATUS after clear");
     dec_apb_.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR is not cleared through STATUS");
     dec_apb_.write(kSliceErr, 0xff, "clear SLICE_ERR");
     dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after clear");
@@ -703,23 +707,23 @@ class StreamBench : public BenchCore<Enc, Dec> {
         apb.expect(kStatus, kFrameDone, kFrameDone, "FRAME_DONE after the read that met it");
         break;
       case 2:
-        apb.expect(kStatus, kFrameDone, 0x3f, "event wins over W1C, the other bit cleared");
+        apb.expect(kStatus, kFrameDone, kStatusAll, "event wins over W1C, the other bit cleared");
         apb.write(kIrqEnable, 0, "IRQ_ENABLE off");
         apb.write(kStatus, kFrameDone, "clear FRAME_DONE");
-        apb.expect(kStatus, 0, 0x3f, "STATUS clear");
+        apb.expect(kStatus, 0, kStatusAll, "STATUS clear");
         break;
       case 3:
         expect_irq(event + 1, encoder, false, "one cycle after IRQ_ENABLE met FRAME_DONE");
         expect_irq(event + 2, encoder, true, "IRQ_ENABLE written in the cycle of FRAME_DONE");
-        apb.expect(kIrqPending, kFrameDone, 0x3f, "IRQ_PENDING after IRQ_ENABLE met FRAME_DONE");
+        apb.expect(kIrqPending, kFrameDone, kStatusAll, "IRQ_PENDING after IRQ_ENABLE met FRAME_DONE");
         break;
       case 4:
         apb.expect(kFrameCount, 5, ~0u, "FRAME_COUNT after the read that met it");
         apb.write(kStatus, kFrameDone, "clear FRAME_DONE");
-        apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING clear");
+        apb.expect(kIrqPending, 0, kStatusAll, "IRQ_PENDING clear");
         break;
       default:
-        apb.expect(kIrqPending, kFrameDone, 0x3f, "IRQ_PENDING after the read that met it");
+        apb.expect(kIrqPending, kFrameDone, kStatusAll, "IRQ_PENDING after the read that met it");
         break;
     }
   }
@@ -733,7 +737,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
       case 2: apb.write(kStatus, kFrameDone | other, "W1C of FRAME_DONE and another bit in the cycle of FRAME_DONE"); break;
       case 3: apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE in the cycle of FRAME_DONE"); break;
       case 4: apb.expect(kFrameCount, 4, ~0u, "FRAME_COUNT read in the cycle of FRAME_DONE returns the old value"); break;
-      default: apb.expect(kIrqPending, 0, 0x3f, "IRQ_PENDING read in the cycle of FRAME_DONE returns the old value"); break;
+      default: apb.expect(kIrqPending, 0, kStatusAll, "IRQ_PENDING read in the cycle of FRAME_DONE returns the old value"); break;
     }
   }
 
