@@ -536,6 +536,7 @@ class SliceEncoder {
             const int x = 3 * n + i;
             const int p = predict.dpcm(recon_, x, k);
             const int v = std::clamp(quantize(source_[x].c[k] - p, shift[k]), -1, 1);
+            result_.top_clamps += p + v * (1 << shift[k]) > derived_.max_value[k];
             recon_[x].c[k] = std::clamp(p + v * (1 << shift[k]), 0, derived_.max_value[k]);
             streams_[k].put(uint32_t(v) & 3u, 2);
           }
@@ -580,6 +581,7 @@ class SliceEncoder {
               const int p = mode == kModeDpcm ? predict.dpcm(recon_, x, k)
                                               : predict.block(recon_, x, choice.offset, k);
               values[i] = quantize(source_[x].c[k] - p, shift[k]);
+              result_.top_clamps += p + values[i] * (1 << shift[k]) > derived_.max_value[k];
               recon_[x].c[k] = std::clamp(p + values[i] * (1 << shift[k]), 0, derived_.max_value[k]);
             }
             const int size = set_size(values);
@@ -635,6 +637,9 @@ class SliceEncoder {
         result_.source_coded[at] = pack_coded(source_[x]);
         result_.recon_coded[at] = pack_coded(recon_[x]);
         result_.decoded.pix[at] = color_inverse(cfg_, pack_coded(recon_[x]));
+        if (!cfg_.ycbcr)
+          for (int sample : inverse_unclamped(cfg_, pack_coded(recon_[x])))
+            result_.inverse_top_clamps += sample > (1 << comp_bits(cfg_, 0)) - 1;
         result_.pixel_qp[at] = uint8_t(pixel_qp);
       }
       result_.groups.push_back(GroupInfo{line, slice_, n, mode, decision.qp, decision.coarse ? 1 : 0});
@@ -1258,6 +1263,18 @@ uint64_t color_forward(const Config& cfg, uint64_t bus_pixel) {
   return pack_coded(coded);
 }
 
+std::array<int, 3> inverse_unclamped(const Config& cfg, uint64_t coded_pixel) {
+  const int depth = comp_bits(cfg, 0);
+  const Pixel coded = unpack_coded(coded_pixel);
+  const int co = coded.c[1] - (1 << depth);
+  const int cg = coded.c[2] - (1 << depth);
+  const int t = coded.c[0] - floor_half(cg);
+  const int g = cg + t;
+  const int b = t - floor_half(co);
+  const int r = b + co;
+  return {r, g, b};
+}
+
 uint64_t color_inverse(const Config& cfg, uint64_t coded_pixel) {
   const int depth = comp_bits(cfg, 0);
   const int top = (1 << depth) - 1;
@@ -1268,15 +1285,10 @@ uint64_t color_inverse(const Config& cfg, uint64_t coded_pixel) {
     f1 = coded.c[1] & top;
     f2 = coded.c[2] & top;
   } else {
-    const int co = coded.c[1] - (1 << depth);
-    const int cg = coded.c[2] - (1 << depth);
-    const int t = coded.c[0] - floor_half(cg);
-    const int g = cg + t;
-    const int b = t - floor_half(co);
-    const int r = b + co;
-    f0 = std::clamp(r, 0, top);
-    f1 = std::clamp(g, 0, top);
-    f2 = std::clamp(b, 0, top);
+    const std::array<int, 3> rgb = inverse_unclamped(cfg, coded_pixel);
+    f0 = std::clamp(rgb[0], 0, top);
+    f1 = std::clamp(rgb[1], 0, top);
+    f2 = std::clamp(rgb[2], 0, top);
   }
   return uint64_t(f0) | uint64_t(f1) << 12 | uint64_t(f2) << 24;
 }

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstddef>
 #include <cstdint>
 #include <string>
@@ -71,6 +72,8 @@ struct EncodeResult {
   std::vector<GroupInfo> groups;
   long mode_count[4] = {0, 0, 0, 0};
   long stuff_bits = 0;
+  long top_clamps = 0;          // reconstructed samples above the top of their range before the clamp
+  long inverse_top_clamps = 0;  // RGB samples above the top before the inverse transform's clamp
   int max_fullness = 0;
   int min_padding = 1 << 30;
 };
@@ -134,6 +137,7 @@ int qp_max(const Config& cfg);
 int qp_shift(const Config& cfg, int qp, int k);             // q_k
 uint64_t color_forward(const Config& cfg, uint64_t bus_pixel);   // bus pixel to hsr_cpix_t
 uint64_t color_inverse(const Config& cfg, uint64_t coded_pixel); // hsr_cpix_t to bus pixel
+std::array<int, 3> inverse_unclamped(const Config& cfg, uint64_t coded_pixel);  // RGB before the clamp
 
 // CHUNK CRC
 // CRC-32C, reflected, over bytes each taken least significant bit first; seed 0 gives the

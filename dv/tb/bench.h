@@ -1277,7 +1277,24 @@ class Bench : public BenchCore<Enc, Dec> {
         fail("cover point missed: a chunk's last beat was never held on both ports");
     }
     if (test_.cover_coarse_fraction) cover_coarse_fraction();
+    if (test_.cover_top_clamp) cover_top_clamp();
     return errors_.empty();
+  }
+
+  // Samples that the decoder must clamp at the top of their range, in its loop and, for RGB, in the
+  // inverse transform. The model's encoder reconstructs exactly as the decoder does.
+  void cover_top_clamp() {
+    long loop = 0, inverse = 0;
+    bool rgb = false;
+    for (const FramePlan& frame : frames_) {
+      if (frame.refusal != 0) continue;
+      loop += frame.expected.top_clamps;
+      inverse += frame.expected.inverse_top_clamps;
+      rgb = rgb || !frame.config.ycbcr;
+    }
+    printf("cover top clamps: %ld reconstructed samples, %ld inverse transform samples\n", loop, inverse);
+    if (loop == 0) fail("cover point missed: no reconstructed sample clamped at the top");
+    if (rgb && inverse == 0) fail("cover point missed: no RGB sample clamped at the top by the inverse transform");
   }
 
   // Coarse groups per frame, and group 0 of every line free, which the width check with the CRC

@@ -77,6 +77,7 @@ struct TestCase {
   bool read_back_writes = false;       // the staging copy is read back after each frame's writes
   bool cover_last_beat_stall = false;  // a chunk's last beat held on the encoder output and the decoder input
   bool cover_coarse_fraction = false;  // print the share of coarse groups, fail if a group 0 is coarse
+  bool cover_top_clamp = false;        // the model's reconstruction, and the RGB inverse, clamped at the top
 
   RandomDraw draw;
 
