@@ -418,6 +418,12 @@ model's handling of the damaged stream (``hsr_model_errors.cpp``), and a slice
 error must fill from exactly the failing group that the model finds. Most run
 two to six lines of 8 bpp to 10 bpp at a slice width close to the minimum.
 
+The closing reads compare ``STATUS`` and ``IRQ_PENDING`` whole on both blocks.
+``UNDERRUN`` must stay clear in every one of these tests, those with stalls
+included, because the encoder sends a chunk only once it is complete and the
+scripts hold whole chunks, so no chunk reaches the decoder later than its start
+rule allows.
+
 ====================================  ========================================
 test                                  checks
 ====================================  ========================================
@@ -440,6 +446,15 @@ test                                  checks
                                       row exact
 ``err_field_substream_padding``       a one bit behind a substream's last
                                       element within its words; as above
+``err_last_group_prefix``,            a size prefix out of range, or coarse
+``err_last_group_coarse``             code ``10``, in the last group of line
+                                      0, the only slice error of the frame;
+                                      the front opens the slice's line 1 in
+                                      that group's parse cycle and must turn
+                                      it to fill, next slice row exact
+``err_last_group_prefix_row_end``     the same in a slice row's last line,
+                                      where the line opened in that cycle
+                                      starts the next row and decodes exactly
 ``err_field_stuffing``                a flipped stuffing bit, which the
                                       decoder skips; no slice error and the
                                       frame exact
@@ -735,6 +750,10 @@ pq_text         near-black background with bright and dim strokes at PQ code
 gradient        smooth horizontal and vertical ramps
 noise           independent uniform samples
 ich_thrash      forty colours cycled so none returns within 32 distinct ones
+near_white      samples within a sixth of the top of the range, a quarter of
+                them at the top
+saturated       runs of corners of the colour cube, each sample up to an
+                eighth of the range away from the corner
 testsrc2        ffmpeg ``testsrc2``
 smptehdbars     ffmpeg ``smptehdbars``
 mandelbrot      ffmpeg ``mandelbrot``
@@ -835,6 +854,30 @@ Exclusions are listed with their reasons in ``dv/coverage_exclusions.tsv``.
 Only code outside the design is excluded: the cover modules, the assertion
 checkers and the simulation models of the macros. Every point of the design
 that no test reaches is printed with its file and line.
+
+Verilator never counts a branch of a function that ends in ``return``. The
+clamp functions of ``hsr_dec_loop``, ``hsr_dec_back`` and ``hsr_color_inv``
+(``clamp_sum``, ``clamp_comp`` and ``clamp_sample``) return from their low and
+high branches, so those four lines each show zero however often they run,
+while the function's last line shows every call. A five-line function of the
+same form run 80 times, 25 of them above the top, gives the same counts. The
+tests below make the decoder clamp at the top and check its pixels against
+the model, and each fails unless the model's reconstruction, and for RGB its
+inverse transform, went above the top at least once (``cover_top_clamp``).
+
+==================================  ==========================================
+test                                checks
+==================================  ==========================================
+``clamp_rgb8_near_white``           8-bit RGB at 8 bpp on ``near_white`` with
+                                    BP and ICH on
+``clamp_rgb8_saturated_qp_top``     8-bit RGB on ``saturated`` with every free
+                                    group at the top QP
+``clamp_ycbcr8_near_white``         8-bit YCbCr at 12.5 bpp on ``near_white``
+                                    with BP and ICH on
+``clamp_rgb12_saturated``           12-bit RGB at 12.5 bpp on ``saturated``
+``clamp_ycbcr12_saturated_qp_top``  12-bit YCbCr on ``saturated`` at the top
+                                    QP
+==================================  ==========================================
 
 ========================================  =====  =================================
 cover property                            block  hit when

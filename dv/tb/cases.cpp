@@ -2,6 +2,7 @@
 
 #include "case_helpers.h"
 #include "crc_cases.h"
+#include "hole_cases.h"
 #include "stream_errors.h"
 
 #include <algorithm>
@@ -656,6 +657,7 @@ std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
   if (name == "test") {
     for (TestCase& test : crc_cases(build)) tests.push_back(test);
     add_crc_off_copies(tests);
+    for (TestCase& test : hole_cases(build)) tests.push_back(test);
   }
   return tests;
 }

@@ -155,6 +155,30 @@ void make_noise(Canvas& canvas, std::mt19937& random) {
   }
 }
 
+// Samples within a sixth of the top of the range, a quarter of them at the top.
+void make_near_white(Canvas& canvas, std::mt19937& random) {
+  const int top = canvas.top(), spread = top / 6 + 1;
+  auto sample = [&]() { return random() % 4 == 0 ? top : top - int(random() % uint32_t(spread)); };
+  for (Rgb& pixel : canvas.pixels()) pixel = {sample(), sample(), sample()};
+}
+
+// Runs of corners of the colour cube, each sample moved up to an eighth of the range inward.
+void make_saturated(Canvas& canvas, std::mt19937& random) {
+  const int top = canvas.top(), spread = top / 8 + 1;
+  auto sample = [&](bool high) {
+    const int inward = int(random() % uint32_t(spread));
+    return high ? top - inward : inward;
+  };
+  int corner = 0, run = 0;
+  for (Rgb& pixel : canvas.pixels()) {
+    if (run-- == 0) {
+      corner = int(random() % 8);
+      run = 2 + int(random() % 6);
+    }
+    pixel = {sample(corner & 1), sample(corner & 2), sample(corner & 4)};
+  }
+}
+
 // Forty colours cycled so that no colour comes back within 32 distinct ones.
 void make_ich_thrash(Canvas& canvas, std::mt19937& random) {
   std::vector<Rgb> palette;
@@ -368,6 +392,8 @@ hsr::Frame make_image(const ImageSpec& spec, int width, int height, int bit_dept
   else if (spec.kind == "gradient") make_gradient(canvas);
   else if (spec.kind == "noise") make_noise(canvas, random);
   else if (spec.kind == "ich_thrash") make_ich_thrash(canvas, random);
+  else if (spec.kind == "near_white") make_near_white(canvas, random);
+  else if (spec.kind == "saturated") make_saturated(canvas, random);
   else if (spec.kind == "flat") make_flat(canvas);
   else if (spec.kind == "front_loaded") make_front_loaded(canvas, random, slice);
   else if (spec.kind == "edge_text") make_edge_text(canvas, random, slice);

@@ -7,6 +7,7 @@
 
 #include "case_helpers.h"
 #include "crc_cases.h"
+#include "hole_cases.h"
 #include "images.h"
 #include "registers.h"
 
@@ -601,6 +602,7 @@ struct Scenario {
 
 StreamPlan plan_stream_test(const TestCase& test, const hsr::Build& build) {
   if (test.stream.rfind("crc_", 0) == 0) return plan_crc_stream(test, build);
+  if (test.stream.rfind("hole_", 0) == 0) return plan_hole_stream(test, build);
   Scenario scenario{test, build, {}};
   scenario.make();
   return scenario.plan;
