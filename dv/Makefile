@@ -145,7 +145,7 @@ COVERAGE_TIMEOUT ?= 3600
 
 # The small build runs the whole suite. The large build runs a selection, so that its run fits
 # the CI time: the tests that added points in a greedy pass over the small build's per-test
-# data, and the tests aimed at the cover properties.
+# data, and the tests aimed at the cover properties or at a line that no other test reaches.
 COVERAGE_LARGE_TESTS ?= reset_encoder_mid_traffic short_frames_backpressure err_field_header \
   err_update_hold_edges err_enc_start_with_tlast_early throughput_128_noise_product flat_18bpp \
   err_random_flips_all_slices err_enc_long_line_into_start random_04 err_register_meet err_tkeep_extra \
@@ -155,7 +155,7 @@ COVERAGE_LARGE_TESTS ?= reset_encoder_mid_traffic short_frames_backpressure err_
   bp_left_edge_offsets backpressure mid_frame_write refused_width err_enc_short_line \
   err_enc_early_start_mid_line err_enc_extra_lines err_tlast_early err_tlast_missing err_tkeep_hole \
   err_short_frame_line err_extra_chunks err_field_ich_index reset_decoder_mid_traffic underrun_slow_link \
-  err_short_frame_mid_chunk basic_rgb8_crc_off
+  err_short_frame_mid_chunk basic_rgb8_crc_off err_last_group_prefix
 COVERAGE_TESTS ?= small/* $(addprefix large/,$(COVERAGE_LARGE_TESTS))
 # rate_129_3840 stays in test but not here: under the counters it takes about half an hour
 # alone, longer than the rest of the run. The coverage figures are taken without it.

@@ -257,7 +257,7 @@ package with 8 entries of 6-bit pixels in place of the 32 entries of 38 bits.
 Coverage, `make coverage` (Verilator line and branch coverage per block,
 every cover property of `rtl/hsr_enc_cov.sv` and `rtl/hsr_dec_cov.sv` hit,
 90% per block required). The small build runs the whole suite except
-`rate_129_3840`, the large build a selection of 47 tests
+`rate_129_3840`, the large build a selection of 49 tests
 (`COVERAGE_LARGE_TESTS` in `dv/Makefile`). Exclusions, each with its reason,
 are in `dv/coverage_exclusions.tsv` and cover only the cover modules, the
 checkers and the macro simulation models.
@@ -393,16 +393,16 @@ None is a known data corruption or hang.
   come only from the link withholding `tvalid`. No cover point shows that the
   demux's input FIFO fills or that an abort waits for it. These tests were
   not written in this landing.
-- Coverage: some lines and branches are reached by no test (figures above),
-  among them the front's row error at a line's last group and the decoder's
-  high-side clamps. Each cover module sees only its own block's reset, so the
+- Coverage: some lines and branches are reached by no test (figures above).
+  The clamp functions of the decoder's loop, back half and colour inverse show
+  zero on their low and high branches however often they run, because
+  Verilator never counts a function branch that ends in `return`. The
+  `clamp_*` tests make the decoder clamp at the top and check it, and the
+  front's row error at a line's last group is reached by `err_last_group_*`.
+  Each cover module sees only its own block's reset, so the
   "reset alone" points rely on the tests' construction. BP offsets 3, 6 and 9
   at the left edge are never chosen by the encoder (each ties with a smaller
   offset); the decoder is driven with them by `bp_left_edge_offsets`.
-- The stream-error tests (`err_*`) read `STATUS` through a mask of its six
-  release bits, so they do not check `UNDERRUN`. The main suite's tests do,
-  except those with a randomly stalling link, which may fall behind any start
-  rule.
 - `make -C dv/unit/dec_front lint` fails on a pin of the bench's wrapper that
   the receive buffer's damaged flag added and on an unused memory shape. CI's
   `make lint` does not run it.
