@@ -856,15 +856,14 @@ Only code outside the design is excluded: the cover modules, the assertion
 checkers and the simulation models of the macros. Every point of the design
 that no test reaches is printed with its file and line.
 
-Verilator never counts a branch of a function that ends in ``return``. The
-clamp functions of ``hsr_dec_loop``, ``hsr_dec_back`` and ``hsr_color_inv``
-(``clamp_sum``, ``clamp_comp`` and ``clamp_sample``) return from their low and
-high branches, so those four lines each show zero however often they run,
-while the function's last line shows every call. A five-line function of the
-same form run 80 times, 25 of them above the top, gives the same counts. The
-tests below make the decoder clamp at the top and check its pixels against
-the model, and each fails unless the model's reconstruction, and for RGB its
-inverse transform, went above the top at least once (``cover_top_clamp``).
+Verilator never counts a function branch that ends in ``return``. The clamp
+functions ``clamp_sum`` (``hsr_dec_loop``), ``clamp_comp`` (``hsr_dec_back``)
+and ``clamp_sample`` (``hsr_color_inv``) return from their low and high
+branches, so both branches read zero however often they are taken, and the
+function's last line counts every call. The tests below make the decoder
+clamp at the top and check its pixels against the model. Each fails unless
+the model's reconstruction, and for RGB its inverse transform, went above the
+top at least once (``cover_top_clamp``).
 
 ==================================  ==========================================
 test                                checks
