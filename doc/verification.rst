@@ -845,8 +845,9 @@ The small build runs the whole suite. The large build's coverage model is
 about four times the small one's C++, so its build is the longest step, and
 it runs a selection (``COVERAGE_LARGE_TESTS`` in ``dv/Makefile``): the tests
 that added points in a greedy pass over the small build's per-test data, the
-tests aimed at the cover properties, and ``err_last_group_prefix``, the only
-test that reaches the front's row error at a line's last group. The selection must reach every limit
+tests aimed at the cover properties, and ``err_last_group_prefix``, whose
+syntax error in a line's last group turns the slice's next line to fill after
+the front has opened it. The selection must reach every limit
 on its own. The coverage build compiles its model at ``-O1`` (``-O0`` for the
 code that runs once), and its tests have a time-out of 3600 s because
 ``rate_129_3840`` exceeded 900 s in the coverage build.

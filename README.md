@@ -397,8 +397,10 @@ None is a known data corruption or hang.
   The clamp functions of the decoder's loop, back half and colour inverse show
   zero on their low and high branches however often they run, because
   Verilator never counts a function branch that ends in `return`. The
-  `clamp_*` tests make the decoder clamp at the top and check it, and the
-  front's row error at a line's last group is reached by `err_last_group_*`.
+  `clamp_*` tests make the decoder clamp at the top and check it. A syntax
+  error in a line's last group, after which the front turns the slice's
+  already opened next line to fill, is tested by `err_last_group_*`. The
+  front's check for a word past the chunk's end is never reached (M49).
   Each cover module sees only its own block's reset, so the
   "reset alone" points rely on the tests' construction. BP offsets 3, 6 and 9
   at the left edge are never chosen by the encoder (each ties with a smaller
