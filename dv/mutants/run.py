@@ -113,7 +113,8 @@ def main():
     env = dict(os.environ)
     if any("toplevel.sh" in r["test"] for r in running):
         common = build / "common"
-        objects = ["hsr_model.o", "hsr_model_errors.o", "images.o", "cases.o", "stream_errors.o", "rate_cases.o"]
+        objects = ["hsr_model.o", "hsr_model_errors.o", "images.o", "cases.o", "stream_errors.o", "rate_cases.o",
+                   "crc_cases.o", "hole_cases.o"]
         result = subprocess.run(["make", "-C", str(ROOT / "dv"), f"BUILD={common}", "-j2"] +
                                 [str(common / "common" / o) for o in objects], capture_output=True, text=True)
         if result.returncode != 0:
