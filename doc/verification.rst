@@ -420,6 +420,12 @@ model's handling of the damaged stream (``hsr_model_errors.cpp``), and a slice
 error must fill from exactly the failing group that the model finds. Most run
 two to six lines of 8 bpp to 10 bpp at a slice width close to the minimum.
 
+The closing reads compare ``STATUS`` and ``IRQ_PENDING`` whole on both blocks.
+``UNDERRUN`` must stay clear in every one of these tests, those with stalls
+included, because the encoder sends a chunk only once it is complete and the
+scripts hold whole chunks, so no chunk reaches the decoder later than its start
+rule allows.
+
 ====================================  ========================================
 test                                  checks
 ====================================  ========================================
@@ -442,6 +448,15 @@ test                                  checks
                                       row exact
 ``err_field_substream_padding``       a one bit behind a substream's last
                                       element within its words; as above
+``err_last_group_prefix``,            a size prefix out of range, or coarse
+``err_last_group_coarse``             code ``10``, in the last group of line
+                                      0, the only slice error of the frame;
+                                      the front opens the slice's line 1 in
+                                      that group's parse cycle and must turn
+                                      it to fill, next slice row exact
+``err_last_group_prefix_row_end``     the same in a slice row's last line,
+                                      where the line opened in that cycle
+                                      starts the next row and decodes exactly
 ``err_field_stuffing``                a flipped stuffing bit, which the
                                       decoder skips; no slice error and the
                                       frame exact
@@ -809,6 +824,10 @@ pq_text         near-black background with bright and dim strokes at PQ code
 gradient        smooth horizontal and vertical ramps
 noise           independent uniform samples
 ich_thrash      forty colours cycled so none returns within 32 distinct ones
+near_white      samples within a sixth of the top of the range, a quarter of
+                them at the top
+saturated       runs of corners of the colour cube, each sample up to an
+                eighth of the range away from the corner
 testsrc2        ffmpeg ``testsrc2``
 smptehdbars     ffmpeg ``smptehdbars``
 mandelbrot      ffmpeg ``mandelbrot``
@@ -901,8 +920,10 @@ The run fails when:
 The small build runs the whole suite. The large build's coverage model is
 about four times the small one's C++, so its build is the longest step, and
 it runs a selection (``COVERAGE_LARGE_TESTS`` in ``dv/Makefile``): the tests
-that added points in a greedy pass over the small build's per-test data, and
-the tests aimed at the cover properties. The selection must reach every limit
+that added points in a greedy pass over the small build's per-test data, the
+tests aimed at the cover properties, and ``err_last_group_prefix``, whose
+syntax error in a line's last group turns the slice's next line to fill after
+the front has opened it. The selection must reach every limit
 on its own. The coverage build compiles its model at ``-O1`` (``-O0`` for the
 code that runs once), and its tests have a time-out of 3600 s because
 ``rate_129_3840`` exceeded 900 s in the coverage build.
@@ -911,6 +932,29 @@ Exclusions are listed with their reasons in ``dv/coverage_exclusions.tsv``.
 Only code outside the design is excluded: the cover modules, the assertion
 checkers and the simulation models of the macros. Every point of the design
 that no test reaches is printed with its file and line.
+
+Verilator never counts a function branch that ends in ``return``. The clamp
+functions ``clamp_sum`` (``hsr_dec_loop``), ``clamp_comp`` (``hsr_dec_back``)
+and ``clamp_sample`` (``hsr_color_inv``) return from their low and high
+branches, so both branches read zero however often they are taken, and the
+function's last line counts every call. The tests below make the decoder
+clamp at the top and check its pixels against the model. Each fails unless
+the model's reconstruction, and for RGB its inverse transform, went above the
+top at least once (``cover_top_clamp``).
+
+==================================  ==========================================
+test                                checks
+==================================  ==========================================
+``clamp_rgb8_near_white``           8-bit RGB at 8 bpp on ``near_white`` with
+                                    BP and ICH on
+``clamp_rgb8_saturated_qp_top``     8-bit RGB on ``saturated`` with every free
+                                    group at the top QP
+``clamp_ycbcr8_near_white``         8-bit YCbCr at 12.5 bpp on ``near_white``
+                                    with BP and ICH on
+``clamp_rgb12_saturated``           12-bit RGB at 12.5 bpp on ``saturated``
+``clamp_ycbcr12_saturated_qp_top``  12-bit YCbCr on ``saturated`` at the top
+                                    QP
+==================================  ==========================================
 
 ========================================  =====  =================================
 cover property                            block  hit when
