@@ -9,6 +9,9 @@ SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_SDC ?= syn/hsr.sdc
 SYNTH_THREADS ?= 4
 SYNTH_FLAT ?= 0
+# With fail, a path from an input port to an output port stops the run. The in2out targets check
+# the list of a finished run instead.
+SYNTH_IN2OUT ?= report
 SYNTH_TAG = $(if $(filter 1,$(SYNTH_FLAT)),.flat)
 
 # LIBRARIES
@@ -83,7 +86,7 @@ synth_sources = $(addprefix $(dir $(call synth_list,$(1))), \
 
 # $(1) top, $(2) build
 synth_args = top $(1) list $(call synth_list,$(1)) out $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG) sdc $(SYNTH_SDC) \
-  threads $(SYNTH_THREADS) \
+  threads $(SYNTH_THREADS) in2out $(SYNTH_IN2OUT) \
   $(foreach library,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),lib $(library)) \
   $(foreach pattern,$(SYNTH_DONT_USE),dont_use '$(pattern)') \
   $(foreach parameter,$(PARAMS_$(2)),param $(parameter)) \
@@ -117,9 +120,33 @@ $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/$(1).v: $(call synth_sources,$(1)) $(SYNTH_SD
 	fi
 	@grep -h -e '^Note: \[FLOW-04[0-4]\]' -e '^Note: \[FLOW-046\]' $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/synth.log
 	@column -t -s '	' $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/groups.tsv | cut -c1-120
+	@grep -h '^in2out: ' $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/synth.log
 	@echo "synthesis: $(1) $(2) done, $$$$(cat $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/wall.txt), reports in $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)"
 endef
 
 $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(eval $(call synth_rules,$(top),$(build)))))
 $(foreach top,$(TOPS),$(eval synth.$(top): synth.$(top).large))
 $(foreach top,$(TOPS),$(eval .PHONY: synth.$(top)))
+
+# INPUT TO OUTPUT
+# Every output port of a top must come from a register. in2out.TOP.BUILD fails when the
+# synthesis run listed any path from an input port to an output port.
+.PHONY: in2out
+
+in2out: $(foreach top,$(TOPS),in2out.$(top).large)
+
+# $(1) top, $(2) build
+define in2out_rules
+.PHONY: in2out.$(1).$(2)
+
+in2out.$(1).$(2): $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/$(1).v
+	@report=$(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/in2out.rpt; \
+	test -f $$$$report || { echo "FAIL  in2out $(1) $(2): no $$$$report"; exit 1; }; \
+	paths=$$$$(($$$$(wc -l < $$$$report) - 1)); \
+	if [ $$$$paths -ne 0 ]; then \
+	  head -21 $$$$report | column -t; echo "FAIL  in2out $(1) $(2): $$$$paths input to output paths"; exit 1; \
+	fi; \
+	echo "PASS  in2out $(1) $(2): no input to output path"
+endef
+
+$(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(eval $(call in2out_rules,$(top),$(build)))))

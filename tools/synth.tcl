@@ -1,5 +1,5 @@
 # ARGUMENTS
-set settings [dict create top "" list "" out "" sdc "" threads 1 reset rst_n stages ""]
+set settings [dict create top "" list "" out "" sdc "" threads 1 reset rst_n stages "" in2out report]
 set repeated {lib param dont_use keep path engine}
 foreach name $repeated {
   dict set settings $name {}
@@ -21,6 +21,10 @@ foreach name {top list out sdc lib} {
   if {[dict get $settings $name] eq ""} {
     error "synth.tcl: $name is missing"
   }
+}
+
+if {[dict get $settings in2out] ni {report fail}} {
+  error "synth.tcl: in2out takes report or fail: [dict get $settings in2out]"
 }
 
 set top [dict get $settings top]
@@ -169,6 +173,30 @@ foreach {group options} $groups {
   append table "$group\t$slack\t[llength $endpoints]\t$failing\t$end\t$start\n"
 }
 write_text $out/groups.tsv $table
+
+# INPUT TO OUTPUT
+# in2out.rpt lists every pair of input and output port joined by logic alone, one per line, so
+# an empty list shows that every output is cut from the inputs by a register. The group's end
+# list gives each output once, with its worst input, so each input is timed on its own when an
+# output is reached at all.
+set in2out_pairs {}
+if {[llength [read_endpoints $out/group_in2out.end]] > 0} {
+  foreach input $inputs {
+    report_checks -from [list $input] -to $outputs -format end -path_count 10000000 \
+      > $out/in2out_one.end
+    foreach endpoint [read_endpoints $out/in2out_one.end] {
+      lassign $endpoint end slack start
+      lappend in2out_pairs "[get_full_name $input]\t$end\t$slack"
+    }
+  }
+  file delete $out/in2out_one.end
+}
+set text "input\toutput\tslack\n"
+foreach pair $in2out_pairs {
+  append text "$pair\n"
+}
+write_text $out/in2out.rpt $text
+puts "in2out: [llength $in2out_pairs] input to output paths in $out/in2out.rpt"
 
 # NAMED PATHS
 # Each path is "NAME END START", patterns for the endpoint pin and the start cell or port. The
@@ -331,3 +359,9 @@ foreach engine [dict get $settings engine] {
     [dict get $total area] [dict get $total macros] [dict get $total macro_area]]
 }
 write_text $out/engines.tsv $table
+
+# A path from an input to an output fails the run when the caller asks for registered ports. The
+# reports above are written first, so the path can be read.
+if {[dict get $settings in2out] eq "fail" && [llength $in2out_pairs] > 0} {
+  error "synth.tcl: [llength $in2out_pairs] input to output paths, listed in $out/in2out.rpt"
+}
