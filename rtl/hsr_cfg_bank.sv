@@ -12,6 +12,7 @@ module hsr_cfg_bank
     input hsr_cfg_t stage_bank_cfg,
     input logic ctrl_bank_hold,  // CTRL.UPDATE_HOLD
     // frame start
+    input logic sof_snap,  // a frame-start beat entered the block
     input logic sof_req,
     output logic sof_ack,
     output logic sof_parity,
@@ -40,6 +41,11 @@ module hsr_cfg_bank
 
   logic load_go;
   logic ack_go;
+  logic snap_pending_q;
+  logic snap_hold_q;
+  hsr_cfg_t snap_cfg_q;
+  logic load_hold;
+  hsr_cfg_t load_stage;
   hsr_cfg_t load_source;
   logic [1:0] load_en;
   logic [1:0] derive_en;
@@ -102,8 +108,33 @@ module hsr_cfg_bank
     end
   end
 
+  // FRAME-START SNAPSHOT
+  // The frame-start beat is accepted at the port before its bank is loaded, so the staging copy
+  // and UPDATE_HOLD are copied as the beat enters. A write after that reaches the next frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_pending_q <= 1'b0;
+    end else if (sof_snap) begin
+      snap_pending_q <= 1'b1;
+    end else if (load_go) begin
+      snap_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_hold_q <= 1'b0;
+      snap_cfg_q  <= CFG_RESET;
+    end else if (sof_snap) begin
+      snap_hold_q <= ctrl_bank_hold;
+      snap_cfg_q  <= stage_bank_cfg;
+    end
+  end
+
   // BANK LOAD
-  assign load_source = ctrl_bank_hold ? bank_q[!parity_q] : stage_bank_cfg;
+  assign load_hold   = snap_pending_q ? snap_hold_q : ctrl_bank_hold;
+  assign load_stage  = snap_pending_q ? snap_cfg_q : stage_bank_cfg;
+  assign load_source = load_hold ? bank_q[!parity_q] : load_stage;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     assign load_en[b]   = load_go && (parity_q == 1'(b));

@@ -61,6 +61,8 @@ module hsr_dec
   // REGISTERS
   hsr_cfg_t cfg_bank[2];
   logic ctrl_enable;
+  logic ctrl_enable_next;
+  logic sof_snap;
   logic sof_req;
   logic sof_ack;
   logic sof_parity;
@@ -77,37 +79,68 @@ module hsr_dec
       .PIXELS_PER_BEAT(PIXELS_PER_BEAT),
       .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_sync_n),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .irq          (irq),
-      .ctrl_enable  (ctrl_enable),
-      .sof_req      (sof_req),
-      .sof_ack      (sof_ack),
-      .sof_parity   (sof_parity),
-      .sof_refused  (sof_refused),
-      .cfg_bank     (cfg_bank),
-      .bank_release (bank_release),
-      .frame_done   (frame_done),
-      .status_set   (status_set),
-      .slice_err_set(slice_err_set),
-      .crc_err_set  (crc_err_set)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .ctrl_enable     (ctrl_enable),
+      .ctrl_enable_next(ctrl_enable_next),
+      .sof_snap        (sof_snap),
+      .sof_req         (sof_req),
+      .sof_ack         (sof_ack),
+      .sof_parity      (sof_parity),
+      .sof_refused     (sof_refused),
+      .cfg_bank        (cfg_bank),
+      .bank_release    (bank_release),
+      .frame_done      (frame_done),
+      .status_set      (status_set),
+      .slice_err_set   (slice_err_set),
+      .crc_err_set     (crc_err_set)
   );
 
   // FRAME ABORT
   // Raised by the chunk demux for a short frame and answered by the raster output once the
   // back half has dropped the frame.
-  logic                   frame_abort;
-  logic                   abort_done;
+  logic frame_abort;
+  logic abort_done;
+
+  // INPUT SKID BUFFER
+  // s_axis_tready comes from a register. The demux sees an accepted beat in the same cycle, or
+  // from the skid register while it holds the beat back.
+  localparam int unsigned IN_W = CHUNK_BUS_W + CHUNK_KEEP_W + 2;
+
+  logic                    skid_valid;
+  logic                    skid_ready;
+  logic [ CHUNK_BUS_W-1:0] skid_data;
+  logic [CHUNK_KEEP_W-1:0] skid_keep;
+  logic                    skid_user;
+  logic                    skid_last;
+
+  hsr_skid #(
+      .WIDTH  (IN_W),
+      .OUT_REG(1'b0)
+  ) u_in_skid (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .open_next(ctrl_enable_next),
+      .in_valid (s_axis_tvalid),
+      .in_ready (s_axis_tready),
+      .in_data  ({s_axis_tuser, s_axis_tlast, s_axis_tkeep, s_axis_tdata}),
+      .out_valid(skid_valid),
+      .out_ready(skid_ready),
+      .out_data ({skid_user, skid_last, skid_keep, skid_data})
+  );
+
+  assign sof_snap = s_axis_tvalid && s_axis_tready && s_axis_tuser;
 
   // CHUNK DEMULTIPLEXER
   // The stream is held off while CTRL.ENABLE is clear.
@@ -127,8 +160,8 @@ module hsr_dec
   logic                   sof_early;
   logic                   stray_beat;
 
-  assign stream_open   = port_open && ctrl_enable;
-  assign s_axis_tready = demux_tready && stream_open;
+  assign stream_open = port_open && ctrl_enable;
+  assign skid_ready  = demux_tready && stream_open;
 
   hsr_chunk_demux #(
       .NUM_SLICES(NUM_SLICES)
@@ -136,12 +169,12 @@ module hsr_dec
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .cfg_bank      (cfg_bank),
-      .s_axis_tvalid (s_axis_tvalid && stream_open),
+      .s_axis_tvalid (skid_valid && stream_open),
       .s_axis_tready (demux_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tkeep  (s_axis_tkeep),
-      .s_axis_tlast  (s_axis_tlast),
-      .s_axis_tuser  (s_axis_tuser),
+      .s_axis_tdata  (skid_data),
+      .s_axis_tkeep  (skid_keep),
+      .s_axis_tlast  (skid_last),
+      .s_axis_tuser  (skid_user),
       .sof_req       (sof_req),
       .sof_ack       (sof_ack),
       .sof_parity    (sof_parity),
@@ -312,9 +345,14 @@ module hsr_dec
   end
 
   // RASTER OUTPUT
-  logic raster_tvalid;
-  logic raster_underrun;
-  logic [1:0] bank_take;
+  logic                               raster_tvalid;
+  logic                               raster_tready;
+  logic [PIXEL_W*PIXELS_PER_BEAT-1:0] raster_tdata;
+  logic                               raster_tuser;
+  logic                               raster_tlast;
+  logic                               raster_frame_end;
+  logic                               raster_underrun;
+  logic [                        1:0] bank_take;
 
   assign bank_take = {
     sof_ack && !sof_refused && sof_parity, sof_ack && !sof_refused && !sof_parity
@@ -341,16 +379,49 @@ module hsr_dec
       .buf_line_parity     (buf_line_parity),
       .buf_line_pop        (buf_line_pop),
       .m_axis_tvalid       (raster_tvalid),
-      .m_axis_tready       (m_axis_tready && port_open),
-      .m_axis_tdata        (m_axis_tdata),
-      .m_axis_tuser        (m_axis_tuser),
-      .m_axis_tlast        (m_axis_tlast),
+      .m_axis_tready       (raster_tready),
+      .m_axis_tdata        (raster_tdata),
+      .m_axis_tuser        (raster_tuser),
+      .m_axis_tlast        (raster_tlast),
+      .m_axis_frame_end    (raster_frame_end),
       .bank_release        (bank_release),
-      .frame_done          (frame_done),
       .underrun            (raster_underrun)
   );
 
-  assign m_axis_tvalid = raster_tvalid && port_open;
+  // OUTPUT STAGE
+  // The pixel stream leaves from registers. The frame's last beat carries its mark through the
+  // stage, so FRAME_DONE follows that beat at the port as before.
+  localparam int unsigned OUT_W = PIXEL_W * PIXELS_PER_BEAT + 3;
+
+  logic out_frame_end;
+
+  hsr_skid #(
+      .WIDTH  (OUT_W),
+      .OUT_REG(1'b1)
+  ) u_out_stage (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .open_next(1'b1),
+      .in_valid (raster_tvalid),
+      .in_ready (raster_tready),
+      .in_data  ({raster_frame_end, raster_tuser, raster_tlast, raster_tdata}),
+      .out_valid(m_axis_tvalid),
+      .out_ready(m_axis_tready),
+      .out_data ({out_frame_end, m_axis_tuser, m_axis_tlast, m_axis_tdata})
+  );
+
+  // UNDERRUN waits one more cycle, as the gap it reports does in the stage.
+  logic underrun_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      frame_done <= 1'b0;
+      underrun_q <= 1'b0;
+    end else begin
+      frame_done <= m_axis_tvalid && m_axis_tready && out_frame_end;
+      underrun_q <= raster_underrun;
+    end
+  end
 
   // STATUS EVENTS
   // A CRC failure sets SLICE_ERR and SLICE_ERROR through crc_err_set in the registers.
@@ -360,6 +431,6 @@ module hsr_dec
   assign status_set[4] = stray_beat;
   assign status_set[5] = 1'b0;
   assign crc_err_set   = demux_crc_fail;
-  assign status_set[6] = raster_underrun;
+  assign status_set[6] = underrun_q;
 
 endmodule

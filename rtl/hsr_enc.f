@@ -4,6 +4,8 @@ hsr_enc_core_pkg.sv
 hsr_reset_sync.sv
 hsr_fifo.sv
 hsr_fifo_chk.sv
+hsr_skid.sv
+hsr_skid_chk.sv
 hsr_ram_pkg.sv
 hsr_ram_sp.sv
 hsr_ram_sp_chk.sv

@@ -56,8 +56,10 @@ module hsr_enc
   end
 
   // REGISTERS
-  hsr_cfg_t       cfg_bank     [2];
+  hsr_cfg_t       cfg_bank         [2];
   logic           ctrl_enable;
+  logic           ctrl_enable_next;
+  logic           sof_snap;
   logic           sof_req;
   logic           sof_ack;
   logic           sof_parity;
@@ -72,31 +74,61 @@ module hsr_enc
       .PIXELS_PER_BEAT(PIXELS_PER_BEAT),
       .MAX_SLICE_WIDTH(MAX_SLICE_WIDTH)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n_sync),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .pready       (pready),
-      .prdata       (prdata),
-      .pslverr      (pslverr),
-      .irq          (irq),
-      .ctrl_enable  (ctrl_enable),
-      .sof_req      (sof_req),
-      .sof_ack      (sof_ack),
-      .sof_parity   (sof_parity),
-      .sof_refused  (sof_refused),
-      .cfg_bank     (cfg_bank),
-      .bank_release (bank_release),
-      .frame_done   (frame_done),
-      .status_set   ({1'b0, status_set}),
-      .slice_err_set('0),
-      .crc_err_set  ('0)
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .ctrl_enable     (ctrl_enable),
+      .ctrl_enable_next(ctrl_enable_next),
+      .sof_snap        (sof_snap),
+      .sof_req         (sof_req),
+      .sof_ack         (sof_ack),
+      .sof_parity      (sof_parity),
+      .sof_refused     (sof_refused),
+      .cfg_bank        (cfg_bank),
+      .bank_release    (bank_release),
+      .frame_done      (frame_done),
+      .status_set      ({1'b0, status_set}),
+      .slice_err_set   ('0),
+      .crc_err_set     ('0)
   );
+
+  // INPUT SKID BUFFER
+  // s_axis_tready comes from a register. The splitter sees an accepted beat in the same cycle,
+  // or from the skid register while it holds the beat back.
+  localparam int unsigned IN_W = PIXEL_W * PIXELS_PER_BEAT + 2;
+
+  logic                               skid_valid;
+  logic                               skid_ready;
+  logic [PIXEL_W*PIXELS_PER_BEAT-1:0] skid_data;
+  logic                               skid_user;
+  logic                               skid_last;
+
+  hsr_skid #(
+      .WIDTH  (IN_W),
+      .OUT_REG(1'b0)
+  ) u_in_skid (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .open_next(ctrl_enable_next),
+      .in_valid (s_axis_tvalid),
+      .in_ready (s_axis_tready),
+      .in_data  ({s_axis_tuser, s_axis_tlast, s_axis_tdata}),
+      .out_valid(skid_valid),
+      .out_ready(skid_ready),
+      .out_data ({skid_user, skid_last, skid_data})
+  );
+
+  assign sof_snap = s_axis_tvalid && s_axis_tready && s_axis_tuser;
 
   // SPLITTER
   logic        [     NUM_SLICES-1:0] beat_push;
@@ -115,11 +147,11 @@ module hsr_enc
       .cfg_bank       (cfg_bank),
       .ctrl_enable    (ctrl_enable),
       .port_enable    (port_enable),
-      .s_axis_tvalid  (s_axis_tvalid),
-      .s_axis_tready  (s_axis_tready),
-      .s_axis_tdata   (s_axis_tdata),
-      .s_axis_tuser   (s_axis_tuser),
-      .s_axis_tlast   (s_axis_tlast),
+      .s_axis_tvalid  (skid_valid),
+      .s_axis_tready  (skid_ready),
+      .s_axis_tdata   (skid_data),
+      .s_axis_tuser   (skid_user),
+      .s_axis_tlast   (skid_last),
       .sof_req        (sof_req),
       .sof_ack        (sof_ack),
       .sof_parity     (sof_parity),

@@ -31,7 +31,7 @@ module hsr_raster_out
     output logic                                                            m_axis_tlast,
     // frame end
     output logic         [                        1:0]                      bank_release,
-    output logic                                                            frame_done,
+    output logic                                                            m_axis_frame_end,
     output logic                                                            underrun
 );
 
@@ -309,6 +309,7 @@ module hsr_raster_out
   // known from the first cycle after reset.
   assign m_axis_tuser = m_axis_tvalid && fifo_head[DATA_W];
   assign m_axis_tlast = m_axis_tvalid && fifo_head[DATA_W+1];
+  assign m_axis_frame_end = m_axis_tvalid && fifo_head[DATA_W+3];  // last beat of its frame
   assign beat_sent = m_axis_tvalid && m_axis_tready;
   assign fifo_pop = beat_sent || (abort_drop && !fifo_empty);
 
@@ -368,15 +369,13 @@ module hsr_raster_out
   logic abandon;
 
   assign abandon = line_wait_go && frame_first_q && frame_open_q;
-  assign frame_end_sent = beat_sent && fifo_head[DATA_W+3];
+  assign frame_end_sent = beat_sent && m_axis_frame_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_done   <= 1'b0;
       bank_release <= '0;
       abort_done   <= 1'b0;
     end else begin
-      frame_done   <= frame_end_sent;
       abort_done   <= abort_finish;
       bank_release <= '0;
       if (frame_end_sent) begin

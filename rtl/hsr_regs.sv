@@ -23,12 +23,14 @@ module hsr_regs
     output logic                      pslverr,
     output logic                      irq,
     output logic                      ctrl_enable,
+    output logic                      ctrl_enable_next,     // CTRL.ENABLE after this edge
     // frame start
+    input  logic                      sof_snap,
     input  logic                      sof_req,
     output logic                      sof_ack,
     output logic                      sof_parity,
     output logic                      sof_refused,
-    output hsr_cfg_t                  cfg_bank     [2],
+    output hsr_cfg_t                  cfg_bank        [2],
     input  logic     [           1:0] bank_release,
     // status events
     input  logic                      frame_done,
@@ -51,7 +53,6 @@ module hsr_regs
   logic [APB_DATA_W-1:0] apb_regs_wmask;
   logic regs_apb_hit;
   logic [APB_DATA_W-1:0] regs_apb_rdata;
-  logic reset_recent;
   logic unused_apb;
 
   // STAGING AND BANKS
@@ -64,16 +65,22 @@ module hsr_regs
 
   // CONTROL AND STATUS
   logic [1:0] ctrl_q;
+  logic [1:0] ctrl_next;
   logic [STATUS_W-1:0] status_q;
+  logic [STATUS_W-1:0] status_next;
   logic [STATUS_W-1:0] status_event;
   logic [STATUS_W-1:0] status_clear;
   logic [STATUS_W-1:0] irq_enable_q;
   logic [31:0] frame_count_q;
+  logic [31:0] frame_count_next;
   logic [NUM_SLICES-1:0] slice_err_q;
+  logic [NUM_SLICES-1:0] slice_err_next;
   logic [NUM_SLICES-1:0] slice_err_clear;
   logic [NUM_SLICES-1:0] crc_err_q;
+  logic [NUM_SLICES-1:0] crc_err_next;
   logic [NUM_SLICES-1:0] crc_err_clear;
   logic [REFUSAL_W-1:0] refusal_q;
+  logic [REFUSAL_W-1:0] refusal_next;
   logic irq_q;
   logic control_hit;
   logic [APB_DATA_W-1:0] control_rdata;
@@ -86,24 +93,23 @@ module hsr_regs
   logic refused_event;
 
   hsr_apb_slave u_apb (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .psel                 (psel),
-      .penable              (penable),
-      .pwrite               (pwrite),
-      .paddr                (paddr),
-      .pwdata               (pwdata),
-      .pstrb                (pstrb),
-      .pready               (pready),
-      .prdata               (prdata),
-      .pslverr              (pslverr),
-      .apb_regs_write       (apb_regs_write),
-      .apb_regs_word        (apb_regs_word),
-      .apb_regs_wdata       (apb_regs_wdata),
-      .apb_regs_wmask       (apb_regs_wmask),
-      .regs_apb_hit         (regs_apb_hit),
-      .regs_apb_rdata       (regs_apb_rdata),
-      .apb_regs_reset_recent(reset_recent)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pready        (pready),
+      .prdata        (prdata),
+      .pslverr       (pslverr),
+      .apb_regs_write(apb_regs_write),
+      .apb_regs_word (apb_regs_word),
+      .apb_regs_wdata(apb_regs_wdata),
+      .apb_regs_wmask(apb_regs_wmask),
+      .regs_apb_hit  (regs_apb_hit),
+      .regs_apb_rdata(regs_apb_rdata)
   );
 
   // The block has no protected registers.
@@ -132,6 +138,7 @@ module hsr_regs
       .rst_n            (rst_n),
       .stage_bank_cfg   (stage_bank_cfg),
       .ctrl_bank_hold   (ctrl_q[CTRL_UPDATE_HOLD]),
+      .sof_snap         (sof_snap),
       .sof_req          (sof_req),
       .sof_ack          (sof_ack),
       .sof_parity       (sof_parity),
@@ -151,11 +158,14 @@ module hsr_regs
   assign crc_err_write = apb_regs_write && (apb_regs_word == WORD_CRC_ERR);
 
   // CTRL AND IRQ_ENABLE
+  assign ctrl_next = ctrl_write ?
+      (ctrl_q & ~apb_regs_wmask[1:0]) | (apb_regs_wdata[1:0] & apb_regs_wmask[1:0]) : ctrl_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_q <= '0;
-    end else if (ctrl_write) begin
-      ctrl_q <= (ctrl_q & ~apb_regs_wmask[1:0]) | (apb_regs_wdata[1:0] & apb_regs_wmask[1:0]);
+    end else begin
+      ctrl_q <= ctrl_next;
     end
   end
 
@@ -197,19 +207,22 @@ module hsr_regs
         apb_regs_wdata[NUM_SLICES-1:0] & apb_regs_wmask[NUM_SLICES-1:0] : '0;
     assign unused_status_set = status_set[5];
 
+    assign slice_err_next = (slice_err_q & ~slice_err_clear) | slice_err_event;
+    assign crc_err_next = (crc_err_q & ~crc_err_clear) | crc_err_set;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slice_err_q <= '0;
-      end else if (slice_err_write || (|slice_err_event)) begin
-        slice_err_q <= (slice_err_q & ~slice_err_clear) | slice_err_event;
+      end else begin
+        slice_err_q <= slice_err_next;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         crc_err_q <= '0;
-      end else if (crc_err_write || (|crc_err_set)) begin
-        crc_err_q <= (crc_err_q & ~crc_err_clear) | crc_err_set;
+      end else begin
+        crc_err_q <= crc_err_next;
       end
     end
   end else begin : g_encoder_events
@@ -223,8 +236,10 @@ module hsr_regs
     end
     assign slice_err_clear = '0;
     assign slice_err_q = '0;
+    assign slice_err_next = '0;
     assign crc_err_clear = '0;
     assign crc_err_q = '0;
+    assign crc_err_next = '0;
     assign unused_slice_err = ^{slice_err_set, slice_err_write, crc_err_set, crc_err_write};
     assign unused_underrun = status_set[STATUS_UNDERRUN];
   end
@@ -232,28 +247,27 @@ module hsr_regs
   assign status_clear = status_write ?
       apb_regs_wdata[STATUS_W-1:0] & apb_regs_wmask[STATUS_W-1:0] & STATUS_MASK : '0;
 
+  assign status_next = (status_q & ~status_clear) | status_event;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q <= '0;
-    end else if (status_write || (|status_event)) begin
-      status_q <= (status_q & ~status_clear) | status_event;
+    end else begin
+      status_q <= status_next;
     end
   end
 
   // COUNTERS AND REFUSAL
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_count_q <= '0;
-    end else if (frame_done) begin
-      frame_count_q <= frame_count_q + 1'b1;
-    end
-  end
+  assign frame_count_next = frame_count_q + 32'(frame_done);
+  assign refusal_next = refused_event ? bank_reasons : refusal_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refusal_q <= '0;
-    end else if (refused_event) begin
-      refusal_q <= bank_reasons;
+      frame_count_q <= '0;
+      refusal_q     <= '0;
+    end else begin
+      frame_count_q <= frame_count_next;
+      refusal_q     <= refusal_next;
     end
   end
 
@@ -268,8 +282,12 @@ module hsr_regs
 
   assign irq = irq_q;
   assign ctrl_enable = ctrl_q[CTRL_ENABLE];
+  assign ctrl_enable_next = ctrl_next[CTRL_ENABLE];
 
   // READ DECODE
+  // Read data is registered at the end of the setup cycle. Registers that events update are
+  // read at their next value, so a read returns the register as it is in its access cycle. No
+  // write completes in a setup cycle, so the others are read as they stand.
   always_comb begin
     control_hit   = 1'b1;
     control_rdata = '0;
@@ -278,13 +296,13 @@ module hsr_regs
       WORD_VERSION: control_rdata = VERSION_VALUE;
       WORD_BUILD: control_rdata = BUILD_VALUE;
       WORD_CTRL: control_rdata = 32'(ctrl_q);
-      WORD_STATUS: control_rdata = 32'(status_q);
+      WORD_STATUS: control_rdata = 32'(status_next);
       WORD_IRQ_ENABLE: control_rdata = 32'(irq_enable_q);
-      WORD_IRQ_PENDING: control_rdata = 32'(status_q & irq_enable_q);
-      WORD_FRAME_COUNT: control_rdata = frame_count_q;
-      WORD_SLICE_ERR: control_rdata = 32'(slice_err_q);
-      WORD_CFG_REFUSAL: control_rdata = 32'(refusal_q);
-      WORD_CRC_ERR: control_rdata = 32'(crc_err_q);
+      WORD_IRQ_PENDING: control_rdata = 32'(status_next & irq_enable_q);
+      WORD_FRAME_COUNT: control_rdata = frame_count_next;
+      WORD_SLICE_ERR: control_rdata = 32'(slice_err_next);
+      WORD_CFG_REFUSAL: control_rdata = 32'(refusal_next);
+      WORD_CRC_ERR: control_rdata = 32'(crc_err_next);
       default: control_hit = 1'b0;
     endcase
   end

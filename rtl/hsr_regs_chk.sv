@@ -27,7 +27,6 @@ module hsr_regs_chk
     input logic     [           1:0] bank_busy,
     input logic     [           1:0] bank_load,
     // internal state
-    input logic                      reset_recent,
     input logic     [  STATUS_W-1:0] status_q,
     input logic     [  STATUS_W-1:0] status_event,
     input logic     [  STATUS_W-1:0] status_clear,
@@ -42,6 +41,14 @@ module hsr_regs_chk
     input logic     [          31:0] frame_count_q
 );
 
+  // RESET GUARD
+  logic reset_recent;  // reset or its first cycle after
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_recent <= 1'b1;
+    else reset_recent <= 1'b0;
+  end
+
   // APB COMPLETER
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
@@ -54,6 +61,18 @@ module hsr_regs_chk
   a_rdata_only_on_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(pready && !pwrite) |-> prdata == '0)
   else $error("prdata driven outside a read access");
+
+  // Read data comes from registers loaded at the end of the setup cycle, and must still be
+  // the register as it stands in the access cycle.
+  a_status_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && !pwrite && (paddr[11:2] == WORD_STATUS) |-> prdata == 32'(status_q))
+  else $error("STATUS read returned a value other than the register in its access cycle");
+
+  a_count_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && !pwrite && (paddr[11:2] == WORD_FRAME_COUNT) |-> prdata == frame_count_q)
+  else $error("FRAME_COUNT read returned a value other than the register in its access cycle");
 
   a_quiet_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n) reset_recent |-> !pready && !irq)
