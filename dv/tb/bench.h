@@ -114,7 +114,7 @@ struct FramePlan {
 
 struct Measurements {
   long input_valid_cycles = 0, input_beats = 0;
-  long frame_start_hold = 0;  // cycles the first beat of a frame waited for its bank
+  long frame_start_hold = 0;  // cycles the second beat of a frame waited while the first waits for its bank
   double output_rate_sum = 0, output_rate_min = 1e9;
   long output_lines = 0;
   long output_period_sum = 0, output_periods = 0;  // cycles between output line starts within a frame
@@ -692,11 +692,13 @@ class Bench : public BenchCore<Enc, Dec> {
     const bool link_fire = dec_.s_axis_tvalid && dec_.s_axis_tready;
     const bool pixel_fire = dec_.m_axis_tvalid && dec_.m_axis_tready;
     check_stable();
+    // The encoder takes a frame's first beat into its input skid buffer at once and holds it
+    // there while the bank is prepared, so the second beat is the one that waits at the port.
     if (enc_.s_axis_tvalid) {
-      if (source_line_ == 0 && source_beat_ == 0 && !source_fire) ++measurements_.frame_start_hold;
+      const bool start_hold = source_line_ == 0 && source_beat_ <= 1 && !source_fire;
+      if (start_hold) ++measurements_.frame_start_hold;
       else measurements_.input_valid_cycles += source_active();
-      if (source_line_ == 0 && source_beat_ == 0 && !any_refused_ && source_frame_ >= 2 &&
-          enc_frame_ < source_frame_ - 1)
+      if (start_hold && !any_refused_ && source_frame_ >= 2 && enc_frame_ < source_frame_ - 1)
         ++measurements_.bank_wait_cycles;
     }
     count_mid_chunk_stalls(chunk_fire, link_fire);
@@ -789,13 +791,14 @@ class Bench : public BenchCore<Enc, Dec> {
     if (source_beat_ == 0) line_input_cycle_[key(source_frame_, source_line_)] = cycle_;
     if (trace_ && source_beat_ == 0)
       printf("trace cycle %ld source line start: frame %d line %d\n", cycle_, source_frame_, source_line_);
-    if (source_beat_ == 0 && source_line_ == 0) {
-      enc_frame_started_ = source_frame_ + 1;
-      if (!any_refused_ && source_frame_ >= 2 && enc_frame_ < source_frame_ - 1)
-        fail("encoder took the start of frame " + std::to_string(source_frame_) + " at cycle " +
-             std::to_string(cycle_) + " while frame " + std::to_string(source_frame_ - 2) +
-             " still had chunk beats to send from the same bank");
-    }
+    if (source_beat_ == 0 && source_line_ == 0) enc_frame_started_ = source_frame_ + 1;
+    // The frame-start beat may wait inside the encoder, so its bank must be free once the
+    // frame's second beat has moved.
+    if (source_beat_ == 1 && source_line_ == 0 && !any_refused_ && source_frame_ >= 2 &&
+        enc_frame_ < source_frame_ - 1)
+      fail("encoder took the second beat of frame " + std::to_string(source_frame_) + " at cycle " +
+           std::to_string(cycle_) + " while frame " + std::to_string(source_frame_ - 2) +
+           " still had chunk beats to send from the same bank");
     if (++source_beat_ < frame.timing.active_beats) return;
     source_beat_ = 0;
     const long next = line_slot_ + frame.timing.line_cycles;
@@ -914,11 +917,17 @@ class Bench : public BenchCore<Enc, Dec> {
     const LinkBeat& head = link_queue_.front();
     if (!head.refused) accepted_[head.frame] = head.link_end;
     ++decoder_beats_[head.frame];
+    // The frame-start beat may wait inside the decoder, so its bank must be free once the
+    // frame's second beat has moved.
     if (head.beat.user) {
       dec_frame_started_ = head.frame + 1;
-      if (!any_refused_ && head.frame >= 2 && out_frame_ < head.frame - 1)
-        fail("decoder took the start of frame " + std::to_string(head.frame) + " at cycle " + std::to_string(cycle_) +
-             " while frame " + std::to_string(head.frame - 2) + " still had pixels to send from the same bank");
+      dec_start_beat_frame_ = head.frame;
+    } else if (dec_start_beat_frame_ >= 0) {
+      const int frame = dec_start_beat_frame_;
+      dec_start_beat_frame_ = -1;
+      if (!any_refused_ && frame >= 2 && out_frame_ < frame - 1)
+        fail("decoder took the second beat of frame " + std::to_string(frame) + " at cycle " + std::to_string(cycle_) +
+             " while frame " + std::to_string(frame - 2) + " still had pixels to send from the same bank");
     }
     link_queue_.pop_front();
     link_presenting_ = false;
@@ -1443,6 +1452,7 @@ class Bench : public BenchCore<Enc, Dec> {
   int enc_configured_ = 0, dec_configured_ = 0;
 
   bool early_beats_ = false;  // frame 0's first beats offered across the release of rst_n
+  int dec_start_beat_frame_ = -1;  // frame whose start beat was the last link beat taken
   long release_cycle_ = 0;
   int released_reads_ = 0;
   long block_reset_cycle_ = -1;

@@ -313,15 +313,18 @@ class StreamBench : public BenchCore<Enc, Dec> {
   // start, and frame f + 1's start waits for those writes. A refused frame is
   // checked and its CFG_REFUSED cleared in the same way.
   void schedule_writes() {
-    schedule(enc_apb_, plan_.enc_banks, enc_started_, enc_configured_);
-    schedule(dec_apb_, plan_.dec_banks, dec_started_, dec_configured_);
+    schedule(enc_apb_, plan_.enc_banks, enc_started_, enc_starts_taken_, enc_configured_);
+    schedule(dec_apb_, plan_.dec_banks, dec_started_, dec_starts_taken_, dec_configured_);
   }
 
   template <class Apb>
-  void schedule(Apb& apb, const std::vector<hsr::Config>& banks, int started, int& configured) {
+  void schedule(Apb& apb, const std::vector<hsr::Config>& banks, int started, int taken, int& configured) {
     if (started <= configured || configured + 1 >= int(banks.size())) return;
     const hsr::Config& current = banks[configured];
     const uint32_t refusal = current.refusal(build_);
+    // A frame-start beat can wait inside the block for its bank, so the refusal is read once the
+    // beat after it has moved.
+    if (refusal != 0 && taken <= configured) return;
     if (refusal != 0) {
       apb.pause(48);
       apb.expect(kCfgRefusal, refusal, 0x7f, "CFG_REFUSAL of the refused frame");
@@ -359,7 +362,9 @@ class StreamBench : public BenchCore<Enc, Dec> {
   }
 
   void advance_encoder_input() {
-    if (plan_.enc_script[enc_next_].user) ++enc_started_;
+    if (enc_start_pending_) ++enc_starts_taken_;
+    enc_start_pending_ = plan_.enc_script[enc_next_].user;
+    if (enc_start_pending_) ++enc_started_;
     ++enc_next_;
     enc_presenting_ = false;
   }
@@ -425,6 +430,8 @@ class StreamBench : public BenchCore<Enc, Dec> {
       dec_apb_.expect(kSliceErr, bit, bit, "SLICE_ERR after the damaged chunk's event beat");
     }
     const bool user = plan_.dec_from_encoder ? pipe_.front().user : plan_.dec_script[dec_next_].user;
+    if (dec_start_pending_) ++dec_starts_taken_;
+    dec_start_pending_ = user;
     if (user) ++dec_started_;
     if (plan_.dec_from_encoder) pipe_.pop_front();
     ++dec_next_;
@@ -1074,6 +1081,8 @@ class StreamBench : public BenchCore<Enc, Dec> {
   // stimulus state
   size_t enc_next_ = 0, dec_next_ = 0, enc_taken_ = 0;
   int enc_started_ = 0, dec_started_ = 0, enc_configured_ = 0, dec_configured_ = 0;
+  int enc_starts_taken_ = 0, dec_starts_taken_ = 0;  // frame starts followed by another beat
+  bool enc_start_pending_ = false, dec_start_pending_ = false;
   bool enc_presenting_ = false, dec_presenting_ = false;
   bool enc_ready_ = true, dec_ready_ = true, enc_offer_ = true, dec_offer_ = true;
   bool hold_enc_output_ = false, hold_dec_output_ = false;  // directed tests hold the outputs' tready low

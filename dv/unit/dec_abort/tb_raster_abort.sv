@@ -59,7 +59,7 @@ module tb_raster_abort;
   logic                                                            m_axis_tuser;
   logic                                                            m_axis_tlast;
   logic         [                        1:0]                      bank_release;
-  logic                                                            frame_done;
+  logic                                                            frame_end;
   logic                                                            underrun;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_buf
@@ -113,7 +113,7 @@ module tb_raster_abort;
       .m_axis_tuser        (m_axis_tuser),
       .m_axis_tlast        (m_axis_tlast),
       .bank_release        (bank_release),
-      .frame_done          (frame_done),
+      .m_axis_frame_end    (frame_end),
       .underrun            (underrun)
   );
 
@@ -257,7 +257,7 @@ module tb_raster_abort;
   always @(posedge clk) begin
     if (rst_n) begin
       if (m_axis_tvalid && m_axis_tready) take_beat();
-      if (frame_done) frames_done++;
+      if (m_axis_tvalid && m_axis_tready && frame_end) frames_done++;
       if (frame_abort) begin
         aborts++;
         line_at_abort = (out_beat != 0) || (m_axis_tvalid && !m_axis_tready);
