@@ -42,7 +42,7 @@ Encoder
 
 ::
 
-  s_axis --> splitter --> engine 0 .. S-1 --> chunk packer --> m_axis
+  s_axis --> skid --> splitter --> engine 0 .. S-1 --> chunk packer --> m_axis
                               |
   engine:  input FIFO -> colour fwd -> lookahead -> decision -> loop
            -> substream coders -> balance FIFOs -> mux-word model -> rate buffer
@@ -133,8 +133,9 @@ Input repair
 The splitter keeps its own count of beats, slices and lines, so every slice
 FIFO receives whole slice lines whatever the input does (``interface.rst``,
 Stream errors). A line that ends early is completed by fill beats, copies of
-the last pixel sent, which the splitter pushes one per cycle while
-``s_axis_tready`` is low. Beats that the count does not place are discarded.
+the last pixel sent, which the splitter pushes one per cycle while the next
+beat waits in the input skid buffer. Beats that the count does not place are
+discarded.
 
 An early frame start can end a frame after any line, but the chunk packer
 counts lines against ``FRAME_HEIGHT``. The splitter therefore reports a cut
@@ -152,7 +153,7 @@ Decoder
 
 ::
 
-  s_axis --> chunk demux --> engine 0 .. S-1 --> raster out --> m_axis
+  s_axis --> skid --> chunk demux --> engine 0 .. S-1 --> raster out --> output stage --> m_axis
   engine:  receive buffer -> funnel shifters and substream decoders
            -> parsed-group FIFO -> loop (line buffer, ICH) -> colour inv
            -> output buffer
@@ -312,8 +313,17 @@ Shared units
 ------------
 
 ``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_ich``, ``hsr_crc_step``, the RAM
-wrappers, the register block and the configuration banks are the same modules
-on both sides.
+wrappers, the register block, the configuration banks and the skid buffer
+``hsr_skid`` are the same modules on both sides.
+
+Every output port comes from a register. ``hsr_skid`` gives both blocks'
+``s_axis_tready`` from its register and passes an accepted beat on in the same
+cycle, or holds it in its one skid register. With ``OUT_REG`` set it also
+drives its outputs from registers, which the decoder uses as the output stage
+of its pixel stream. The encoder's ``m_axis`` already leaves from the chunk
+packer's output register. The APB completer decodes each access in its setup
+cycle and drives ``pready``, ``pslverr`` and ``prdata`` from registers
+(``interface.rst``, APB access).
 
 Chunk CRC
 ---------
@@ -422,13 +432,13 @@ Flow control
 * The chunk packer keeps strict order and starts chunk ``(L, s)`` only once
   it is complete in the rate buffer.
 * The chunk demux passes every beat through a two-entry input FIFO, so that
-  the receive buffers write from flops and their ready reaches
-  ``s_axis_tready`` only through the FIFO's registered full flag. The FIFO
+  the receive buffers write from flops and their ready reaches the demux's
+  input only through the FIFO's registered full flag. The FIFO
   fills only after the receive buffer of its oldest beat has refused it, when
   that buffer is full (256 beats, or four chunks when the beat starts a
-  chunk). The decoder accepts a beat unless the FIFO is full, the block is in
-  reset or in the first cycle after it, or a frame-start beat waits for its
-  bank.
+  chunk). The demux takes a beat unless the FIFO is full or a frame-start
+  beat waits for its bank. A beat it does not take waits in the input skid
+  buffer, and ``s_axis_tready`` is low until the demux has taken it.
   The receive buffer keeps even and odd beats in two single-port banks. A read
   of the front takes its bank first, and queued beats are written to the free
   bank, two in a cycle without a read, so a read never holds off the input.
@@ -441,14 +451,18 @@ Configuration banks
 -------------------
 
 Registers are written into a staging copy. When a frame-start beat is
-accepted, the staging copy (or, while ``UPDATE_HOLD`` is set, the previous
+accepted at the port, the staging copy and ``UPDATE_HOLD`` are copied into a
+snapshot, because the beat can wait in the input skid buffer while software
+writes the next frame's registers. When the splitter or the demux requests the
+frame's bank, the snapshot (or, while its ``UPDATE_HOLD`` is set, the previous
 frame's settings) is stored into the bank of that frame's parity, and the
 frame-start marker carries the parity through the pipeline. Each unit reads
 the bank of the frame it works on. A bank stays busy until the last unit that
 reads it has finished its frame: the chunk packer in the encoder, the raster
 output in the decoder. A refused frame releases its bank at once, and a
 decoder restart releases the abandoned frame's bank once no unit reads it.
-A frame-start beat whose bank is still busy is held with ready low.
+A frame-start beat whose bank is still busy is held in the input skid buffer
+with ready low.
 
 Derived values (groups per line, the product ``W x bpp_x16``, ``X``, ``f``
 and ``Lmax``) are computed when a bank is loaded, over a few cycles and

@@ -64,6 +64,54 @@ A pixel frame is ``H`` lines of ``S x W / PIXELS_PER_BEAT`` beats each. The
 first beat carries ``tuser`` and the last beat of every line ``tlast``.
 A chunk frame is ``H x S`` chunks in the order of ``bitstream.rst``.
 
+Port timing
+~~~~~~~~~~~
+
+Every output port of both blocks is driven from a register, and no input
+port reaches an output port through logic alone. Synthesis of each top
+reports its input-to-output paths, and both tops have none.
+
+=====================================  ======================================
+output                                 driven from
+=====================================  ======================================
+``s_axis_tready``                      the ready register of the input skid
+                                       buffer
+``m_axis_*`` (encoder)                 the chunk packer's output register
+``m_axis_*`` (decoder)                 the output stage
+``pready``, ``pslverr``, ``prdata``    registers loaded at the end of the
+                                       setup cycle (APB access)
+``irq``                                the interrupt register
+=====================================  ======================================
+
+Each block takes its input stream through a skid buffer with one skid
+register. ``s_axis_tready`` is high while that register is empty and
+``CTRL.ENABLE`` is set, whatever beat is presented. A beat that moves goes on
+in the same cycle when the splitter (encoder) or the chunk demux (decoder) can
+take it, and otherwise waits in the skid register, with ``s_axis_tready`` low
+from the next cycle until the block has taken it. Compared with release 1.0:
+
+* ``s_axis_tready`` no longer depends on ``tvalid``, ``tuser`` or any other
+  input in the same cycle.
+* Wherever release 1.0 held a beat at the port with ``s_axis_tready`` low (a
+  frame-start beat while its bank is prepared, the beat after a short line
+  while the line is filled, a full slice FIFO or demux FIFO), the block now
+  accepts that beat and holds it, and ``s_axis_tready`` falls at the next
+  edge. It rises at the edge at which the block takes the held beat, one
+  cycle before the next beat can move.
+* ``s_axis_tready`` falls at the edge that ends the access cycle of a write
+  that clears ``ENABLE`` and rises at the edge that ends the one that sets it,
+  as in release 1.0. A beat held at that time stays in the skid register until
+  ``ENABLE`` is set again.
+* A beat that goes straight on costs no cycle, so the input latency is
+  unchanged, and a beat held in the skid register reaches the block when it
+  would have moved in release 1.0.
+
+The decoder's pixel stream leaves through a two-entry output stage, so that
+``m_axis_tvalid`` and the payload come from registers. It adds one cycle to
+the decoder's latency and keeps one pixel per clock under any backpressure.
+The stage holds up to two beats that the raster output has sent, and it
+sends them whatever happens after, an aborted frame included.
+
 Registers
 ---------
 
@@ -84,6 +132,10 @@ APB access
 
 Every access takes two cycles, a setup cycle and one access cycle with
 ``pready`` high. There are no wait states once the block is out of reset.
+The block decodes ``paddr`` and ``pwrite`` in the setup cycle and loads
+``pready``, ``pslverr`` and ``prdata`` at the edge that ends it, so all three
+come from registers in the access cycle. ``paddr`` and ``pwrite`` must be
+valid in the setup cycle and held through the access cycle, as APB4 requires.
 
 * Addresses are decoded on ``paddr[11:2]``. ``paddr[1:0]`` and ``pprot`` are
   ignored.
@@ -93,8 +145,11 @@ Every access takes two cycles, a setup cycle and one access cycle with
   register a lane with its strobe low clears nothing.
 * Unused bits read as zero and ignore writes.
 * ``prdata`` is zero outside the access cycle of a read.
-* A read returns the register as it was at the start of its access cycle. An
-  update made in that cycle shows in the next access.
+* A read returns the register as it is in its access cycle, that is with
+  every update made at the edge that ends the setup cycle. The read data is
+  formed in the setup cycle from the next value of each register that events
+  update. An update made at the edge that ends the access cycle shows in the
+  next access.
 * A write takes effect at the end of its access cycle.
 
 Register map
@@ -297,9 +352,10 @@ word. It holds ``m_axis_tvalid`` low until the word is written, which leaves a
 gap inside the line, and then continues with the correct pixels. No pixel is
 lost, repeated or stale.
 
-``UNDERRUN`` is set in the cycle after each cycle in which the raster output
+``UNDERRUN`` is set two cycles after each cycle in which the raster output
 had room to read the next word of a started line and that word was not
-written. Backpressure on ``m_axis`` alone never sets it. With
+written. That is one cycle later than in release 1.0, because the gap reaches
+the port through the output stage. Backpressure on ``m_axis`` alone never sets it. With
 ``IRQ_ENABLE[6]`` set, ``irq`` rises one cycle after the bit, as for every
 status event.
 
@@ -314,7 +370,9 @@ The output is registered, so ``irq`` in one cycle is
 The unit that sees an event registers it once before it reaches ``STATUS``.
 When the beat that causes an event moves at a rising edge (for
 ``FRAME_DONE`` the frame's last beat), the bit is set at the next edge and
-``irq`` rises at the edge after that. A W1C write meets the event when its access
+``irq`` rises at the edge after that. For a beat of the input stream that
+waited in the skid buffer, the edge at which the block takes it counts
+instead of the edge at which it moved at the port. A W1C write meets the event when its access
 cycle ends at the edge that sets the bit. ``irq`` falls at the edge after the
 one that ends the access cycle of the write that clears the last pending bit
 or its enable. ``irq`` is low during reset and in the first
@@ -323,28 +381,30 @@ cycles after it, because ``STATUS`` and ``IRQ_ENABLE`` reset to zero.
 Frame start
 -----------
 
-When the first beat of a frame arrives (``s_axis_tuser`` high), the block holds
-it with ``s_axis_tready`` low and prepares the frame's configuration bank:
+When the first beat of a frame moves (``s_axis_tuser`` high), the register
+block copies the staging copy and ``UPDATE_HOLD``. The beat waits in the input
+skid buffer, with ``s_axis_tready`` low, while the block prepares the frame's
+configuration bank:
 
-#. The bank is loaded with the staging copy, or with the settings of the
-   previous frame while ``UPDATE_HOLD`` is set.
+#. The bank is loaded with that copy, or with the settings of the previous
+   frame when the copied ``UPDATE_HOLD`` is set.
 #. The values derived from the registers (groups per line, ``W x bpp_x16``,
    ``X``, ``f`` and ``Lmax``) are computed.
 #. The configuration is checked against the limits below.
 
 The register block takes 16 cycles for these steps, and the stream unit adds
-its own request and grant cycles. The beat then moves and the frame runs with
-that bank. A write to a shadowed register reaches the frame when its access
-cycle ends before the frame-start beat is presented, and the next frame when
-it ends after the beat has moved. For a write in between, while the beat is
-held, either outcome is allowed.
+its own request and grant cycles. The block then takes the beat from the skid
+buffer and the frame runs with that bank. A write to a shadowed register or
+to ``UPDATE_HOLD`` reaches the frame when its access cycle ends before the
+edge at which the frame-start beat moves, and the next frame when it ends at
+that edge or later.
 
 A frame that passes the check keeps its bank busy until the last unit reading
 it has finished (the chunk packer in the encoder, the raster output in the
 decoder). There are two banks, and frames use them in turn starting with bank
 0 after reset. When a frame starts while the bank it needs still holds an
-earlier frame, its first beat waits with ``s_axis_tready`` low until that
-frame has finished. This only happens with very short frames under long output
+earlier frame, its first beat waits in the skid buffer with ``s_axis_tready``
+low until that frame has finished. This only happens with very short frames under long output
 backpressure.
 
 Refused frames
@@ -416,9 +476,9 @@ error                  what the encoder does
 =====================  ========================================================
 short line             ``tlast`` on a beat before the line's last beat sets
                        ``SHORT_LINE``. The encoder completes the line with
-                       copies of the last pixel of that beat while
-                       ``s_axis_tready`` is low, and the next beat starts the
-                       next line.
+                       copies of the last pixel of that beat while the next
+                       beat waits in the skid buffer, and the next beat starts
+                       the next line.
 long line              no ``tlast`` on the line's last beat sets
                        ``LONG_LINE``. The line ends at its counted last beat.
                        The beats that follow are accepted and discarded up to
@@ -427,8 +487,9 @@ long line              no ``tlast`` on the line's last beat sets
                        These beats set no other bit, also when the long line
                        was the frame's last line.
 early frame start      ``tuser`` before the frame's last line is complete sets
-                       ``EARLY_SOF``. The beat is held with ``s_axis_tready``
-                       low. A line in progress is completed as for a short
+                       ``EARLY_SOF``. The beat is held in the skid buffer
+                       with ``s_axis_tready`` low. A line in progress is
+                       completed as for a short
                        line, with copies of the last pixel sent and without
                        setting ``SHORT_LINE``. The frame ends after that line.
                        The held beat then starts the new frame as any frame
@@ -474,8 +535,8 @@ CRC failure            with ``CRC_EN = 1``, a chunk whose CRC does not match
                        line of the slice row is fill, and a chunk in a slice
                        row's last line is flagged without fill.
 short frame            ``tuser`` before the frame's last chunk sets
-                       ``SHORT_FRAME``. The beat is held with
-                       ``s_axis_tready`` low and the frame in progress is
+                       ``SHORT_FRAME``. The beat is held in the skid buffer
+                       with ``s_axis_tready`` low and the frame in progress is
                        abandoned. The raster output completes the pixel line
                        it is sending, if it has sent any beat of it, with fill
                        pixels and ``tlast``, and sends nothing more of that
@@ -542,11 +603,11 @@ is fixed:
 =====================================  =======================================
 requests in the same cycle             outcome
 =====================================  =======================================
-APB write to a shadowed register and   the bank takes the staging value from
-a bank load                            before the write, and the write reaches
+APB write to a shadowed register and   the frame takes the staging value from
+the frame-start beat moving            before the write, and the write reaches
                                        the next frame
-APB write to ``CTRL.UPDATE_HOLD`` and  the load uses the old ``UPDATE_HOLD``
-a bank load
+APB write to ``CTRL.UPDATE_HOLD`` and  the frame uses the old ``UPDATE_HOLD``
+the frame-start beat moving
 W1C write and a new event on the same  the event wins and the bit stays set
 ``STATUS`` or ``SLICE_ERR`` bit
 W1C write of one bit and an event on   both act, one bit clears and the other
@@ -555,9 +616,10 @@ read of ``STATUS``, ``IRQ_PENDING``,   the read returns the old value
 ``SLICE_ERR``, ``FRAME_COUNT`` or
 ``CFG_REFUSAL`` and an event that
 updates it
-frame start and its bank still busy    the frame-start beat is held with
-                                       ``s_axis_tready`` low until the bank is
-                                       released, then the load starts
+frame start and its bank still busy    the frame-start beat is held in the
+                                       skid buffer with ``s_axis_tready`` low
+                                       until the bank is released, then the
+                                       load starts
 write to ``IRQ_ENABLE`` and an event   both act, and ``irq`` follows the new
                                        ``IRQ_PENDING`` one cycle later
 =====================================  =======================================
