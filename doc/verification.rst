@@ -932,8 +932,9 @@ line and branch coverage  Verilator ``--coverage-line`` over the    ``coverage``
 Throughput and latency only mean something in tests without backpressure, and
 are not printed for the others. The targets are checked in ``product_line``:
 
-* input ready high in every cycle of an active line, apart from the hold of the
-  first beat of a frame while its bank is loaded;
+* input ready high in every cycle of an active line, apart from the hold while
+  a frame's bank is loaded. The frame-start beat is taken into the input skid
+  buffer at once and held there, so the hold falls on the frame's second beat;
 * ``PIXELS_PER_BEAT`` decoder output pixels per clock from the first to the
   last beat of every line;
 * a latency below two line times.

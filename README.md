@@ -98,8 +98,9 @@ requirements' figures.
 | link buffer peak at the exact rate | 7,744 to 70,464 of 524,288 bits | 10,264 to 31,909 of 131,072 bits | no overflow or underflow | `make test` (`throughput_*`) |
 | 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, 706 s in CI) |
 
-The input-ready figure excludes the hold on each frame's first beat while its
-configuration bank is loaded. The figures were read from the `measure` lines
+The input-ready figure excludes the hold while each frame's configuration bank
+is loaded, which falls on the frame's second beat, because the first waits in
+the input skid buffer. The figures were read from the `measure` lines
 of `make test` in a run of `bash .ci/run` on a clean clone of this landing's
 RTL (on a machine also running synthesis), where the top-level suite passed
 355 tests on the two builds with 14 listed known failures. In that run the
@@ -342,15 +343,19 @@ None is a known data corruption or hang.
   balance FIFO pops, the lookahead and the core's stall were redesigned
   (fixed prefetch slots, subtraction beside the compares, a stall registered
   inside the core from its next value).
-- Port timing: the encoder's `s_axis_tready` depends combinationally on
-  `s_axis_tuser` and `s_axis_tvalid`, and both blocks' `pready`, `pslverr`
-  and `prdata` follow the APB inputs combinationally. An attempt with input
-  slices, output stages and APB outputs registered in the setup cycle broke
-  the rule that a register write after the frame-start beat moved reaches the
-  next frame, moved `irq` a cycle ahead of the last output beat, and made
-  reads return a value a cycle old, so it was not taken. The next step is to
-  register only the APB word address and to snapshot the staging registers
-  when the frame-start beat enters an input slice.
+- Port timing: every output port of both blocks now comes from a register
+  (`interface.rst`, Port timing), and `make in2out.hsr_enc.small` and
+  `make in2out.hsr_dec.small` list no path from an input port to an output
+  port. The check was not run on the large build's tops. The frame-start beat
+  now moves at the port before its bank is prepared and waits in the input
+  skid buffer, so the latency measured from it to the decoder output grows by
+  that preparation (about 18 cycles) on a frame's first line, and the decoder
+  output stage adds one cycle to every line. `zero_blanking_latency` on the
+  small build went from 2.451 to 2.521 line times; it was a known failure
+  before. The throughput tests' latency margins are unchanged in effect
+  (`product_line` 1.677 line times on the small build). The M03 mutant's
+  line (the completer's reset guard) is gone, and its replacement M51 has not
+  been run.
 - Mutants: three rows are waived (M06, M20 and M49), one more than the two
   the project allows. M49 moves the receive buffer's end of coded data with
   the CRC on, and acts only through the front's check for a word past that
