@@ -193,12 +193,13 @@ state          work
 =============  ==================================================================
 commit         the rate model's decision of group ``n`` (QP, coarse) is taken,
                the stuffing share of group ``n - 1`` is dropped and the funnels
-               take the words that the request model asks for (up to six)
+               take the words that the registered requests ask for (up to six)
 parse          the three substream decoders read the element heads (prefix,
                header, size, length) from the top 40 bits of each funnel
 report         the content is dropped from the funnels, the content length goes
-               to the rate model, which returns the stuffing ``u``, and the
-               suffixes are cut out of the funnel heads
+               to the rate model, which returns the stuffing ``u``, the
+               requests of the next commit and their word count are
+               registered, and the suffixes are cut out of the funnel heads
 =============  ==================================================================
 
 The record of group ``n`` is pushed in the cycle after its report, which is
@@ -225,14 +226,25 @@ the sequence:
   decoders read.
 
 Two paths set the front's clock. In the report the content lengths pass
-through the rate model's report to the stuffing share and on to the word
+through the rate model's report to the stuffing ``u`` and on to the word
 requests of the funnels. The rate model therefore reads the lengths from flops
 of its own, while the funnel shifters, which load each length bit about 130
-times, read the record's copy. In the commit the test for words past ``B(L)``
-is taken from flops that hold it for every word count, set in the cycle
-before, so the commit only picks one by the words that the funnels ask for.
-The word and line counts change at least a cycle before any commit, so the
-flops always hold the test of the current counts.
+times, read the record's copy. Behind the rate model no share is formed. Each
+request and the padding test compare ``u`` itself with bounds formed from the
+fill before it arrives, because a share ``s`` of ``floor(u / 3)`` is at most
+``b`` exactly when ``u <= 3b + 2``, and the share ``u - 2 floor(u / 3)`` of
+substream 0 is at most ``b`` exactly when ``u <= 3b - 2`` or ``u = 3b``. The
+fill terms of the bounds are registered in the parse cycle, so that only
+``3c`` for the content length ``c`` is formed in the report, and ``u`` meets
+the bounds decoded into two one-hot halves. The report registers the three
+requests, their sum and the first word of substream 2, so that the commit
+decides from flops and the word select of substream 2 does not wait on an
+adder. A refill leaves at least ``Lmax_s`` bits in its funnel, so the commit
+itself registers no request. In the commit the test for words past ``B(L)`` is
+taken from flops that hold it for every word count, set in the cycle before,
+so the commit only picks one by the registered word count. The word and line
+counts change at least a cycle before any commit, so the flops always hold the
+test of the current counts.
 
 The line boundary takes no cycle of its own. The commit of a line's last group
 releases its chunk in the receive buffer and takes the first beat of the
@@ -269,6 +281,11 @@ A bound checker asserts the result. Two parsed records leave the front at
 most three cycles apart unless the front waited for the next chunk or its
 start rule, for words after the line start, or for room in the group FIFO, or
 the slice row is in error.
+
+In the back the pixel position sets the padding test (``x >= W``) and the left
+edge (``x = 0``). Both are registered from the next position, because the
+issue, the line end, the colour history's clear at a row start and the
+neighbour select all follow them in the same cycle.
 
 Raster output of line ``L`` starts once every slice ``s`` has written at least
 ``W - (s + 1) x W / PIXELS_PER_BEAT + 1`` pixels of it. The first read comes a

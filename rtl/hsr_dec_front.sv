@@ -101,6 +101,9 @@ module hsr_dec_front
   logic [NUM_SUBSTREAMS-1:0][FUNNEL_W-1:0] funnel_head;
   logic [NUM_SUBSTREAMS-1:0][FILL_W-1:0] funnel_fill;
   logic [NUM_SUBSTREAMS-1:0][1:0] word_need;
+  logic [NUM_SUBSTREAMS-1:0][1:0] need_next;
+  logic [2:0] word_first_q;  // first word of substream 2, word_need[0] + word_need[1]
+  logic [2:0] words_total_q;  // sum of word_need
   logic [NUM_SUBSTREAMS-1:0][FILL_W-1:0] funnel_rest;
   logic [NUM_SUBSTREAMS-1:0][1:0][MUX_WORD_W-1:0] funnel_words;
   logic [WORDS_OUT-1:0][MUX_WORD_W-1:0] words;
@@ -190,7 +193,7 @@ module hsr_dec_front
   assign line_latch = start_idle || start_overlap || enter_error;
 
   // CONTROL
-  assign words_total = 3'(word_need[0]) + 3'(word_need[1]) + 3'(word_need[2]);
+  assign words_total = words_total_q;
   assign word_bits_next = word_bits + LINE_BITS_W'(words_total) * LINE_BITS_W'(MUX_WORD_W);
   // The end test is formed for every word count and registered. The word and line counts
   // change at a commit or a line start, at least a cycle before the next commit, so the flops
@@ -450,14 +453,28 @@ module hsr_dec_front
   always_comb begin
     funnel_words[0] = word_pair(words, 3'd0);
     funnel_words[1] = word_pair(words, 3'(word_need[0]));
-    funnel_words[2] = word_pair(words, 3'(word_need[0]) + 3'(word_need[1]));
+    funnel_words[2] = word_pair(words, word_first_q);
+  end
+
+  // WORD SUMS
+  // The word count of the commit and the first word of substream 2 are registered beside the
+  // requests, so that the commit starts at flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_first_q  <= '0;
+      words_total_q <= '0;
+    end else begin
+      word_first_q  <= 3'(need_next[0]) + 3'(need_next[1]);
+      words_total_q <= 3'(need_next[0]) + 3'(need_next[1]) + 3'(need_next[2]);
+    end
   end
 
   // FUNNELS
   for (genvar ss = 0; ss < NUM_SUBSTREAMS; ss++) begin : g_funnel
     hsr_dec_funnel #(
-        .FUNNEL_W(FUNNEL_W),
-        .FILL_W  (FILL_W)
+        .FUNNEL_W (FUNNEL_W),
+        .FILL_W   (FILL_W),
+        .SUBSTREAM(ss)
     ) u_funnel (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -466,11 +483,12 @@ module hsr_dec_front
         .consume_en (consume_en),
         .consume_len(content_len_s1[ss]),
         .stuff_load (stuff_load),
-        .stuff_next (stuff_share[ss]),
+        .stuff_total(rc_report_stuff),
         .refill_en  (refill_en),
         .stuff_len  (stuff_s2[ss]),
         .words      (funnel_words[ss]),
         .word_need  (word_need[ss]),
+        .need_next  (need_next[ss]),
         .rest       (funnel_rest[ss]),
         .head       (funnel_head[ss]),
         .fill       (funnel_fill[ss])
@@ -578,6 +596,7 @@ module hsr_dec_front
       .report_len_s1  (report_len_s1),
       .report_en      (state == ST_REPORT),
       .stuff_share    (stuff_share),
+      .stuff_total    (rc_report_stuff),
       .pad_residue    (pad_residue),
       .ctx_line_first (group_ctx.line_first),
       .ctx_line_last  (group_ctx.line_last),

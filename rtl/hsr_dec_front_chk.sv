@@ -29,6 +29,8 @@ module hsr_dec_front_chk
     input logic       [NUM_SUBSTREAMS-1:0][   STUFF_W-1:0] stuff_len,
     input logic       [NUM_SUBSTREAMS-1:0][           7:0] funnel_rest,
     input logic       [NUM_SUBSTREAMS-1:0][           1:0] word_need,
+    input logic       [               2:0]                 word_first,
+    input logic       [               2:0]                 words_total,
     input logic       [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] lmax,
     input logic                                            commit_state,
     input logic                                            report_cycle_exact,
@@ -79,7 +81,18 @@ module hsr_dec_front_chk
 
     word_need_a :
     assert property (@(posedge clk) disable iff (!rst_n) commit_state |-> word_need[ss] == chk_need);
+
+    // A refill leaves at least lmax bits, which is why a refill registers no request.
+    refill_covers_lmax_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        refill_en |=> funnel_fill[ss] >= 8'(lmax[ss]));
   end
+
+  // The registered word sums must equal those of the registered requests.
+  word_sums_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_first == 3'(word_need[0]) + 3'(word_need[1]) &&
+      words_total == 3'(word_need[0]) + 3'(word_need[1]) + 3'(word_need[2]));
 
   // GROUP STREAM
   // A frame abort empties the group FIFO, and the back end drops the frame at the same time.
@@ -248,6 +261,8 @@ bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
     .stuff_len(stuff_s2),
     .funnel_rest(funnel_rest),
     .word_need(word_need),
+    .word_first(word_first_q),
+    .words_total(words_total_q),
     .lmax(cfg.lmax),
     .commit_state(state == ST_COMMIT),
     .report_cycle_exact(report_cycle == (state == ST_REPORT)),

@@ -2,8 +2,9 @@
 module hsr_dec_funnel
   import hsr_pkg::*;
 #(
-    parameter int unsigned FUNNEL_W = 128,
-    parameter int unsigned FILL_W   = 8
+    parameter int unsigned FUNNEL_W  = 128,
+    parameter int unsigned FILL_W    = 8,
+    parameter int unsigned SUBSTREAM = 0
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -12,14 +13,15 @@ module hsr_dec_funnel
     // drop the content of the parsed element
     input  logic                                  consume_en,
     input  logic [ELEM_LEN_W-1:0]                 consume_len,
-    // stuffing share, loaded with the content drop or the line start
+    // stuffing of the reported group, loaded with the content drop or the line start
     input  logic                                  stuff_load,
-    input  logic [   STUFF_W-1:0]                 stuff_next,
+    input  logic [   STUFF_W-1:0]                 stuff_total,  // u, before the split
     // drop the stuffing share, then request words up to Lmax
     input  logic                                  refill_en,
     input  logic [   STUFF_W-1:0]                 stuff_len,
     input  logic [           1:0][MUX_WORD_W-1:0] words,        // words[0] first
     output logic [           1:0]                 word_need,
+    output logic [           1:0]                 need_next,    // word_need of the next cycle
     output logic [    FILL_W-1:0]                 rest,         // fill - stuff_len
     output logic [  FUNNEL_W-1:0]                 head,
     output logic [    FILL_W-1:0]                 fill
@@ -30,57 +32,127 @@ module hsr_dec_funnel
   logic [  FILL_W-1:0] refill_fill;
   logic [  FILL_W-1:0] consume_fill;
   logic [  FILL_W-1:0] fill_next;
-  logic [         1:0] word_need_next;
   logic [         1:0] need_clear;
   logic [         1:0] need_hold;
   logic [         1:0] need_consume;
-  logic [         1:0] need_refill;
-  logic [ STUFF_W-1:0] stuff_after;
-  logic                pick_clear;
-  logic                pick_consume;
-  logic                pick_refill;
-  logic                pick_hold;
+  logic [ STUFF_W-1:0] stuff_hold;
 
   // REQUEST MODEL
   // The words that the fill after the stuffing asks for are registered with every change of fill
-  // or stuffing, so that the refill starts at flops. The stuffing share arrives late, so
-  // the request compares it alone against bounds formed from the fill: rest < lmax can only hold
-  // without a wrap (a wrapped rest is at least 193, above any lmax), which gives s <= fill and
-  // s > fill - lmax, and the second word needs s > fill + 48 - lmax as well.
-  function automatic logic [1:0] words_needed(input logic [FILL_W-1:0] fill_after,
-                                              input logic [STUFF_W-1:0] stuff,
-                                              input logic [ELEM_LEN_W-1:0] lmax_bits);
-    logic signed [FILL_W+1:0] need_one_edge;  // fill_after - lmax
-    logic signed [FILL_W+1:0] need_two_edge;  // fill_after + 48 - lmax
+  // or stuffing, so that the refill starts at flops. Only rest < lmax asks for words, and it can
+  // only hold without a wrap (a wrapped rest is at least 193, above any lmax), which gives
+  // s <= fill and s > fill - lmax, and the second word needs s > fill + 48 - lmax as well.
+  typedef logic signed [FILL_W+3:0] total_edge_t;
 
-    need_one_edge = signed'({2'b0, fill_after}) - signed'((FILL_W + 2)'(lmax_bits));
-    need_two_edge = need_one_edge + signed'((FILL_W + 2)'(MUX_WORD_W));
-    if ((FILL_W'(stuff) > fill_after) || (signed'((FILL_W + 2)'(stuff)) <= need_one_edge)) begin
-      return 2'd0;
-    end else if (signed'((FILL_W + 2)'(stuff)) > need_two_edge) begin
-      return 2'd2;
+  // The rate model returns the stuffing u late in the report, so the share s is never formed
+  // on this path. Each bound on s is turned into bounds on u: floor(u / 3) <= b holds exactly
+  // for u <= 3b + 2, and u - 2 floor(u / 3) <= b exactly for u <= 3b - 2 or u = 3b. The bounds
+  // are formed before u arrives, and u meets them decoded into two one-hot halves, so that no
+  // carry runs behind it.
+  logic [7:0] total_high;  // one-hot of u[5:3]
+  logic [7:0] total_low;  // one-hot of u[2:0]
+
+  assign total_high = 8'd1 << stuff_total[5:3];
+  assign total_low  = 8'd1 << stuff_total[2:0];
+
+  // u <= bound, or u = bound with equal_only
+  function automatic logic total_at_most(input logic [7:0] high, input logic [7:0] low,
+                                         input total_edge_t bound, input logic equal_only);
+    logic [7:0] high_below;
+    logic [7:0] high_equal;
+    logic [7:0] low_match;
+    if (bound < 0) begin
+      return 1'b0;
+    end else if (!equal_only && (bound >= 63)) begin
+      return 1'b1;
+    end else if (bound > 63) begin
+      return 1'b0;
+    end
+    for (int unsigned part = 0; part < 8; part++) begin
+      high_below[part] = !equal_only && (part < 32'(bound[5:3]));
+      high_equal[part] = (part == 32'(bound[5:3]));
+      low_match[part]  = equal_only ? (part == 32'(bound[2:0])) : (part <= 32'(bound[2:0]));
+    end
+    return (|(high & high_below)) || ((|(high & high_equal)) && (|(low & low_match)));
+  endfunction
+
+  // s <= b, given three_bound = 3b
+  function automatic logic share_within(input logic [7:0] high, input logic [7:0] low,
+                                        input total_edge_t three_bound);
+    if (SUBSTREAM == 0) begin
+      return total_at_most(high, low, three_bound - 2, 1'b0) ||
+          total_at_most(high, low, three_bound, 1'b1);
     end else begin
-      return 2'd1;
+      return total_at_most(high, low, three_bound + 2, 1'b0);
     end
   endfunction
 
-  // The request is formed for each way the fill can change, and the late commit of the front only
-  // picks one of them. The pick is an AND-OR, so that synthesis does not share the three
-  // comparisons back behind the commit.
-  assign stuff_after = stuff_load ? stuff_next : stuff_len;
-  assign consume_fill = fill - FILL_W'(consume_len);
-  assign need_clear = (lmax > ELEM_LEN_W'(MUX_WORD_W)) ? 2'd2 : 2'd1;
-  assign need_hold = words_needed(fill, stuff_after, lmax);
-  assign need_consume = words_needed(consume_fill, stuff_after, lmax);
-  assign need_refill = words_needed(refill_fill, stuff_after, lmax);
+  // BOUNDS
+  // The bounds are 3 (fill - c), 3 (fill - c - lmax) and 3 (fill - c + 48 - lmax) for the content
+  // length c. The fill terms are registered every cycle, which holds them for the report, because
+  // the fill and lmax do not change in the parse cycle before it. At a line start in the parse
+  // cycle lmax changes, but that report clears the funnel. Only 3c is formed in the report.
+  total_edge_t fill_three_q;  // 3 fill
+  total_edge_t one_three_q;  // 3 (fill - lmax)
+  total_edge_t two_three_q;  // 3 (fill + 48 - lmax)
+  total_edge_t content_three;
+  logic share_fits;  // s <= fill - c
+  logic share_one;  // s <= fill - c - lmax
+  logic share_two;  // s <= fill - c + 48 - lmax
 
-  // The line start empties the funnel and drops any share of the last line's final group.
-  assign pick_clear = clear;
-  assign pick_consume = !clear && consume_en;
-  assign pick_refill = !clear && !consume_en && refill_en;
-  assign pick_hold = !clear && !consume_en && !refill_en;
-  assign word_need_next = ({2{pick_clear}} & need_clear) | ({2{pick_consume}} & need_consume) |
-      ({2{pick_refill}} & need_refill) | ({2{pick_hold}} & need_hold);
+  always_ff @(posedge clk) begin
+    fill_three_q <= 3 * total_edge_t'({1'b0, fill});
+    one_three_q <= 3 * (total_edge_t'({1'b0, fill}) - total_edge_t'({1'b0, lmax}));
+    two_three_q  <= 3 * (total_edge_t'({1'b0, fill}) + total_edge_t'(MUX_WORD_W) -
+                         total_edge_t'({1'b0, lmax}));
+  end
+
+  assign content_three = 3 * total_edge_t'({1'b0, consume_len});
+  assign share_fits = share_within(total_high, total_low, fill_three_q - content_three);
+  assign share_one = share_within(total_high, total_low, one_three_q - content_three);
+  assign share_two = share_within(total_high, total_low, two_three_q - content_three);
+
+  always_comb begin
+    if (!share_fits || share_one) begin
+      need_consume = 2'd0;
+    end else if (!share_two) begin
+      need_consume = 2'd2;
+    end else begin
+      need_consume = 2'd1;
+    end
+  end
+
+  // A refill leaves at least lmax bits, so it asks for nothing. The stuffing after a load
+  // without a content drop is zero, because that load is the report of a group in error. In
+  // other cycles the share of the last report waits for the next refill.
+  assign consume_fill = fill - FILL_W'(consume_len);
+  assign need_clear   = (lmax > ELEM_LEN_W'(MUX_WORD_W)) ? 2'd2 : 2'd1;
+  assign stuff_hold   = stuff_load ? '0 : stuff_len;
+
+  // The share itself is at hand here, so it is compared directly.
+  always_comb begin
+    logic [FILL_W-1:0] rest_hold;
+    rest_hold = fill - FILL_W'(stuff_hold);
+    if ((FILL_W'(stuff_hold) > fill) || (rest_hold >= FILL_W'(lmax))) begin
+      need_hold = 2'd0;
+    end else if (rest_hold + FILL_W'(MUX_WORD_W) >= FILL_W'(lmax)) begin
+      need_hold = 2'd1;
+    end else begin
+      need_hold = 2'd2;
+    end
+  end
+
+  always_comb begin
+    if (clear) begin
+      need_next = need_clear;
+    end else if (consume_en) begin
+      need_next = need_consume;
+    end else if (refill_en) begin
+      need_next = 2'd0;
+    end else begin
+      need_next = need_hold;
+    end
+  end
 
   always_comb begin
     if (clear) begin
@@ -98,7 +170,7 @@ module hsr_dec_funnel
     if (!rst_n) begin
       word_need <= '0;
     end else begin
-      word_need <= word_need_next;
+      word_need <= need_next;
     end
   end
 
