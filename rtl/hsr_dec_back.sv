@@ -128,7 +128,7 @@ module hsr_dec_back
   logic row_open;
   logic cfg_load;
   logic [WIDTH_W-1:0] x_q;
-  logic pad;
+  logic pad;  // x_q >= width_q, registered
 
   assign pipe_empty = (inflight == '0);
   assign line_end   = group_done && grp_q.line_last;
@@ -198,7 +198,28 @@ module hsr_dec_back
     end
   end
 
-  assign pad = (x_q >= width_q);
+  // POSITION TESTS
+  // The padding and left-edge tests are registered from the next position, because issue, the
+  // line end, the colour history's clear at a row start and the neighbour select all follow
+  // them in the same cycle. The width is loaded only at a line start, where the position
+  // returns to zero.
+  logic [WIDTH_W-1:0] width_next;
+  logic x_zero;
+
+  assign width_next = cfg_load ? cfg_bank[parity_s0].slice_width : width_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pad    <= 1'b1;
+      x_zero <= 1'b1;
+    end else if (flush || line_start) begin
+      pad    <= (width_next == '0);
+      x_zero <= 1'b1;
+    end else if (issue) begin
+      pad    <= (WIDTH_W'(x_q + 1'b1) >= width_q);
+      x_zero <= (WIDTH_W'(x_q + 1'b1) == '0);
+    end
+  end
 
   // OUTPUT BUFFER CREDIT
   logic [CREDIT_W-1:0] credit;
@@ -224,9 +245,7 @@ module hsr_dec_back
   comp_t above_q;
   comp_t above_s0;
   comp_t above_left_s0;
-  logic  x_zero;
 
-  assign x_zero = (x_q == '0);
   assign above_s0 = pad ? above_q : split_pix(lb_rd_pix);
   assign above_left_s0 = x_zero ? above_s0 : above_q;
 

@@ -22,6 +22,7 @@ module hsr_dec_back_chk
     input logic                      group_done,
     input logic                      issue,
     input logic                      pad,
+    input logic                      x_zero,
     input logic                      lb_rd_valid,
     input logic       [ WIDTH_W-1:0] x_q,
     input logic       [ WIDTH_W-1:0] width_q,
@@ -46,6 +47,15 @@ module hsr_dec_back_chk
   a_grp_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(grp_valid))
   else $error("hsr_dec_back: grp_valid unknown");
+
+  // POSITION TESTS
+  a_pad_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) pad == (x_q >= width_q))
+  else $error("hsr_dec_back: registered padding test differs from the position");
+
+  a_x_zero_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) x_zero == (x_q == '0))
+  else $error("hsr_dec_back: registered left-edge test differs from the position");
 
   // LINE FRAMING
   a_line_first :
@@ -148,6 +158,7 @@ bind hsr_dec_back hsr_dec_back_chk #(
     .group_done     (group_done),
     .issue          (issue),
     .pad            (pad),
+    .x_zero         (x_zero),
     .lb_rd_valid    (lb_rd_valid),
     .x_q            (x_q),
     .width_q        (width_q),
