@@ -164,8 +164,8 @@ behind it.
 
 Synthesis of the large build at the ASAP7 slow corner (RVT, 2,083 ps), macros
 as black boxes of their Liberty timing. The decoder's figures are from
-`make synth.hsr_dec.large` on this landing's merged RTL (on a machine loaded
-by CI). The encoder's are from the release RTL (`make synth.hsr_enc.large`,
+`make synth.hsr_dec.large` on the RTL of the decoder front's second attempt
+(629 s with two threads, on a machine loaded by other jobs). The encoder's are from the release RTL (`make synth.hsr_enc.large`,
 399 s); the encoder of this landing was not synthesized at full size, and the
 runs made on its parts are listed below the tables. The estimate is
 synthesis's estimate of the layout; the named paths are report slacks with
@@ -174,7 +174,7 @@ ideal clocks.
 | block | cells | registers | area µm² | macros | estimate |
 |---|---|---|---|---|---|
 | `hsr_enc` (release RTL) | 1,212,429 | 180,773 | 231,744 | 104 | -100 ps (missed) |
-| `hsr_dec` | 479,011 | 82,814 | 122,227 | 112 | +24 ps inside the modules, -20 ps across the demux's border into the front (missed) |
+| `hsr_dec` | 479,943 | 83,526 | 122,120 | 112 | +92 ps |
 | one encoder engine (release RTL) | 149,511 | | 28,637 | 13 | |
 | of it, the colour-history match (release RTL) | 57,443 | | 7,418 | 0 | |
 
@@ -185,22 +185,30 @@ ideal clocks.
 | encoder decision stage, release RTL | +100 ps |
 | encoder lookahead, release RTL | -14 ps |
 | encoder mux-word model / balance FIFO pops, release RTL | +39 / -108 ps |
-| rate model, report to fullness (enc release / dec) | +48 / +389 ps |
-| rate model, fullness to QP (enc release / dec) | -5 / +152 ps |
-| rate model, threshold and bound stages (enc release / dec) | -29 / -52 ps |
-| rate model, limit stage (dec) | +326 ps |
-| decoder loop | +59 ps |
-| decoder prefix decode / stuffing | +15 / +103 ps |
-| decoder funnel and front (worst reg2reg) | -192 ps |
-| decoder colour history | -53 ps |
-| receive buffer macro inputs | +36 ps |
-| demux in / out | +299 / +299 ps |
+| rate model, report to fullness (enc release / dec) | +48 / +357 ps |
+| rate model, fullness to QP (enc release / dec) | -5 / +117 ps |
+| rate model, threshold and bound stages (enc release / dec) | -29 / +8 ps |
+| rate model, limit stage (dec) | +351 ps |
+| decoder loop | -55 ps |
+| decoder prefix decode / stuffing | +22 / +111 ps |
+| decoder funnels | +64 ps |
+| decoder front (worst reg2reg) | -127 ps |
+| decoder colour history | +266 ps |
+| receive buffer macro inputs | +297 ps |
+| demux in / out | +396 / +110 ps |
 
-The decoder's worst path runs from the front's stuffing share (`stuff_s2`,
-131 loads after its inverter) into a funnel's word request, and its colour
-history now misses from the pixel position (`x_q`) into the history's apply
-stage, whose RTL did not change. Runs on the encoder's changed parts, each on
-its own line of work:
+In the decoder front the word requests no longer start at the stuffing share,
+and the colour history no longer waits on the pixel position, whose tests are
+now registered. The front's worst path now runs from the line's bank select
+(`line_parity`) through the configuration into the parse cycle's size state
+(`last_size`), and the registered word count misses by 85 ps from the content
+length through the report. The loop's figure moved from +59 to -55 ps
+without a change of its RTL. The same target on the RTL before this attempt,
+run on the same machine, gave +24 ps, -192 ps for the funnels and front,
++137 ps for the loop, -1 ps for the colour history and +170 ps for the
+receive buffer's macro inputs, so these report slacks move by tens of
+picoseconds, and in one case by about 190 ps, from run to run. Runs on the
+encoder's changed parts, each on its own line of work:
 
 - `make synth.hsr_enc.small` after the colour-history rework (381 s): the
   match is 65,667 cells per engine (58,054 before on the same build, target
@@ -285,7 +293,10 @@ and M49 are waived with their reasons, one more than the two allowed. M05
 survived there, because `rate_fraction_3` no longer shows the lost fraction
 with the CRC on; its row now also runs `rate_fraction_3_crc_off`, which kills
 it (`dv/mutants/run.py --ids M05`). The five decoder-front rows were run
-again on the front bench with its CRC wiring and were killed. The mutant lane
+again on the front bench with its CRC wiring, and once more on the front's
+second timing attempt, and were killed each time. M27 in the decoder back
+was proved equivalent again after the back's position tests were
+registered. The mutant lane
 took 2,398 s with eight jobs. Each row is now found by its text and its
 occurrence in the file, and `make mutants` first checks that every row still
 resolves to its line (`dv/mutants/anchors.py`).
@@ -331,11 +342,15 @@ None is a known data corruption or hang.
   against the target of 49,248, because the history after group `n - 3` is
   complete only in the start cycle of group `n`, which leaves one compute
   cycle for all three pixels and no room to share one matcher between them
-  without changing `hsr_ich` and its proofs. The decoder front had one
-  attempt: the funnel shifters and the rate report take separate copies of the
-  content length and the commit's end test is registered, which took the path
-  from -232 to -137 ps; its worst path now runs from the rate model's queue of
-  groups in flight through the stuffing share into a funnel's word request. A
+  without changing `hsr_ich` and its proofs. The decoder front had two
+  attempts. In the first the funnel shifters and the rate report took
+  separate copies of the content length and the commit's end test was
+  registered (-232 to -137 ps). In the second the report compares the
+  stuffing `u` itself with fill bounds registered a cycle earlier and
+  registers the word count, and the commit forms no request. The estimate is
+  now met (+92 ps), but the front's worst report slack is -127 ps (the bank
+  select into the parse cycle's size state, a path this attempt did not
+  change) and the registered word count misses by 85 ps. A
   registered form of the rate model's drain and threshold stages met timing
   (+174 ps) but its unbounded coarse proof had proved three of nine properties
   after about 7,100 s, so it was taken back and the release stages stand. The
@@ -371,7 +386,9 @@ None is a known data corruption or hang.
   says which run each row comes from). The colour-history rework, the
   balance FIFO and mux-word model, the decoder front, the receive buffer with
   the CRC and with `START_BITS`, the chunk packer and the chunk demux were
-  each laid out and proved equal on their own branch. The encoder core was
+  each laid out and proved equal on their own branch. The decoder front and
+  back of the front's second timing attempt were laid out and proved equal
+  on its branch. The encoder core was
   last laid out with the registered rate model that was taken back, and its
   equivalence on that layout was not run. Four or more units end with less
   hold slack at the fast corner than the flow's 20 ps margin, all of it
