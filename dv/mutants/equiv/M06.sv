@@ -24,19 +24,27 @@ module hsr_rate_ctrl_miter
       assume (!rst_n);
       assume (a.cfg_mx_q == b.cfg_mx_q && a.cfg_ixm_q == b.cfg_ixm_q &&
               a.cfg_xgf_q == b.cfg_xgf_q && a.cfg_ifx_q == b.cfg_ifx_q &&
-              a.qp_table_q == b.qp_table_q && a.cfg_init_above_q == b.cfg_init_above_q &&
+              a.cfg_mxx_q == b.cfg_mxx_q && a.cfg_mxc_q == b.cfg_mxc_q &&
+              a.cfg_ifxx_q == b.cfg_ifxx_q && a.cfg_cg2_q == b.cfg_cg2_q &&
+              a.cfg_groups_q == b.cfg_groups_q && a.cfg_ramp_q == b.cfg_ramp_q &&
+              a.cfg_th_q == b.cfg_th_q && a.qp_table_q == b.qp_table_q &&
+              a.cfg_init_above_q == b.cfg_init_above_q &&
               a.cfg_group_bits_q == b.cfg_group_bits_q &&
-              a.cfg_last_bits_q == b.cfg_last_bits_q && a.line_budget == b.line_budget &&
-              a.line_d0 == b.line_d0 && a.line_k2 == b.line_k2);
+              a.cfg_last_bits_q == b.cfg_last_bits_q);
+      assume (a.line_budget == b.line_budget && a.line_d0 == b.line_d0 &&
+              a.line_fr1 == b.line_fr1 && a.line_k2 == b.line_k2 &&
+              a.line_k2_t1 == b.line_k2_t1 && a.line_k2_x == b.line_k2_x &&
+              a.line_k2_c == b.line_k2_c);
       assume (a.drain_group == b.drain_group && a.drain_last == b.drain_last &&
               a.drain_fraction == b.drain_fraction && a.drain_sum == b.drain_sum &&
               a.drain_prev == b.drain_prev && a.drain_coarse_rest == b.drain_coarse_rest &&
               a.drain_ramp == b.drain_ramp);
       assume (a.bound_group == b.bound_group && a.bound_last == b.bound_last &&
               a.bound_drain == b.bound_drain && a.bound_drain_prev == b.bound_drain_prev &&
-              a.bound_rest == b.bound_rest && a.bound_t1_neg == b.bound_t1_neg &&
-              a.bound_t1_part == b.bound_t1_part && a.bound_by_t1 == b.bound_by_t1 &&
-              a.bound_t2_part == b.bound_t2_part && a.bound_ramp == b.bound_ramp);
+              a.bound_rest == b.bound_rest && a.bound_t1_low == b.bound_t1_low &&
+              a.bound_t1_neg == b.bound_t1_neg && a.bound_t2_neg == b.bound_t2_neg &&
+              a.bound_by_t1 == b.bound_by_t1 && a.bound_by_t2 == b.bound_by_t2 &&
+              a.bound_ramp == b.bound_ramp);
       assume (a.limit_group == b.limit_group && a.limit_last == b.limit_last &&
               a.limit_drain == b.limit_drain && a.limit_full == b.limit_full &&
               a.limit_region_th == b.limit_region_th);
@@ -55,11 +63,12 @@ module hsr_rate_ctrl_miter
   // Held from each line start until the drain of the line's last group, the only window in
   // which the sign check is written. The check accepts M >= I + X and I >= f + c, and the
   // derived f holds at least the flush words of the three substreams. So M - X >= 159 and
-  // d(n) < 128 keeps both sums positive.
+  // d(n) < 128 keeps both sums positive. The sign check reads M - X from a register, so the
+  // window also takes the cycle after line_start (line_prep), before the drain stage starts.
   localparam int unsigned FLUSH_FLOOR = NUM_SUBSTREAMS * (MUX_WORD_W - 1);
 
   always_comb begin
-    if (!fv_first && (line_start || a.drain_valid)) begin
+    if (!fv_first && (line_start || a.line_prep || a.drain_valid)) begin
       assume (32'(cfg.model_size) >= 32'(cfg.init_offset) + 32'(cfg.worst_group));
       assume (32'(cfg.init_offset) >= 32'(cfg.flush_bound) + COARSE_COST);
       assume (32'(cfg.flush_bound) >= FLUSH_FLOOR);
@@ -121,13 +130,22 @@ module hsr_rate_ctrl_miter
       (!a.bound_t1_neg && !b.bound_t1_neg));
 
   // Every other flop agrees.
-  same_state_a :
+  same_config_a :
   assert property (@(posedge clk) fv_first || (a.cfg_mx_q == b.cfg_mx_q &&
       a.cfg_ixm_q == b.cfg_ixm_q && a.cfg_xgf_q == b.cfg_xgf_q && a.cfg_ifx_q == b.cfg_ifx_q &&
-      a.qp_table_q == b.qp_table_q && a.cfg_init_above_q == b.cfg_init_above_q &&
-      a.cfg_group_bits_q == b.cfg_group_bits_q && a.cfg_last_bits_q == b.cfg_last_bits_q &&
-      a.line_fr_carry == b.line_fr_carry && a.line_budget == b.line_budget &&
-      a.line_d0 == b.line_d0 && a.line_k2 == b.line_k2 &&
+      a.cfg_mxx_q == b.cfg_mxx_q && a.cfg_mxc_q == b.cfg_mxc_q &&
+      a.cfg_ifxx_q == b.cfg_ifxx_q && a.cfg_cg2_q == b.cfg_cg2_q &&
+      a.cfg_groups_q == b.cfg_groups_q && a.cfg_ramp_q == b.cfg_ramp_q &&
+      a.cfg_th_q == b.cfg_th_q && a.qp_table_q == b.qp_table_q &&
+      a.cfg_init_above_q == b.cfg_init_above_q && a.cfg_group_bits_q == b.cfg_group_bits_q &&
+      a.cfg_last_bits_q == b.cfg_last_bits_q));
+
+  same_state_a :
+  assert property (@(posedge clk) fv_first || (a.line_fr_carry == b.line_fr_carry &&
+      a.line_prep == b.line_prep && a.line_budget == b.line_budget &&
+      a.line_d0 == b.line_d0 && a.line_fr1 == b.line_fr1 && a.line_k2 == b.line_k2 &&
+      a.line_k2_t1 == b.line_k2_t1 && a.line_k2_x == b.line_k2_x &&
+      a.line_k2_c == b.line_k2_c &&
       a.drain_valid == b.drain_valid && a.drain_group == b.drain_group &&
       a.drain_last == b.drain_last && a.drain_fraction == b.drain_fraction &&
       a.drain_sum == b.drain_sum && a.drain_prev == b.drain_prev &&
@@ -135,8 +153,9 @@ module hsr_rate_ctrl_miter
       a.bound_valid == b.bound_valid && a.bound_group == b.bound_group &&
       a.bound_last == b.bound_last && a.bound_drain == b.bound_drain &&
       a.bound_drain_prev == b.bound_drain_prev && a.bound_rest == b.bound_rest &&
-      a.bound_t1_part == b.bound_t1_part && a.bound_by_t1 == b.bound_by_t1 &&
-      a.bound_t2_part == b.bound_t2_part && a.bound_ramp == b.bound_ramp &&
+      a.bound_t1_low == b.bound_t1_low && a.bound_t2_neg == b.bound_t2_neg &&
+      a.bound_by_t1 == b.bound_by_t1 && a.bound_by_t2 == b.bound_by_t2 &&
+      a.bound_ramp == b.bound_ramp &&
       a.limit_valid == b.limit_valid && a.limit_group == b.limit_group &&
       a.limit_last == b.limit_last && a.limit_drain == b.limit_drain &&
       a.limit_full == b.limit_full && a.limit_region_th == b.limit_region_th));
