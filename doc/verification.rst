@@ -1197,7 +1197,7 @@ neighbours do, the miter assumes exactly that and no more, and the row says so:
   always holds. Then ``M - X >= 159`` while ``d(n) < 128``, so neither
   ``M - X + d(n)`` nor the mutant's ``M - X - d(n)`` is negative. The check's
   limits alone are not enough, because with the floor removed the port
-  comparison fails at step 6 of a bounded run.
+  comparison fails at step 7 of a bounded run.
 * M48 assumes that a bank's ``CRC_EN`` holds while its frame runs. The flag
   differs only until the first beat with ``CRC_EN`` leaves the input FIFO, and
   that beat is shown to open a chunk. Without the assumption a bounded run finds
