@@ -45,47 +45,12 @@ module hsr_dec_funnel
   typedef logic signed [FILL_W+3:0] total_edge_t;
 
   // The rate model returns the stuffing u late in the report, so the share s is never formed
-  // on this path. Each bound on s is turned into bounds on u: floor(u / 3) <= b holds exactly
-  // for u <= 3b + 2, and u - 2 floor(u / 3) <= b exactly for u <= 3b - 2 or u = 3b. The bounds
-  // are formed before u arrives, and u meets them decoded into two one-hot halves, so that no
-  // carry runs behind it.
+  // on this path. Each bound on s is formed before u arrives and met by u in one-hot halves.
   logic [7:0] total_high;  // one-hot of u[5:3]
   logic [7:0] total_low;  // one-hot of u[2:0]
 
   assign total_high = 8'd1 << stuff_total[5:3];
   assign total_low  = 8'd1 << stuff_total[2:0];
-
-  // u <= bound, or u = bound with equal_only
-  function automatic logic total_at_most(input logic [7:0] high, input logic [7:0] low,
-                                         input total_edge_t bound, input logic equal_only);
-    logic [7:0] high_below;
-    logic [7:0] high_equal;
-    logic [7:0] low_match;
-    if (bound < 0) begin
-      return 1'b0;
-    end else if (!equal_only && (bound >= 63)) begin
-      return 1'b1;
-    end else if (bound > 63) begin
-      return 1'b0;
-    end
-    for (int unsigned part = 0; part < 8; part++) begin
-      high_below[part] = !equal_only && (part < 32'(bound[5:3]));
-      high_equal[part] = (part == 32'(bound[5:3]));
-      low_match[part]  = equal_only ? (part == 32'(bound[2:0])) : (part <= 32'(bound[2:0]));
-    end
-    return (|(high & high_below)) || ((|(high & high_equal)) && (|(low & low_match)));
-  endfunction
-
-  // s <= b, given three_bound = 3b
-  function automatic logic share_within(input logic [7:0] high, input logic [7:0] low,
-                                        input total_edge_t three_bound);
-    if (SUBSTREAM == 0) begin
-      return total_at_most(high, low, three_bound - 2, 1'b0) ||
-          total_at_most(high, low, three_bound, 1'b1);
-    end else begin
-      return total_at_most(high, low, three_bound + 2, 1'b0);
-    end
-  endfunction
 
   // BOUNDS
   // The bounds are 3 (fill - c), 3 (fill - c - lmax) and 3 (fill - c + 48 - lmax) for the content
@@ -108,9 +73,15 @@ module hsr_dec_funnel
   end
 
   assign content_three = 3 * total_edge_t'({1'b0, consume_len});
-  assign share_fits = share_within(total_high, total_low, fill_three_q - content_three);
-  assign share_one = share_within(total_high, total_low, one_three_q - content_three);
-  assign share_two = share_within(total_high, total_low, two_three_q - content_three);
+  assign share_fits = stuff_share_within(
+      total_high, total_low, 16'(fill_three_q - content_three), SUBSTREAM == 0
+  );
+  assign share_one = stuff_share_within(
+      total_high, total_low, 16'(one_three_q - content_three), SUBSTREAM == 0
+  );
+  assign share_two = stuff_share_within(
+      total_high, total_low, 16'(two_three_q - content_three), SUBSTREAM == 0
+  );
 
   always_comb begin
     if (!share_fits || share_one) begin

@@ -193,36 +193,13 @@ module hsr_dec_parse
     end
   end
 
-  // The stuffing u arrives late in the report, so the share s is never formed here. The test
-  // s <= last - content becomes u <= 3b + 2 for substreams 1 and 2 (s = floor(u / 3)), and
-  // u <= 3b - 2 or u = 3b for substream 0 (s = u - 2 floor(u / 3)), with b = last - content.
-  // The bounds are formed before u arrives, and u meets them decoded into two one-hot halves.
+  // The stuffing u arrives late in the report, so the share s is never formed here. The test is
+  // s <= last - content, with its bound formed before u arrives.
   logic [7:0] total_high;  // one-hot of u[5:3]
   logic [7:0] total_low;  // one-hot of u[2:0]
 
   assign total_high = 8'd1 << stuff_total[5:3];
   assign total_low  = 8'd1 << stuff_total[2:0];
-
-  // u <= bound, or u = bound with equal_only
-  function automatic logic total_at_most(input logic [7:0] high, input logic [7:0] low,
-                                         input logic signed [10:0] bound, input logic equal_only);
-    logic [7:0] high_below;
-    logic [7:0] high_equal;
-    logic [7:0] low_match;
-    if (bound < 0) begin
-      return 1'b0;
-    end else if (!equal_only && (bound >= 63)) begin
-      return 1'b1;
-    end else if (bound > 63) begin
-      return 1'b0;
-    end
-    for (int unsigned part = 0; part < 8; part++) begin
-      high_below[part] = !equal_only && (part < 32'(bound[5:3]));
-      high_equal[part] = (part == 32'(bound[5:3]));
-      low_match[part]  = equal_only ? (part == 32'(bound[2:0])) : (part <= 32'(bound[2:0]));
-    end
-    return (|(high & high_below)) || ((|(high & high_equal)) && (|(low & low_match)));
-  endfunction
 
   always_comb begin
     pad_residue = 1'b0;
@@ -230,12 +207,7 @@ module hsr_dec_parse
       logic signed [10:0] three_bound;
       logic in_bound;
       three_bound = 11'sd3 * (signed'(11'(residue_last_s1[ss])) - signed'(11'(content_len_s1[ss])));
-      if (ss == 0) begin
-        in_bound = total_at_most(total_high, total_low, three_bound - 11'sd2, 1'b0) ||
-            total_at_most(total_high, total_low, three_bound, 1'b1);
-      end else begin
-        in_bound = total_at_most(total_high, total_low, three_bound + 11'sd2, 1'b0);
-      end
+      in_bound = stuff_share_within(total_high, total_low, 16'(three_bound), ss == 0);
       if (residue_any_s1[ss] && in_bound) begin
         pad_residue = 1'b1;
       end

@@ -201,4 +201,43 @@ package hsr_pkg;
     return ELEM_LEN_W'((len > STUFF_MAX) ? len : STUFF_MAX);
   endfunction
 
+  // STUFFING SHARE
+  // The stuffing u meets each bound as two one-hot halves (u[5:3] and u[2:0]), so that no carry
+  // runs behind it. floor(u / 3) <= b holds exactly for u <= 3b + 2, and u - 2 floor(u / 3) <= b
+  // exactly for u <= 3b - 2 or u = 3b.
+
+  // u <= bound, or u = bound with equal_only
+  function automatic logic stuff_total_at_most(input logic [7:0] high, input logic [7:0] low,
+                                               input logic signed [15:0] bound,
+                                               input logic equal_only);
+    logic [7:0] high_below;
+    logic [7:0] high_equal;
+    logic [7:0] low_match;
+    if (bound < 0) begin
+      return 1'b0;
+    end else if (!equal_only && (bound >= 63)) begin
+      return 1'b1;
+    end else if (bound > 63) begin
+      return 1'b0;
+    end
+    for (int unsigned part = 0; part < 8; part++) begin
+      high_below[part] = !equal_only && (part < 32'(bound[5:3]));
+      high_equal[part] = (part == 32'(bound[5:3]));
+      low_match[part]  = equal_only ? (part == 32'(bound[2:0])) : (part <= 32'(bound[2:0]));
+    end
+    return (|(high & high_below)) || ((|(high & high_equal)) && (|(low & low_match)));
+  endfunction
+
+  // share s <= b of substream 0 (first) or of the others, given three_bound = 3b
+  function automatic logic stuff_share_within(input logic [7:0] high, input logic [7:0] low,
+                                              input logic signed [15:0] three_bound,
+                                              input logic first);
+    if (first) begin
+      return stuff_total_at_most(high, low, three_bound - 16'sd2, 1'b0) ||
+          stuff_total_at_most(high, low, three_bound, 1'b1);
+    end else begin
+      return stuff_total_at_most(high, low, three_bound + 16'sd2, 1'b0);
+    end
+  endfunction
+
 endpackage
