@@ -399,9 +399,9 @@ inputs per output bit (256 data bits and 32 register bits), which we expect
 under 300 ps at the slow corner. Synthesis keeps the form it is given, and the
 bit-serial loop came out as a chain of 256 XOR levels, so ``hsr_crc_step``
 writes each output bit as one parity over the inputs it depends on, found at
-elaboration from the serial definition. The packer and the demux may each add one
-pipeline stage for it, which adds at most one cycle to the latency of each
-block. Neither block's input-ready or output-valid timing changes, and the
+elaboration from the serial definition. The packer adds one cycle of latency
+for it with either value of ``CRC_EN``, and the demux adds no pipeline stage.
+Neither block's input-ready or output-valid timing changes, and the
 link rate and the chunk sizes on the bus are unchanged.
 
 In the packer the CRC steps over a beat in the cycle it returns from its rate
@@ -456,8 +456,12 @@ flops.
 Flow control
 ------------
 
-* Encoder input is ready unless the target slice FIFO is full, the block is in
-  reset or disabled, or a frame start waits for its bank. With the link
+* Encoder input is ready while the input skid register is empty, the block is
+  out of reset and ``CTRL.ENABLE`` is set. The splitter takes no beat while
+  the target slice FIFO is full, while a frame start waits for its bank or
+  while a short line is filled. A beat that it does not take waits in the skid
+  register, and ``s_axis_tready`` is low from the next cycle until the
+  splitter has taken it (``interface.rst``, Port timing). With the link
   draining at the configured rate the FIFOs do not fill during an active line.
 * A slice engine advances all its stages on one enable. It stalls only when
   its rate buffer lacks room for the next words, which the rate model rules out

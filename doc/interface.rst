@@ -422,20 +422,25 @@ A frame whose configuration fails a check is refused:
 ``CFG_REFUSAL`` keeps its value until the next refused frame. Accepted frames
 and a write to ``STATUS`` leave it unchanged.
 
-=====  ===================================================================
-bit    reason
-=====  ===================================================================
-0      ``SLICES`` is 0 or above ``NUM_SLICES``
-1      ``SLICE_WIDTH`` below ``MIN_SLICE_WIDTH`` (288) or above
-       ``MAX_SLICE_WIDTH``, or with ``CRC_EN`` set and ``BPP_X16`` in
-       range, ``X + 18 x (G - 1) + f' > Bmin``
-2      ``SLICE_WIDTH`` not a multiple of ``PIXELS_PER_BEAT``
-3      ``BPP_X16`` outside 128 to 288
-4      ``SLICE_HEIGHT`` is 0, or ``FRAME_HEIGHT`` is not a positive multiple
-       of it
-5      ``BIT_DEPTH`` is 3
-6      ``I < f' + 18``, ``M < I + X`` or ``M > 32767`` (``rate_control.rst``)
-=====  ===================================================================
+=====  ===============  ===================================================
+bit    name             reason
+=====  ===============  ===================================================
+0      ``SLICES``       ``SLICES`` is 0 or above ``NUM_SLICES``
+1      ``SLICE_WIDTH``  ``SLICE_WIDTH`` below ``MIN_SLICE_WIDTH`` (288) or
+                        above ``MAX_SLICE_WIDTH``, or with ``CRC_EN`` set
+                        and ``BPP_X16`` in range,
+                        ``X + 18 x (G - 1) + f' > Bmin``
+2      ``WIDTH_BEAT``   ``SLICE_WIDTH`` not a multiple of
+                        ``PIXELS_PER_BEAT``
+3      ``BPP``          ``BPP_X16`` outside 128 to 288
+4      ``HEIGHT``       ``SLICE_HEIGHT`` is 0, or ``FRAME_HEIGHT`` is not a
+                        positive multiple of it
+5      ``BIT_DEPTH``    ``BIT_DEPTH`` is 3
+6      ``RATE_MODEL``   ``I < f' + 18``, ``M < I + X`` or ``M > 32767``
+                        (``rate_control.rst``)
+=====  ===============  ===================================================
+
+The names are those of the ``HSR_CFG_REFUSAL_*`` masks in ``sw/hsr_regs.h``.
 
 ``X`` and ``f`` are those of ``bitstream.rst`` for the frame's ``BIT_DEPTH``
 and ``YCBCR``. With ``BIT_DEPTH`` 3 the 8-bit values are used. ``f'`` is
@@ -609,7 +614,8 @@ the frame-start beat moving            before the write, and the write reaches
 APB write to ``CTRL.UPDATE_HOLD`` and  the frame uses the old ``UPDATE_HOLD``
 the frame-start beat moving
 W1C write and a new event on the same  the event wins and the bit stays set
-``STATUS`` or ``SLICE_ERR`` bit
+``STATUS``, ``SLICE_ERR`` or
+``CRC_ERR`` bit
 W1C write of one bit and an event on   both act, one bit clears and the other
 another bit                            sets
 read of ``STATUS``, ``IRQ_PENDING``,   the read returns the old value
