@@ -75,7 +75,8 @@ README.
      - Budgets are bit-exact, ``B(L)`` carries the fraction across lines, and
        the link model carries chunk bits only.
      - ``rate_129_narrow`` (240 lines at a narrow width, link at the exact
-       rate); ``rate_129_3840`` and ``full_frame`` in ``make test-long``.
+       rate); ``rate_129_3840`` on the small build in ``make test``, and on
+       the large build with ``full_frame`` in ``make -C dv test-long``.
    * - R7
      - Two-line frames with the link held off: frame ``F + 2`` overwrites the
        bank that frame ``F``'s chunks still need.
@@ -122,10 +123,11 @@ README.
      - Running size, region compares against precomputed offsets, per-region
        QPs formed ahead, cost estimates from the previous QP. ICH indices
        address the history after group ``n - 3``.
-     - ``make synth`` at the slow corner: the region, QP and threshold
-       stages of the rate model meet 2,083 ps. The report-to-fullness path of
-       the encoder and the earliest threshold stage still miss (known
-       issues).
+     - ``make synth.hsr_enc.large`` and ``make synth.hsr_dec.large`` at the
+       slow corner. With the registered drain stage every stage of the rate
+       model meets 2,083 ps in both blocks, from report to fullness to the
+       limit stage (``README.md``). The colour-history match still misses
+       (known issues).
    * - R13
      - ICH indices at a line start: the encoder, with the next line waiting,
        addresses the history without the last two groups of the previous
@@ -150,7 +152,9 @@ README.
      - serious
      - A refused frame releases its bank at once. A decoder restart releases
        the abandoned frame's bank once no unit reads it.
-     - ``refused_then_three`` (decoder restart: not built yet).
+     - ``refused_then_three``; the decoder restart by
+       ``err_short_frame_line``, ``err_short_frame_mid_chunk`` and
+       ``dec_backpressure_abort``.
    * - R16
      - A frame start during a multi-register update loads half old and half
        new settings.

@@ -667,7 +667,9 @@ the CRC failure pulse, the damaged flag and the framing event of every beat
 in their cycle, and fails if any of these kinds of chunk did not occur.
 
 These tests do not show that the 256-bit step of ``hsr_crc_step`` equals 256
-serial steps for every input. That needs a formal proof of the unit.
+serial steps for every input. The formal proof ``crc_step`` of ``make formal``
+does. It checks zero and every input with a single state or beat bit set,
+which is enough because both forms are linear over GF(2).
 
 ``FRAME_COUNT`` wrapping is not tested. The counter is 32 bits wide, resets to
 zero and cannot be written, so a wrap needs ``2^32`` frames. The shortest
@@ -730,7 +732,7 @@ and ``err_tkeep_extra_abort_mid_chunk`` start one after part of a frame,
 ``dec_backpressure_abort`` starts one while beats of the old frame wait in
 the demux's input FIFO.
 
-The ``make test-long`` suite holds a full product frame at product timing
+The ``make -C dv test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), every throughput point at
 that full height (``throughput_*_full``), ``rate_129_3840`` on the large
 build, where it takes several times as long as on the small one, the same row
@@ -929,9 +931,17 @@ code that runs once), and its tests have a time-out of 3600 s because
 ``rate_129_3840`` exceeded 900 s in the coverage build.
 
 Exclusions are listed with their reasons in ``dv/coverage_exclusions.tsv``.
-Only code outside the design is excluded: the cover modules, the assertion
-checkers and the simulation models of the macros. Every point of the design
-that no test reaches is printed with its file and line.
+Each row excludes a whole file outside the design: the two cover modules, the
+two macro models that every ``fakeram7`` and ``fakeregfile`` model
+instantiates (``hsr_sim_ram_sp.sv`` and ``hsr_sim_regfile.sv``) and eight of
+the assertion checkers (``hsr_chunk_packer_chk.sv``, ``hsr_dec_front_chk.sv``,
+``hsr_enc_chk.sv``, ``hsr_enc_muxmodel_chk.sv``, ``hsr_enc_splitter_chk.sv``,
+``hsr_enc_ssenc_chk.sv``, ``hsr_ich_chk.sv`` and ``hsr_rate_ctrl_chk.sv``).
+``dv/coverage_report.py`` excludes nothing else. The other checkers sit in
+the blocks' hierarchy, so the lines and branches of their procedural code
+(the beat count of ``hsr_skid_chk.sv`` and the reset guard of
+``hsr_regs_chk.sv``, for example) count in the per-block figures as design.
+Every counted point that no test reaches is printed with its file and line.
 
 Verilator never counts a function branch that ends in ``return``. The clamp
 functions ``clamp_sum`` (``hsr_dec_loop``), ``clamp_comp`` (``hsr_dec_back``)
@@ -1006,6 +1016,15 @@ cover property                            block  hit when
                                                  end
 ``c_dec_error_early_sof``                 dec    ``SHORT_FRAME`` set
 ``c_dec_error_stray_beat``                dec    ``EXTRA_CHUNKS`` set
+``c_crc_on``, ``c_crc_off``               enc    a frame with each value of
+                                                 ``CRC_EN``
+``c_crc_field_one_beat``                  enc    the field within a chunk's
+                                                 last beat
+``c_crc_field_two_beats``                 enc    the field across a chunk's
+                                                 last two beats
+``c_crc_backpressure_last_beat``          enc    ``m_axis_tready`` low on the
+                                                 last beat of a chunk that
+                                                 carries the field
 ``c_dec_crc_en_0``, ``c_dec_crc_en_1``    dec    a frame with each value of
                                                  ``CRC_EN``
 ``c_dec_crc_pass``                        dec    a chunk whose CRC is checked and
@@ -1143,7 +1162,7 @@ Mutants
 -------
 
 The mutant table ``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, ``M01``
-to ``M50`` less the eight rows retired because their lines are gone. ``M39``
+to ``M51`` less the nine rows retired because their lines are gone. ``M39``
 to ``M50`` were drawn on the chunk CRC's lines.
 Each row is a one-line fault that is applied only to a copy of ``rtl/`` and run
 against the test that the row names. A row is done when that test fails on the
@@ -1179,7 +1198,9 @@ this way (M07, M14 to M17 and M24 to M26) and M31 to M38 replaced them. The new
 rows keep off the lines that other work was changing at the time: the decoder
 front rows are in the word queue and the substream decoder, not in the receive
 buffer or the error paths, and the encoder core rows are in the lookahead and
-the loop, not in the colour-history match or the decision.
+the loop, not in the colour-history match or the decision. In this landing
+M03 left the same way, when the registered APB responses removed the
+completer's reset guard, and M51 replaced it.
 
 ``make mutants`` runs an anchor check, then ``dv/mutants/run.py`` and the proofs:
 
@@ -1277,11 +1298,14 @@ quiet, but no line of 200 random configurations went past ``B(L) - 32`` because
 the margin in practice is wider than the field. The mutant, applied by hand to a
 copy of the RTL, passes all 41 cases of the unit bench.
 
-Make's ``-j`` sets how many mutants run at once, one for every two jobs.
+Make's ``-j`` sets how many rows run at once, one for every job, and two run
+at once without ``-j`` (``MUTANT_JOBS`` in the top ``Makefile``).
 ``MUTANT_FLAGS=--record`` writes the outcomes into the table.
 
-Each row's last outcome is in the table's ``result`` column. ``make -j8
-mutants`` on 8 cores took 2,376 s for 20 rows, their 6 baselines and the two
-proofs, while other builds kept the machine at a load of about 23. A top-level
-row then took 12 to 17 minutes, most of it in the build, and a unit-bench row
-3 to 8 minutes. A full run and a run at ``-j2`` were not measured.
+Each row's last outcome is in the table's ``result`` column. In the CI run
+that ``README.md`` reports, the mutant lane took 2,398 s with eight jobs on
+eight cores, beside the other lanes. An earlier ``make -j8 mutants``, when the
+table held 30 rows and none on the chunk CRC, took 2,376 s for 20 rows, their
+6 baselines and the two proofs, while other builds kept the machine at a load
+of about 23. A top-level row then took 12 to 17 minutes, most of it in the
+build, and a unit-bench row 3 to 8 minutes. A run at ``-j2`` was not measured.
