@@ -53,7 +53,7 @@ module hsr_raster_out_miter
   logic [1:0]                 m_axis_tuser;
   logic [1:0]                 m_axis_tlast;
   logic [1:0][           1:0] bank_release;
-  logic [1:0]                 frame_done;
+  logic [1:0]                 frame_end;
 
   hsr_raster_out #(
       .NUM_SLICES     (NUM_SLICES),
@@ -81,7 +81,7 @@ module hsr_raster_out_miter
       .m_axis_tuser        (m_axis_tuser[0]),
       .m_axis_tlast        (m_axis_tlast[0]),
       .bank_release        (bank_release[0]),
-      .frame_done          (frame_done[0])
+      .m_axis_frame_end    (frame_end[0])
   );
 
   hsr_raster_out_mutant #(
@@ -110,7 +110,7 @@ module hsr_raster_out_miter
       .m_axis_tuser        (m_axis_tuser[1]),
       .m_axis_tlast        (m_axis_tlast[1]),
       .bank_release        (bank_release[1]),
-      .frame_done          (frame_done[1])
+      .m_axis_frame_end    (frame_end[1])
   );
 
   // PROPERTIES
@@ -120,7 +120,7 @@ module hsr_raster_out_miter
       buf_rd_en[0] == buf_rd_en[1] && buf_line_pop[0] == buf_line_pop[1] &&
       m_axis_tvalid[0] == m_axis_tvalid[1] && m_axis_tdata[0] == m_axis_tdata[1] &&
       m_axis_tuser[0] == m_axis_tuser[1] && m_axis_tlast[0] == m_axis_tlast[1] &&
-      bank_release[0] == bank_release[1] && frame_done[0] == frame_done[1]));
+      bank_release[0] == bank_release[1] && frame_end[0] == frame_end[1]));
 
   // The parity is read only while a frame is open, and a frame opens only where the parity is
   // written, so the two copies' parities agree whenever it is read.
