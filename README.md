@@ -74,7 +74,7 @@ target keeps its own log under `build/ci`, its result and its time.
 | `make coverage` | line, branch and cover-point coverage of the suite, both builds |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` against its test |
 | `make -C dv test-long` | full-height frames and long runs, not run by CI |
-| `make -C dv reset-seeds` | reset and abort tests over random initial states on each build |
+| `make -C dv reset-seeds` | reset tests (`RESET_TESTS`) over random initial states (`RESET_SEEDS`) on each build |
 | `make -C dv flip-seeds` | the bit-flip tests over 20 seeds |
 | `make -C dv soak` | the random, bit-flip and stall tests over `SOAK_SEEDS` |
 | `make -C dv quality` | PSNR report on the project's and ffmpeg's images |
@@ -162,86 +162,64 @@ PSNR against slice width at 8 bpp. The large build's run took about 5,200 s,
 3,200 s of it the encoder model's compile, on a machine loaded by other jobs.
 
 Synthesis of the large build at the ASAP7 slow corner (RVT, 2,083 ps), macros
-as black boxes of their Liberty timing. The decoder's figures are from
-`make synth.hsr_dec.large` on this landing's merged RTL (on a machine loaded
-by CI). The encoder's are from the release RTL (`make synth.hsr_enc.large`,
-399 s); the encoder of this landing was not synthesized at full size, and the
-runs made on its parts are listed below the tables. The estimate is
-synthesis's estimate of the layout; the named paths are report slacks with
-ideal clocks.
+as black boxes of their Liberty timing, from `make synth.hsr_enc.large`
+(473 s with three threads) and `make synth.hsr_dec.large` (272 s with two) on
+the final RTL, on a machine also running tests. The estimate is synthesis's
+estimate of the layout. The named paths are report slacks with ideal clocks,
+beside the same reports on release 1.0 where they were named then.
 
 | block | cells | registers | area µm² | macros | estimate |
 |---|---|---|---|---|---|
-| `hsr_enc` (release RTL) | 1,212,429 | 180,773 | 231,744 | 104 | -100 ps (missed) |
-| `hsr_dec` | 479,011 | 82,814 | 122,227 | 112 | +24 ps inside the modules, -20 ps across the demux's border into the front (missed) |
-| one encoder engine (release RTL) | 149,511 | | 28,637 | 13 | |
-| of it, the colour-history match (release RTL) | 57,443 | | 7,418 | 0 | |
+| `hsr_enc` | 1,300,578 | 193,000 | 242,451 | 104 | +66 ps |
+| `hsr_dec` | 487,959 | 87,796 | 123,889 | 112 | +89 ps |
+| one encoder engine | 159,464 | | 29,815 | 13 | |
+| of it, the colour-history match | 65,299 | | 8,350 | 0 | |
+| one decoder engine | 57,285 | | 14,926 | 14 | |
 
-| named path | report slack |
-|---|---|
-| encoder loop (`hsr_enc_loop`), release RTL | +31 ps |
-| encoder colour-history pick, release RTL | -252 ps |
-| encoder decision stage, release RTL | +100 ps |
-| encoder lookahead, release RTL | -14 ps |
-| encoder mux-word model / balance FIFO pops, release RTL | +39 / -108 ps |
-| rate model, report to fullness (enc / dec, registered drain stage) | +161 / +385 ps |
-| rate model, fullness to QP (enc / dec, registered drain stage) | +188 / +155 ps |
-| rate model, threshold and bound stages (enc / dec, registered drain stage) | +139 / +145 ps |
-| rate model, limit stage (enc / dec, registered drain stage) | +332 / +361 ps |
-| decoder loop | +59 ps |
-| decoder prefix decode / stuffing | +15 / +103 ps |
-| decoder funnel and front (worst reg2reg) | -192 ps |
-| decoder colour history | -53 ps |
-| receive buffer macro inputs | +36 ps |
-| demux in / out | +299 / +299 ps |
+| named path | final RTL | release 1.0 |
+|---|---|---|
+| encoder colour-history pick | +161 ps | -252 ps |
+| encoder colour-history match, whole | -115 ps (missed) | |
+| encoder loop | -61 ps (missed) | +31 ps |
+| encoder decision stage | +28 ps | +100 ps |
+| encoder lookahead | +140 ps | -14 ps |
+| encoder mux-word model / balance FIFO pops | +93 / +51 ps | +39 / -108 ps |
+| encoder rate model: report to fullness, fullness to QP, bound, limit | +244, +184, +118, +334 ps | +48, -5, -29 (threshold and bound) |
+| decoder rate model: report to fullness, fullness to QP, bound, limit | -86 (missed), +161, +155, +523 ps | |
+| decoder front, worst reg2reg | -240 ps (missed) | -232 ps (funnel and front) |
+| decoder funnels | -87 ps (missed) | |
+| decoder prefix decode / stuffing | +60 / +108 ps | |
+| decoder loop | -3 ps (missed) | |
+| decoder colour history | +293 ps | |
+| chunk packer in / out, demux in / out | +287 / +292, +279 / +283 ps | |
+| macro inputs: balance FIFO, rate buffer, receive buffer | +362, +997, +407 ps | |
+| input port to register (encoder / decoder) | -64 / +8 ps | |
 
-The rate model's rows come from the two runs with the registered drain stage
-listed below; on the release RTL they were -5 ps (encoder, fullness to QP)
-and -29 / -52 ps (threshold and bound stages).
-
-The decoder's worst path runs from the front's stuffing share (`stuff_s2`,
-131 loads after its inverter) into a funnel's word request, and its colour
-history now misses from the pixel position (`x_q`) into the history's apply
-stage, whose RTL did not change. Runs on the encoder's changed parts, each on
-its own line of work:
-
-- `make synth.hsr_enc.small` after the colour-history rework (381 s): the
-  match is 65,667 cells per engine (58,054 before on the same build, target
-  49,248), the pick +75 ps (-145 ps before) and the whole match -134 ps, its
-  worst path the distortion sum of the cycle after the start.
-- `make synth.hsr_enc.large` with the registered stall, the balance FIFO's
-  fixed slots, the lookahead's subtraction beside its compares and a
-  registered rate-model drain stage: estimate -0 ps, bound and limit stages
-  +174 and +336 ps, QP stage +90 ps, lookahead +80 ps, balance FIFO pops
-  +124 ps, mux-word model +190 ps, and the loop's left-neighbour recurrence
-  -80 ps without a change of its own. The registered drain stage was taken
-  back at first, because its coarse proof did not finish.
-- `make synth.hsr_enc.large` with the registered drain stage back, now with
-  its proof (1,667 s on a machine at a load of about 50): estimate +25 ps,
-  1,297,806 cells, 192,074 registers, area 241,970 µm²; rate model bound
-  stage +139 ps, limit stage +332 ps, fullness to QP +188 ps, report to
-  fullness +161 ps, and +22 ps for the whole rate model (the configuration
-  term `I + X - M` after the lookahead's configuration select). The worst
-  paths are the colour-history match (-100 ps) and the loop (-91 ps), neither
-  changed. An earlier run of this form (3,413 s) had one failing rate-model
-  endpoint, the sign bit of the configuration term `I - f - M` (-5.7 ps), so
-  the line terms now form that term and `I - f - X - c` from the registered
-  `I - f - X` and `M - X`; a sequential equivalence check of the two forms
-  passed (yosys `equiv_induct`).
-- `make synth.hsr_dec.large` with the registered drain stage, before that
-  change to the line terms (1,130 s): estimate +68 ps, 482,524 cells, 85,838
-  registers, area 123,194 µm²; rate model bound stage +145 ps, limit stage
-  +361 ps, fullness to QP +155 ps, report to fullness +385 ps. Its worst
-  paths lie outside the rate model, in the funnels (-159 ps) and the back's
-  above pixel (-176 ps reg2reg).
+`make in2out.hsr_enc.large` and `make in2out.hsr_dec.large` list no path from
+an input port to an output port. The encoder's input-to-register miss runs
+from `s_axis_tuser` through the input skid buffer's pass-through into the
+splitter's line count of a cut frame. The decoder's worst path runs from the
+rate model's queue head (`meta_head`, 58 loads after its inverter) through the
+stuffing adders into the front's registered word count, and the decoder's
+report-to-fullness miss starts at the front's state. The same front on its
+own, laid out by `make pnr.hsr_dec_front`, meets 480 MHz at both corners with
+150 ps of setup slack at the slow one (`tools/README.rst`). The second
+attempt at the front gave -127 ps for this path on the RTL before the
+registered drain stage of the rate model, and these report slacks move by
+tens of picoseconds from run to run (the encoder loop read +49, -91 and
+-61 ps in three runs of this landing without a change of its RTL). Release
+1.0 missed the estimate by 100 ps on the encoder and 31 ps on the decoder.
 
 Layout, equivalence and gate level: `tools/README.rst` holds the tables of
-`make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. All
-ten units of one encoder and one decoder engine route with every net routed,
-no router DRC violation and no negative setup or hold slack at either corner,
-and `make eq` proves all ten routed netlists equal to their RTL. `make gate`
-passes on the small build's synthesized encoder and decoder of the final RTL:
-`basic_rgb8`, and every control output known after reset from unknown state.
+`make pnr` (unit by unit, large-build sizes), `make eq` and `make gate`. Each
+of the twelve units routed with every net routed, no router DRC violation and
+no negative setup or hold slack at either corner, and `make eq` proved each
+routed netlist equal to its RTL, on the RTL of its last layout. The units
+whose logic this landing changed (the encoder core, the balance FIFO, the
+chunk packer, the receive buffer, the chunk demux and the decoder front and
+back) were laid out and proved again on the final or merged RTL. `make gate`
+passed on the small build's encoder and decoder before the colour-history
+rework and has not been run since.
 
 Formal proofs, `make formal` (times from a run of `bash .ci/run` on a clean
 clone of this landing's RTL, beside the other lanes; a run fails past
@@ -357,12 +335,10 @@ None is a known data corruption or hang.
 
 - Latency is under two line times only with blanking. With zero horizontal
   blanking, where the line time is the active cycles alone, the large build
-  measures 2.108 to 2.159 line times of 960 cycles in its twelve
+  measures 2.129 to 2.180 line times of 960 cycles in its twelve
   `throughput_*_zero_blanking` tests, and `zero_blanking_latency` (288-pixel
-  slices) 2.510 on the large build and 2.451 on the small; these 14 tests are
-  listed known failures. With the registered drain stage the small build's
-  `zero_blanking_latency` measures 2.455 (a suite run outside CI), about one
-  cycle more, and the large build was not run again. Two attempts were made: `START_BITS` set from the
+  slices) 2.580 on the large build and 2.521 on the small; these 14 tests are
+  listed known failures. Two attempts were made: `START_BITS` set from the
   link rate, and the raster start without its former margins. Together they
   took 0.02 to 0.07 line times off the release figures. A chunk leaves only
   when its slice line is complete and the link sends the line's chunks one
@@ -375,37 +351,48 @@ None is a known data corruption or hang.
   faster line-end flush in the encoder is the way left. On the large build at
   288-pixel slices the floor itself, 1.875 x 288 = 540 cycles plus that flush,
   is above two line times of 288 cycles.
-- Timing at 480 MHz is not met in synthesis of the full large build
-  (`make synth`, figures above). After two attempts each:
-  the colour-history match's pick meets its cycle (+75 ps on the small build)
-  but the match as a whole does not, and it grew to 65,667 cells per engine
-  against the target of 49,248, because the history after group `n - 3` is
-  complete only in the start cycle of group `n`, which leaves one compute
-  cycle for all three pixels and no room to share one matcher between them
-  without changing `hsr_ich` and its proofs. The decoder front had one
-  attempt: the funnel shifters and the rate report take separate copies of the
-  content length and the commit's end test is registered, which took the path
-  from -232 to -137 ps; its worst path now runs from the rate model's queue of
-  groups in flight through the stuffing share into a funnel's word request.
+- Timing at 480 MHz: synthesis of the full large build meets the clock by its
+  estimate of the layout (+66 ps on the encoder, +89 ps on the decoder,
+  `make synth`), but six report paths still miss (figures above). After two
+  attempts at each, these stay as they are in this release:
+  - The colour-history match. Its pick meets the cycle (+161 ps), the match
+    as a whole misses by 115 ps, and it holds 65,299 cells per engine against
+    the target of 49,248 (57,443 in release 1.0). The history after group
+    `n - 3` is complete only in the start cycle of group `n`, which leaves one
+    compute cycle for all three pixels, so one matcher cannot serve the
+    group's three cycles without changing `hsr_ich` and its proofs.
+  - The decoder front. The first attempt gave the funnel shifters and the
+    rate report their own copies of the content length (-232 to -137 ps). The
+    second compares the stuffing `u` with fill bounds registered a cycle
+    earlier and registers the word count (-127 ps on the RTL of that
+    attempt). On the final RTL the word count misses by 240 ps from the rate
+    model's queue head, the funnels by 87 ps and the decoder's report to
+    fullness by 86 ps. The front laid out on its own closes at both corners.
+  - The encoder loop (-61 ps) and the decoder loop (-3 ps). Neither RTL
+    changed in this release, and the encoder loop's report slack moved
+    between +49 and -91 ps in three runs.
+  - The encoder's input-to-register path from `s_axis_tuser` through the
+    input skid buffer's pass-through into the splitter (-64 ps). A registered
+    skid output would cut it at one cycle of latency, and was not tried.
+
   The rate model's drain stage now forms both limits from registered
-  configuration and line terms, and its bound, limit and QP stages meet
-  timing in both blocks (figures above). The balance FIFO pops, the lookahead
-  and the core's stall were redesigned (fixed prefetch slots, subtraction
-  beside the compares, a stall registered inside the core from its next
-  value).
+  configuration and line terms, and its four stages meet timing in both
+  blocks, with both rate-model proofs rewritten for the registered form. The
+  balance FIFO pops, the lookahead and the core's stall were redesigned
+  (fixed prefetch slots, subtraction beside the compares, a stall registered
+  inside the core from its next value) and meet timing.
 - Port timing: every output port of both blocks now comes from a register
-  (`interface.rst`, Port timing), and `make in2out.hsr_enc.small` and
-  `make in2out.hsr_dec.small` list no path from an input port to an output
-  port. The check was not run on the large build's tops. The frame-start beat
-  now moves at the port before its bank is prepared and waits in the input
-  skid buffer, so the latency measured from it to the decoder output grows by
-  that preparation (about 18 cycles) on a frame's first line, and the decoder
-  output stage adds one cycle to every line. `zero_blanking_latency` on the
-  small build went from 2.451 to 2.521 line times; it was a known failure
-  before. The throughput tests' latency margins are unchanged in effect
-  (`product_line` 1.677 line times on the small build). The M03 mutant's
-  line (the completer's reset guard) is gone, and its replacement M51 is
-  killed by `reset_first_cycle` (`dv/mutants/run.py --ids M51`).
+  (`interface.rst`, Port timing), and `make in2out` lists no path from an
+  input port to an output port on either top of either build. The
+  frame-start beat now moves at the port before its bank is prepared and
+  waits in the input skid buffer, so the latency measured from it to the
+  decoder output grows by that preparation (about 18 cycles) on a frame's
+  first line, and the decoder output stage adds one cycle to every line.
+  `zero_blanking_latency` on the small build went from 2.451 to 2.521 line
+  times; it was a known failure before. The throughput tests' latency
+  margins are unchanged in effect (`product_line` 1.677 line times on the
+  small build). The M03 mutant's line (the completer's reset guard) is gone,
+  and its replacement M51 is killed by `reset_first_cycle`.
 - Mutants: two rows are waived (M20 and M49), the most the project allows.
   M49 moves the receive buffer's end of coded data with the CRC on, and acts
   only through the front's check for a word past that end, which the rate
@@ -421,18 +408,13 @@ None is a known data corruption or hang.
 - At the CRC's minimum width for RGB 12 at 8 bpp (296 and 294 pixels) most
   groups are coarse (57.6% on text, 99% on gradient), so the picture is poor
   although every line starts free.
-- Layout (`make pnr`) and equivalence (`make eq`) ran unit by unit on each
-  branch's RTL, not all on the final RTL of this landing (`tools/README.rst`
-  says which run each row comes from). The colour-history rework, the
-  balance FIFO and mux-word model, the decoder front, the receive buffer with
-  the CRC and with `START_BITS`, the chunk packer and the chunk demux were
-  each laid out and proved equal on their own branch. The encoder core was
-  last laid out with the registered rate model that was taken back, and its
-  equivalence on that layout was not run. Four or more units end with less
-  hold slack at the fast corner than the flow's 20 ps margin, all of it
-  positive (lowest 15.9 ps, `hsr_enc_ratebuf`).
-- Gate level (`make gate`) covers the small build only and was not run on
-  this landing's RTL.
+- Layout (`make pnr`) and equivalence (`make eq`) run unit by unit, and the
+  whole blocks are not laid out. The rows of `tools/README.rst` come from
+  several runs, each on the RTL of its unit's last change. Four or more units
+  end with less hold slack at the fast corner than the flow's 20 ps margin,
+  all of it positive (lowest 15.9 ps, `hsr_enc_ratebuf`).
+- Gate level (`make gate`) covers the small build only and was last run
+  before the colour-history rework.
 - Formal: three proofs are bounded. The colour history's distinct entries are
   proved unbounded only at 8 entries of 6-bit pixels; at full size the
   induction step did not finish in 6 minutes, so `ich.history` is bounded at
@@ -462,9 +444,6 @@ None is a known data corruption or hang.
   "reset alone" points rely on the tests' construction. BP offsets 3, 6 and 9
   at the left edge are never chosen by the encoder (each ties with a smaller
   offset); the decoder is driven with them by `bp_left_edge_offsets`.
-- `make -C dv/unit/dec_front lint` fails on a pin of the bench's wrapper that
-  the receive buffer's damaged flag added and on an unused memory shape. CI's
-  `make lint` does not run it.
 - Stream errors: after a chunk whose `tlast` or `tkeep` disagrees with
   `B(L)`, the receive buffer's damaged flag is stored one cycle after the
   beat enters the buffer, before the chunk can count as complete, and nothing
