@@ -574,10 +574,20 @@ test                                      checks
                                           and decoded exactly; prints the
                                           share of coarse groups and fails if
                                           group 0 of any line is coarse
-``crc_min_width_refused``                 one width step below the minimum
-                                          refused with ``SLICE_WIDTH`` for RGB
-                                          12 and RGB 8, the same RGB 12 width
-                                          accepted with ``CRC_EN = 0``
+``crc_min_width_refused``                 RGB 12 one width step below its
+                                          minimum with ``CRC_EN = 1``, accepted
+                                          with ``CRC_EN = 0``, then refused
+                                          with ``CRC_EN = 1`` as the test's
+                                          last refused frame, so that the
+                                          closing ``CFG_REFUSAL`` reads the
+                                          CRC rule's ``SLICE_WIDTH``; the case
+                                          list fails unless the model refuses
+                                          that frame for the width alone and
+                                          accepts it with ``CRC_EN = 0``
+``crc_min_width_refused_8b``              RGB 8 one width step below 288,
+                                          refused with ``SLICE_WIDTH`` by the
+                                          plain minimum (with either
+                                          ``CRC_EN``, checked in the case list)
 ``crc_initial_offset``                    ``I = f + 32 + 18`` on noise at
                                           ``W = 288`` exact, one less refused
                                           with ``RATE_MODEL``

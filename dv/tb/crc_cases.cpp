@@ -297,19 +297,42 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
   wide12.images.push_back({"gradient", 902});
   wide12.cover_coarse_fraction = true;
 
-  TestCase& below = add("crc_min_width_refused",
-                        "one width step below the minimum refused with CRC_EN = 1 (SLICE_WIDTH), accepted with "
-                        "CRC_EN = 0",
-                        rgb12, "ui", 903);
+  // The bench reads CFG_REFUSAL after the last frame only, so the CRC rule's refusal comes last and
+  // the plain minimum has a test of its own.
   hsr::Config narrow12 = rgb12;
   narrow12.slice_width -= beat;
   hsr::Config narrow12_off = narrow12;
   narrow12_off.crc_en = false;
+  if (rgb12.refusal(build) != 0 || narrow12.refusal(build) != hsr::kRefuseWidth ||
+      narrow12_off.refusal(build) != 0 || narrow12.slice_width < hsr::kMinSliceWidth)
+    throw std::logic_error("crc_min_width_refused: the model does not refuse RGB 12 at W = " +
+                           std::to_string(narrow12.slice_width) + " with CRC_EN = 1 for the width alone (reasons " +
+                           std::to_string(narrow12.refusal(build)) + ") and accept it with CRC_EN = 0");
+  TestCase& below = add("crc_min_width_refused",
+                        "RGB 12 one width step below its minimum with CRC_EN = 1 (" +
+                            std::to_string(narrow12.slice_width) +
+                            "): accepted with CRC_EN = 0, then refused with CRC_EN = 1 as the last refused "
+                            "frame, so that CFG_REFUSAL reads the CRC rule's SLICE_WIDTH",
+                        rgb12, "ui", 903);
+  below.configs = {rgb12, narrow12_off, narrow12};
+  below.images.assign(3, below.images[0]);
+  below.expect_refusal = true;
+
   hsr::Config narrow8 = rgb8;
   narrow8.slice_width -= beat;
-  below.configs = {rgb12, narrow12, narrow12_off, narrow8};
-  below.images.assign(4, below.images[0]);
-  below.expect_refusal = true;
+  hsr::Config narrow8_off = narrow8;
+  narrow8_off.crc_en = false;
+  if (rgb8.refusal(build) != 0 || narrow8.refusal(build) != hsr::kRefuseWidth ||
+      narrow8_off.refusal(build) != hsr::kRefuseWidth)
+    throw std::logic_error("crc_min_width_refused_8b: the model does not refuse RGB 8 at W = " +
+                           std::to_string(narrow8.slice_width) + " for the width alone with either CRC_EN");
+  TestCase& below8 = add("crc_min_width_refused_8b",
+                         "RGB 8 one width step below 288 (" + std::to_string(narrow8.slice_width) +
+                             ") with CRC_EN = 1 refused by the plain minimum (SLICE_WIDTH)",
+                         rgb8, "text", 933);
+  below8.configs.push_back(narrow8);
+  below8.images.push_back(below8.images[0]);
+  below8.expect_refusal = true;
 
   // smallest initial offset, on noise at the minimum width
   hsr::Config lowest = make_config(8, false, 128, all, hsr::kMinSliceWidth, 2, 4, false);
