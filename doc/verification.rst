@@ -421,6 +421,18 @@ error must fill from exactly the failing group that the model finds. Most run
 two to six lines of 8 bpp to 10 bpp at a slice width close to the minimum.
 
 The closing reads compare ``STATUS`` and ``IRQ_PENDING`` whole on both blocks.
+``SLICE_ERR``, ``CRC_ERR``, ``SLICE_ERROR`` and ``CRC_ERROR`` are sticky, so
+the scripted tests also check them at each frame boundary: when a decoder
+frame ends complete and another frame start follows, that start waits until
+the frame's last pixel beat has gone out, its last chunk beat moved 32 cycles
+before, and the four have been read against the model's bits for that frame
+and cleared (``SLICE_ERR`` per bit and apart from ``SLICE_ERROR``,
+``CRC_ERR`` apart from both, as in the closing reads). The beats on the link
+and their order stay as scripted; only the frame start waits. The bits of a
+frame cut by the next start are checked with the next frame's, because its
+output ends only once that start has moved, and those of the last frame in
+the closing reads. The directed sequences (``err_register_*``,
+``err_slice_error_meet``, ``err_reset_*``) keep their own checks.
 ``UNDERRUN`` must stay clear in every one of these tests, those with stalls
 included, because the encoder sends a chunk only once it is complete and the
 scripts hold whole chunks, so no chunk reaches the decoder later than its start
@@ -620,15 +632,25 @@ test                                      checks
                                           outcome, then a clean frame; the
                                           model must flag every flip and keep
                                           every pixel outside the slice row
-                                          exact, and the RTL must match it
+                                          exact, and the RTL must match it,
+                                          ``CRC_ERR`` and ``SLICE_ERR`` frame
+                                          by frame
 ``crc_random_flips_data``                 the same with the flip at a random
                                           bit of the chunk's mux words, where
                                           about a third of the flips still
-                                          parse
+                                          parse and only the CRC finds them;
+                                          frames with a flip each follow the
+                                          first four until one flip parses,
+                                          and the plan fails if none of 24
+                                          does (about one seed in 50,000)
 ``crc_field_flip``                        a flip in the field, in a row's first
                                           line (fill from the next line) and
-                                          in its last (no fill); the model
-                                          must report the CRC failure alone
+                                          in its last (no fill), each frame in
+                                          another slice (``(seed + f) mod
+                                          S``); the model must report the CRC
+                                          failure alone, and each frame's
+                                          ``CRC_ERR`` and ``SLICE_ERR`` are
+                                          read at its end
 ``crc_padding_below_field``               a one bit at ``B(L) - 33`` with a
                                           field that covers it; a padding
                                           error with ``SLICE_ERR`` and no
@@ -906,7 +928,8 @@ Cover points
   ``B(L) mod 256`` of 0, 1, 31, 32 and 255 (``crc_field_positions``, by
   construction), group 0 free on every line at the minimum widths
   (``crc_min_width_*``, checked), and the share of flips that still parse,
-  printed by ``crc_random_flips_*``.
+  printed by ``crc_random_flips_*`` and at least one such flip required by
+  ``crc_random_flips_data``.
 
 Coverage
 ~~~~~~~~

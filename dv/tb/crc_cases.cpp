@@ -78,14 +78,16 @@ struct CrcScenario {
   }
 
   // A single flip anywhere in bits 0 .. B(L) - 1 of a random chunk, one per frame, or with
-  // data_only anywhere in its mux words. The flip is not chosen by its outcome.
+  // data_only anywhere in its mux words. The flip is not chosen by its outcome. With data_only
+  // the test needs a flip that still parses, which only the CRC finds, so frames are added until
+  // one parses. About a third do, and a seed without one in 24 frames is about one in 50,000.
   void random_flips(bool data_only) {
     const hsr::Config& c = config();
-    constexpr int kFrames = 4;
+    constexpr int kFrames = 4, kMaxDataFrames = 24;
     std::mt19937 random(test.seed);
     plan.description = "one flip per frame:";
-    int parsed = 0;
-    for (int f = 0; f < kFrames; ++f) {
+    int parsed = 0, frames = 0;
+    for (int f = 0; f < kFrames || (data_only && parsed == 0 && f < kMaxDataFrames); ++f, ++frames) {
       std::vector<hsr::Chunk> chunks = chunks_of(test, c, f);
       const hsr::DecodeResult clean = hsr::decode(c, chunks);
       const size_t index = random() % chunks.size();
@@ -112,17 +114,22 @@ struct CrcScenario {
                           std::to_string(chunk.bits) + " in the chunk of " + place(chunk) + " (" + reason + ");";
       frame(chunks, c);
     }
-    plan.description += " " + std::to_string(parsed) + " of " + std::to_string(kFrames) + " flips parse";
-    frame(chunks_of(test, c, kFrames), c);
+    plan.description += " " + std::to_string(parsed) + " of " + std::to_string(frames) + " flips parse";
+    if (data_only && parsed == 0)
+      throw std::runtime_error("cover point missed: none of " + std::to_string(frames) +
+                               " flips in the mux words leaves a stream that parses (" + plan.description + ")");
+    frame(chunks_of(test, c, frames), c);
   }
 
-  // A flip in the field of a chunk in a row's first line, then in a row's last line.
+  // A flip in the field of a chunk in a row's first line, then in a row's last line. Each frame
+  // flips another slice, so that each frame's bit shows in its own boundary check.
   void field_flip() {
     const hsr::Config& c = config();
     if (c.slice_height < 2) throw std::logic_error("the test needs slice rows of two lines or more");
+    if (c.slices < 2) throw std::logic_error("the test needs two slices or more");
     std::mt19937 random(test.seed);
-    const int slice = int(test.seed % uint32_t(c.slices));
     for (int f = 0; f < 2; ++f) {
+      const int slice = int((test.seed + uint32_t(f)) % uint32_t(c.slices));
       std::vector<hsr::Chunk> chunks = chunks_of(test, c, f);
       const hsr::DecodeResult clean = hsr::decode(c, chunks);
       const int line = f == 0 ? 0 : c.slice_height - 1;
@@ -427,11 +434,13 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
         .stream = "crc_random_flips";
   add_stream("crc_random_flips_data",
              "as crc_random_flips_0 with the flip at a random bit of the chunk's mux words, so that more flips leave "
-             "a stream that parses",
+             "a stream that parses, which only the CRC finds; more frames until one flip parses, fails if none of "
+             "24 does",
              dense, "ui", 924);
   add_stream("crc_field_flip",
-             "a flip in the CRC field of a chunk in a row's first line and one in a row's last line: CRC failure "
-             "alone, no padding error, fill from the next line or none",
+             "a flip in the CRC field of a chunk in a row's first line and one in a row's last line, in two "
+             "slices: CRC failure alone, no padding error, fill from the next line or none, CRC_ERR and SLICE_ERR "
+             "of each frame read at its end",
              modes, "text", 925);
   add_stream("crc_padding_below_field",
              "a one bit just below the field with a matching CRC: padding error (SLICE_ERR), no CRC_ERR", modes,

@@ -122,26 +122,39 @@ class StreamBench : public BenchCore<Enc, Dec> {
 
     const hsr::ReceivedStream received = hsr::receive_stream(build_, plan_.dec_banks, plan_.dec_script);
     dec_status_ = received.status;
-    for (const hsr::ReceivedFrame& frame : received.frames) {
+    // error bits by boundary check, a cut frame with the next frame
+    const bool boundaries = plan_.directed.empty();
+    uint32_t slice_err = 0, crc_err = 0;
+    for (size_t i = 0; i < received.frames.size(); ++i) {
+      const hsr::ReceivedFrame& frame = received.frames[i];
       if (frame.refusal != 0) {
         dec_refusal_ = frame.refusal;
         continue;
       }
       ExpectedOutput out = expected_output(frame);
-      dec_slice_err_ |= out.slice_errors;
-      dec_crc_err_ |= out.crc_errors;
+      slice_err |= out.slice_errors;
+      crc_err |= out.crc_errors;
       if (frame.complete) {
         dec_status_ |= hsr::kStatusFrameDone;
         ++dec_frames_;
       }
+      if (boundaries && frame.complete && i + 1 < received.frames.size()) {
+        boundary_checks_[int(i)] = {outputs_.size(), slice_err, crc_err, false};
+        printf("expected after decoder frame %zu, read and cleared before the next frame start: SLICE_ERR 0x%02x, "
+               "CRC_ERR 0x%02x\n",
+               i, slice_err, crc_err);
+        slice_err = crc_err = 0;
+      }
       if (out.full_lines > 0 || out.partial_line) outputs_.push_back(std::move(out));
     }
+    dec_slice_err_ = slice_err;
+    dec_crc_err_ = crc_err;
     if (dec_slice_err_) dec_status_ |= hsr::kStatusSliceError;
     if (dec_crc_err_) dec_status_ |= hsr::kStatusCrcError;
     for (const hsr::StreamBeat& beat : plan_.dec_script) dec_starts_ += beat.user ? 1 : 0;
 
     printf("expected: encoder STATUS 0x%02x, %d frames, %zu chunk beats; decoder STATUS 0x%02x, SLICE_ERR 0x%02x, "
-           "CRC_ERR 0x%02x, %d frames done, %zu frames with output\n",
+           "CRC_ERR 0x%02x in the closing reads, %d frames done, %zu frames with output\n",
            enc_status_, enc_frames_, enc_expected_.size(), dec_status_, dec_slice_err_, dec_crc_err_, dec_frames_,
            outputs_.size());
   }
@@ -412,6 +425,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     if (!available) return;
     beat = plan_.dec_from_encoder ? pipe_.front() : to_chunk_beat(plan_.dec_script[dec_next_]);
     if (!dec_presenting_) {
+      if (beat.user && !boundary_checked()) return;
       if (beat.user && !(dec_configured_ >= dec_started_ && (dec_apb_.idle() || dec_apb_free_running_))) return;
       if (beat.user && cycle_ - dec_last_beat_ < plan_.frame_gap) return;
       if (!dec_offer_) return;
@@ -441,6 +455,51 @@ class StreamBench : public BenchCore<Enc, Dec> {
     ++dec_next_;
     dec_presenting_ = false;
     dec_last_beat_ = cycle_;
+  }
+
+  // BOUNDARY CHECKS
+  // The error bits are sticky, so a frame start after a complete frame waits until that frame's
+  // bits have been read and cleared. A cut frame's output ends only once the next start has moved,
+  // so it is never waited for.
+  static constexpr long kSettleCycles = 32;  // after the frame's last chunk beat
+
+  struct BoundaryCheck {
+    size_t output;  // index in outputs_ of the frame
+    uint32_t slice_err, crc_err;
+    bool queued;
+  };
+
+  bool boundary_checked() {
+    const auto found = boundary_checks_.find(dec_started_ - 1);
+    if (found == boundary_checks_.end() || found->second.queued) return true;
+    BoundaryCheck& check = found->second;
+    if (out_frame_ <= check.output || cycle_ - dec_last_beat_ < kSettleCycles) return false;
+    check.queued = true;
+    queue_error_check(check.slice_err, check.crc_err, "after decoder frame " + std::to_string(found->first));
+    return false;
+  }
+
+  // cleared as in the closing checks
+  void queue_error_check(uint32_t slice_err, uint32_t crc_err, const std::string& when) {
+    const uint32_t bits = kStatusSliceErrorBit | kCrcError;
+    const uint32_t status = (slice_err ? kStatusSliceErrorBit : 0) | (crc_err ? kCrcError : 0);
+    printf("decoder error registers read %s at cycle %ld\n", when.c_str(), cycle_);
+    dec_apb_.expect(kStatus, status, bits, "SLICE_ERROR and CRC_ERROR " + when);
+    dec_apb_.expect(kSliceErr, slice_err, ~0u, "SLICE_ERR " + when);
+    dec_apb_.expect(kCrcErr, crc_err, ~0u, "CRC_ERR " + when);
+    if (slice_err == 0 && crc_err == 0) return;
+    const uint32_t lowest = slice_err & (~slice_err + 1), rest = slice_err & ~lowest;
+    dec_apb_.write(kSliceErr, lowest, "clear the lowest SLICE_ERR bit " + when);
+    dec_apb_.expect(kSliceErr, rest, ~0u, "SLICE_ERR after clearing one bit " + when);
+    dec_apb_.expect(kStatus, status, bits, "SLICE_ERROR is not cleared through SLICE_ERR " + when);
+    dec_apb_.write(kStatus, bits, "clear SLICE_ERROR and CRC_ERROR " + when);
+    dec_apb_.expect(kStatus, 0, bits, "SLICE_ERROR and CRC_ERROR cleared " + when);
+    dec_apb_.expect(kSliceErr, rest, ~0u, "SLICE_ERR is not cleared through STATUS " + when);
+    dec_apb_.write(kSliceErr, 0xff, "clear SLICE_ERR " + when);
+    dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR cleared " + when);
+    dec_apb_.expect(kCrcErr, crc_err, ~0u, "CRC_ERR is not cleared through STATUS or SLICE_ERR " + when);
+    dec_apb_.write(kCrcErr, 0xff, "clear CRC_ERR " + when);
+    dec_apb_.expect(kCrcErr, 0, ~0u, "CRC_ERR cleared " + when);
   }
 
   // DECODER OUTPUT
@@ -1081,6 +1140,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
   int enc_frames_ = 0, dec_frames_ = 0;
   std::vector<ExpectedOutput> outputs_;
   long dec_starts_ = 0;
+  std::map<int, BoundaryCheck> boundary_checks_;  // by decoder frame, checked before the next frame start
 
   // stimulus state
   size_t enc_next_ = 0, dec_next_ = 0, enc_taken_ = 0;
