@@ -176,7 +176,7 @@ geometry        1 to ``NUM_SLICES`` slices, ``W`` from 288 to
                 lines a frame (64 in the long suite)
 format          8, 10 or 12 bits, YCbCr one time in three, ``PQ_EN`` one in
                 four, ``BP_EN`` and ``ICH_EN`` each one in two (both set in
-                ``bp_ich_random_0x``)
+                ``bp_ich_random_0x``), ``CRC_EN`` clear one time in four
 rate            ``BPP_X16`` from 128 to 288
 tables          the defaults one time in two, otherwise ``I`` from ``f`` to
                 ``f + 12000``, ``M`` from ``I + X`` up to 16,000 more (at most
@@ -185,6 +185,16 @@ tables          the defaults one time in two, otherwise ``I`` from ``f`` to
                 fields anywhere in their bits (``FLAT_TH`` up to eight times and
                 ``PQ_THR`` up to four times the default)
 ==============  ==============================================================
+
+``CRC_EN`` comes from a generator of its own, seeded from a copy of the case's
+generator at the start of each frame's draw. The case's generator therefore
+gives every other field as before, and the fixed seeds of the suite keep their
+geometry, format, rate and tables (``random_06`` and the refused frame of
+``random_refused`` now run with ``CRC_EN = 0``). The tables are drawn from
+``f`` with the field, which is within the rules either way. ``CRC_EN`` is set
+before the refusal check, because without the field narrower widths and lower
+offsets are accepted. A draw that the check would refuse with the field can
+then be kept, and the test's later frames differ from before.
 
 ``random_refused`` breaks one limit of its middle frame: the slice count, the
 width's range or alignment, the rate (1 to 7.9 or 18.1 to 31.9 bpp, so that
@@ -571,8 +581,10 @@ Chunk CRC
 
 The testbench writes ``FORMAT.CRC_EN`` from ``hsr::Config``, whose default is
 1 as the register resets, so the whole suite runs with the CRC on both builds
-unless a test says otherwise. The stream bench expects ``CRC_ERR`` and
-``STATUS.CRC_ERROR`` from the model's CRC failures, and the normal bench
+unless a test says otherwise; the random draws clear it one time in four
+(Random configurations). The stream bench expects ``CRC_ERR`` and
+``STATUS.CRC_ERROR`` from the model's CRC failures, frame by frame (Stream
+errors, registers and resets), and the normal bench
 requires ``CRC_ERR`` to read zero at the end of every clean run. The model
 checks the CRC of every chunk that arrived whole without a framing error, and
 marks a failing chunk damaged as a wrong ``tlast`` does.

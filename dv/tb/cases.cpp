@@ -555,6 +555,12 @@ hsr::Config draw_config(const hsr::Build& build, std::mt19937& random, int max_h
   const int beat = build.pixels_per_beat;
   const int low = (hsr::kMinSliceWidth + beat - 1) / beat, high = build.max_slice_width / beat;
   const int depths[3] = {8, 10, 12};
+  // CRC_EN comes from its own generator, seeded from a copy of the case's, so that every other
+  // field keeps its draw. It is set before the refusal check, because without the field narrower
+  // 10- and 12-bit widths and lower initial offsets are accepted.
+  std::mt19937 peek = random;
+  std::mt19937 crc_random(peek() ^ 0x43524330u);
+  const bool crc_en = crc_random() % 4 != 0;
   for (;;) {
     // two draws in three take a slice from the narrowest quarter
     const int span = pick(random, 0, high - low) / (random() % 3 ? 4 : 1);
@@ -569,6 +575,7 @@ hsr::Config draw_config(const hsr::Build& build, std::mt19937& random, int max_h
     config.bp_en = every_mode || random() % 2;
     config.ich_en = every_mode || random() % 2;
     if (random() % 2) draw_tables(config, random);
+    config.crc_en = crc_en;
     if (config.refusal(build) == 0) return config;
   }
 }
