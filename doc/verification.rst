@@ -176,7 +176,7 @@ geometry        1 to ``NUM_SLICES`` slices, ``W`` from 288 to
                 lines a frame (64 in the long suite)
 format          8, 10 or 12 bits, YCbCr one time in three, ``PQ_EN`` one in
                 four, ``BP_EN`` and ``ICH_EN`` each one in two (both set in
-                ``bp_ich_random_0x``)
+                ``bp_ich_random_0x``), ``CRC_EN`` clear one time in four
 rate            ``BPP_X16`` from 128 to 288
 tables          the defaults one time in two, otherwise ``I`` from ``f`` to
                 ``f + 12000``, ``M`` from ``I + X`` up to 16,000 more (at most
@@ -185,6 +185,16 @@ tables          the defaults one time in two, otherwise ``I`` from ``f`` to
                 fields anywhere in their bits (``FLAT_TH`` up to eight times and
                 ``PQ_THR`` up to four times the default)
 ==============  ==============================================================
+
+``CRC_EN`` comes from a generator of its own, seeded from a copy of the case's
+generator at the start of each frame's draw. The case's generator therefore
+gives every other field as before, and the fixed seeds of the suite keep their
+geometry, format, rate and tables (``random_06`` and the refused frame of
+``random_refused`` now run with ``CRC_EN = 0``). The tables are drawn from
+``f`` with the field, which is within the rules either way. ``CRC_EN`` is set
+before the refusal check, because without the field narrower widths and lower
+offsets are accepted. A draw that the check would refuse with the field can
+then be kept, and the test's later frames differ from before.
 
 ``random_refused`` breaks one limit of its middle frame: the slice count, the
 width's range or alignment, the rate (1 to 7.9 or 18.1 to 31.9 bpp, so that
@@ -421,6 +431,18 @@ error must fill from exactly the failing group that the model finds. Most run
 two to six lines of 8 bpp to 10 bpp at a slice width close to the minimum.
 
 The closing reads compare ``STATUS`` and ``IRQ_PENDING`` whole on both blocks.
+``SLICE_ERR``, ``CRC_ERR``, ``SLICE_ERROR`` and ``CRC_ERROR`` are sticky, so
+the scripted tests also check them at each frame boundary: when a decoder
+frame ends complete and another frame start follows, that start waits until
+the frame's last pixel beat has gone out, its last chunk beat moved 32 cycles
+before, and the four have been read against the model's bits for that frame
+and cleared (``SLICE_ERR`` per bit and apart from ``SLICE_ERROR``,
+``CRC_ERR`` apart from both, as in the closing reads). The beats on the link
+and their order stay as scripted; only the frame start waits. The bits of a
+frame cut by the next start are checked with the next frame's, because its
+output ends only once that start has moved, and those of the last frame in
+the closing reads. The directed sequences (``err_register_*``,
+``err_slice_error_meet``, ``err_reset_*``) keep their own checks.
 ``UNDERRUN`` must stay clear in every one of these tests, those with stalls
 included, because the encoder sends a chunk only once it is complete and the
 scripts hold whole chunks, so no chunk reaches the decoder later than its start
@@ -559,8 +581,10 @@ Chunk CRC
 
 The testbench writes ``FORMAT.CRC_EN`` from ``hsr::Config``, whose default is
 1 as the register resets, so the whole suite runs with the CRC on both builds
-unless a test says otherwise. The stream bench expects ``CRC_ERR`` and
-``STATUS.CRC_ERROR`` from the model's CRC failures, and the normal bench
+unless a test says otherwise; the random draws clear it one time in four
+(Random configurations). The stream bench expects ``CRC_ERR`` and
+``STATUS.CRC_ERROR`` from the model's CRC failures, frame by frame (Stream
+errors, registers and resets), and the normal bench
 requires ``CRC_ERR`` to read zero at the end of every clean run. The model
 checks the CRC of every chunk that arrived whole without a framing error, and
 marks a failing chunk damaged as a wrong ``tlast`` does.
@@ -574,10 +598,20 @@ test                                      checks
                                           and decoded exactly; prints the
                                           share of coarse groups and fails if
                                           group 0 of any line is coarse
-``crc_min_width_refused``                 one width step below the minimum
-                                          refused with ``SLICE_WIDTH`` for RGB
-                                          12 and RGB 8, the same RGB 12 width
-                                          accepted with ``CRC_EN = 0``
+``crc_min_width_refused``                 RGB 12 one width step below its
+                                          minimum with ``CRC_EN = 1``, accepted
+                                          with ``CRC_EN = 0``, then refused
+                                          with ``CRC_EN = 1`` as the test's
+                                          last refused frame, so that the
+                                          closing ``CFG_REFUSAL`` reads the
+                                          CRC rule's ``SLICE_WIDTH``; the case
+                                          list fails unless the model refuses
+                                          that frame for the width alone and
+                                          accepts it with ``CRC_EN = 0``
+``crc_min_width_refused_8b``              RGB 8 one width step below 288,
+                                          refused with ``SLICE_WIDTH`` by the
+                                          plain minimum (with either
+                                          ``CRC_EN``, checked in the case list)
 ``crc_initial_offset``                    ``I = f + 32 + 18`` on noise at
                                           ``W = 288`` exact, one less refused
                                           with ``RATE_MODEL``
@@ -610,15 +644,25 @@ test                                      checks
                                           outcome, then a clean frame; the
                                           model must flag every flip and keep
                                           every pixel outside the slice row
-                                          exact, and the RTL must match it
+                                          exact, and the RTL must match it,
+                                          ``CRC_ERR`` and ``SLICE_ERR`` frame
+                                          by frame
 ``crc_random_flips_data``                 the same with the flip at a random
                                           bit of the chunk's mux words, where
                                           about a third of the flips still
-                                          parse
+                                          parse and only the CRC finds them;
+                                          frames with a flip each follow the
+                                          first four until one flip parses,
+                                          and the plan fails if none of 24
+                                          does (about one seed in 50,000)
 ``crc_field_flip``                        a flip in the field, in a row's first
                                           line (fill from the next line) and
-                                          in its last (no fill); the model
-                                          must report the CRC failure alone
+                                          in its last (no fill), each frame in
+                                          another slice (``(seed + f) mod
+                                          S``); the model must report the CRC
+                                          failure alone, and each frame's
+                                          ``CRC_ERR`` and ``SLICE_ERR`` are
+                                          read at its end
 ``crc_padding_below_field``               a one bit at ``B(L) - 33`` with a
                                           field that covers it; a padding
                                           error with ``SLICE_ERR`` and no
@@ -898,7 +942,8 @@ Cover points
   ``B(L) mod 256`` of 0, 1, 31, 32 and 255 (``crc_field_positions``, by
   construction), group 0 free on every line at the minimum widths
   (``crc_min_width_*``, checked), and the share of flips that still parse,
-  printed by ``crc_random_flips_*``.
+  printed by ``crc_random_flips_*`` and at least one such flip required by
+  ``crc_random_flips_data``.
 
 Coverage
 ~~~~~~~~

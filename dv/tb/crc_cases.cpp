@@ -78,14 +78,16 @@ struct CrcScenario {
   }
 
   // A single flip anywhere in bits 0 .. B(L) - 1 of a random chunk, one per frame, or with
-  // data_only anywhere in its mux words. The flip is not chosen by its outcome.
+  // data_only anywhere in its mux words. The flip is not chosen by its outcome. With data_only
+  // the test needs a flip that still parses, which only the CRC finds, so frames are added until
+  // one parses. About a third do, and a seed without one in 24 frames is about one in 50,000.
   void random_flips(bool data_only) {
     const hsr::Config& c = config();
-    constexpr int kFrames = 4;
+    constexpr int kFrames = 4, kMaxDataFrames = 24;
     std::mt19937 random(test.seed);
     plan.description = "one flip per frame:";
-    int parsed = 0;
-    for (int f = 0; f < kFrames; ++f) {
+    int parsed = 0, frames = 0;
+    for (int f = 0; f < kFrames || (data_only && parsed == 0 && f < kMaxDataFrames); ++f, ++frames) {
       std::vector<hsr::Chunk> chunks = chunks_of(test, c, f);
       const hsr::DecodeResult clean = hsr::decode(c, chunks);
       const size_t index = random() % chunks.size();
@@ -112,17 +114,22 @@ struct CrcScenario {
                           std::to_string(chunk.bits) + " in the chunk of " + place(chunk) + " (" + reason + ");";
       frame(chunks, c);
     }
-    plan.description += " " + std::to_string(parsed) + " of " + std::to_string(kFrames) + " flips parse";
-    frame(chunks_of(test, c, kFrames), c);
+    plan.description += " " + std::to_string(parsed) + " of " + std::to_string(frames) + " flips parse";
+    if (data_only && parsed == 0)
+      throw std::runtime_error("cover point missed: none of " + std::to_string(frames) +
+                               " flips in the mux words leaves a stream that parses (" + plan.description + ")");
+    frame(chunks_of(test, c, frames), c);
   }
 
-  // A flip in the field of a chunk in a row's first line, then in a row's last line.
+  // A flip in the field of a chunk in a row's first line, then in a row's last line. Each frame
+  // flips another slice, so that each frame's bit shows in its own boundary check.
   void field_flip() {
     const hsr::Config& c = config();
     if (c.slice_height < 2) throw std::logic_error("the test needs slice rows of two lines or more");
+    if (c.slices < 2) throw std::logic_error("the test needs two slices or more");
     std::mt19937 random(test.seed);
-    const int slice = int(test.seed % uint32_t(c.slices));
     for (int f = 0; f < 2; ++f) {
+      const int slice = int((test.seed + uint32_t(f)) % uint32_t(c.slices));
       std::vector<hsr::Chunk> chunks = chunks_of(test, c, f);
       const hsr::DecodeResult clean = hsr::decode(c, chunks);
       const int line = f == 0 ? 0 : c.slice_height - 1;
@@ -297,19 +304,42 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
   wide12.images.push_back({"gradient", 902});
   wide12.cover_coarse_fraction = true;
 
-  TestCase& below = add("crc_min_width_refused",
-                        "one width step below the minimum refused with CRC_EN = 1 (SLICE_WIDTH), accepted with "
-                        "CRC_EN = 0",
-                        rgb12, "ui", 903);
+  // The bench reads CFG_REFUSAL after the last frame only, so the CRC rule's refusal comes last and
+  // the plain minimum has a test of its own.
   hsr::Config narrow12 = rgb12;
   narrow12.slice_width -= beat;
   hsr::Config narrow12_off = narrow12;
   narrow12_off.crc_en = false;
+  if (rgb12.refusal(build) != 0 || narrow12.refusal(build) != hsr::kRefuseWidth ||
+      narrow12_off.refusal(build) != 0 || narrow12.slice_width < hsr::kMinSliceWidth)
+    throw std::logic_error("crc_min_width_refused: the model does not refuse RGB 12 at W = " +
+                           std::to_string(narrow12.slice_width) + " with CRC_EN = 1 for the width alone (reasons " +
+                           std::to_string(narrow12.refusal(build)) + ") and accept it with CRC_EN = 0");
+  TestCase& below = add("crc_min_width_refused",
+                        "RGB 12 one width step below its minimum with CRC_EN = 1 (" +
+                            std::to_string(narrow12.slice_width) +
+                            "): accepted with CRC_EN = 0, then refused with CRC_EN = 1 as the last refused "
+                            "frame, so that CFG_REFUSAL reads the CRC rule's SLICE_WIDTH",
+                        rgb12, "ui", 903);
+  below.configs = {rgb12, narrow12_off, narrow12};
+  below.images.assign(3, below.images[0]);
+  below.expect_refusal = true;
+
   hsr::Config narrow8 = rgb8;
   narrow8.slice_width -= beat;
-  below.configs = {rgb12, narrow12, narrow12_off, narrow8};
-  below.images.assign(4, below.images[0]);
-  below.expect_refusal = true;
+  hsr::Config narrow8_off = narrow8;
+  narrow8_off.crc_en = false;
+  if (rgb8.refusal(build) != 0 || narrow8.refusal(build) != hsr::kRefuseWidth ||
+      narrow8_off.refusal(build) != hsr::kRefuseWidth)
+    throw std::logic_error("crc_min_width_refused_8b: the model does not refuse RGB 8 at W = " +
+                           std::to_string(narrow8.slice_width) + " for the width alone with either CRC_EN");
+  TestCase& below8 = add("crc_min_width_refused_8b",
+                         "RGB 8 one width step below 288 (" + std::to_string(narrow8.slice_width) +
+                             ") with CRC_EN = 1 refused by the plain minimum (SLICE_WIDTH)",
+                         rgb8, "text", 933);
+  below8.configs.push_back(narrow8);
+  below8.images.push_back(below8.images[0]);
+  below8.expect_refusal = true;
 
   // smallest initial offset, on noise at the minimum width
   hsr::Config lowest = make_config(8, false, 128, all, hsr::kMinSliceWidth, 2, 4, false);
@@ -404,11 +434,13 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
         .stream = "crc_random_flips";
   add_stream("crc_random_flips_data",
              "as crc_random_flips_0 with the flip at a random bit of the chunk's mux words, so that more flips leave "
-             "a stream that parses",
+             "a stream that parses, which only the CRC finds; more frames until one flip parses, fails if none of "
+             "24 does",
              dense, "ui", 924);
   add_stream("crc_field_flip",
-             "a flip in the CRC field of a chunk in a row's first line and one in a row's last line: CRC failure "
-             "alone, no padding error, fill from the next line or none",
+             "a flip in the CRC field of a chunk in a row's first line and one in a row's last line, in two "
+             "slices: CRC failure alone, no padding error, fill from the next line or none, CRC_ERR and SLICE_ERR "
+             "of each frame read at its end",
              modes, "text", 925);
   add_stream("crc_padding_below_field",
              "a one bit just below the field with a matching CRC: padding error (SLICE_ERR), no CRC_ERR", modes,
