@@ -536,7 +536,8 @@ class SliceEncoder {
             const int x = 3 * n + i;
             const int p = predict.dpcm(recon_, x, k);
             const int v = std::clamp(quantize(source_[x].c[k] - p, shift[k]), -1, 1);
-            result_.top_clamps += p + v * (1 << shift[k]) > derived_.max_value[k];
+            if (x < derived_.width)
+              result_.top_clamps[kModeCoarse][k] += p + v * (1 << shift[k]) > derived_.max_value[k];
             recon_[x].c[k] = std::clamp(p + v * (1 << shift[k]), 0, derived_.max_value[k]);
             streams_[k].put(uint32_t(v) & 3u, 2);
           }
@@ -581,7 +582,8 @@ class SliceEncoder {
               const int p = mode == kModeDpcm ? predict.dpcm(recon_, x, k)
                                               : predict.block(recon_, x, choice.offset, k);
               values[i] = quantize(source_[x].c[k] - p, shift[k]);
-              result_.top_clamps += p + values[i] * (1 << shift[k]) > derived_.max_value[k];
+              if (x < derived_.width)
+                result_.top_clamps[mode][k] += p + values[i] * (1 << shift[k]) > derived_.max_value[k];
               recon_[x].c[k] = std::clamp(p + values[i] * (1 << shift[k]), 0, derived_.max_value[k]);
             }
             const int size = set_size(values);

@@ -72,7 +72,7 @@ struct EncodeResult {
   std::vector<GroupInfo> groups;
   long mode_count[4] = {0, 0, 0, 0};
   long stuff_bits = 0;
-  long top_clamps = 0;          // reconstructed samples above the top of their range before the clamp
+  long top_clamps[4][3] = {};   // per Mode and component, samples of x < W reconstructed above the top
   long inverse_top_clamps = 0;  // RGB samples above the top before the inverse transform's clamp
   int max_fullness = 0;
   int min_padding = 1 << 30;

@@ -85,6 +85,7 @@ struct TestCase {
   bool cover_last_beat_stall = false;  // a chunk's last beat held on the encoder output and the decoder input
   bool cover_coarse_fraction = false;  // print the share of coarse groups, fail if a group 0 is coarse
   bool cover_top_clamp = false;        // the model's reconstruction, and the RGB inverse, clamped at the top
+  std::vector<int> top_clamp_modes;    // with cover_top_clamp, each of these modes clamped at the top
 
   RandomDraw draw;
 
