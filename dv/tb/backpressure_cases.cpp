@@ -97,7 +97,7 @@ std::vector<TestCase> backpressure_cases(const hsr::Build& build) {
   // ABORT BEHIND A FULL INPUT FIFO
   TestCase abort = make_test("dec_backpressure_abort",
                              "decoder output held from the start; once the demux's input FIFO is full the link "
-                             "ends frame 0 and offers frame 1's start, which waits 256 cycles before the output "
+                             "ends frame 0 inside a chunk and offers frame 1's start, which waits 256 cycles before the output "
                              "is released: SHORT_FRAME, frame 0 exact up to the cut line, frame 1 exact",
                              1107);
   const hsr::Config cut = make_config(8, false, 160, all, 288, 16, true);

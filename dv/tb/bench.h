@@ -130,21 +130,25 @@ struct UnderrunWatch {
 
 struct MidChunkStalls {
   long encoder_ready = 0, link_valid = 0, decoder_ready = 0;
-  long encoder_last = 0, decoder_last = 0;  // of those, with the chunk's last beat held
+  std::vector<long> encoder_last, decoder_last;  // of those, per frame, with the chunk's last beat held
 };
 
-// Decoder input ready inside a chunk, per frame of the chunk
+// Decoder input ready inside a chunk, per frame of the chunk. A fall counts only on an offered
+// beat that does not follow a frame start, whose bank preparation also lowers ready.
 struct InputFalls {
-  std::vector<long> falls;           // s_axis_tready high in one cycle and low in the next
+  std::vector<long> falls;           // s_axis_tready high in one cycle and low in the next, a buffer possibly full
+  std::vector<long> other_falls;     // the same with no receive buffer possibly full
   std::vector<long> stalled_cycles;  // tready low with a beat offered
-  bool ready_before = false;
+  bool ready_before = false, after_start = false;
   int chunk_frame = 0;
+  std::vector<long> chunks_in, beats_in, chunks_out, beats_out;  // per slice, taken and output in whole lines
 };
 
 // Frame 0 ended by the link while the decoder input is full
 struct HeldCut {
   long cycle = -1;
   long beats = 0;               // beats of frame 0 the decoder took before the cut
+  long full_beats = 0;          // beats taken when the first receive buffer refuses, at the least
   bool inside_chunk = false;
   long start_held = 0;          // cycles frame 1's start waited with the output held
   long start_taken = -1;
@@ -221,7 +225,13 @@ class Bench : public BenchCore<Enc, Dec> {
     accepted_.assign(frames, 0);
     decoder_beats_.assign(frames, 0);
     input_falls_.falls.assign(frames, 0);
+    input_falls_.other_falls.assign(frames, 0);
+    for (auto* count : {&input_falls_.chunks_in, &input_falls_.beats_in, &input_falls_.chunks_out,
+                        &input_falls_.beats_out})
+      count->assign(build_.num_slices, 0);
     input_falls_.stalled_cycles.assign(frames, 0);
+    stalls_.encoder_last.assign(frames, 0);
+    stalls_.decoder_last.assign(frames, 0);
     for (const FramePlan& frame : frames_) any_refused_ |= frame.refusal != 0;
     if (test_.hold_frame >= 0) {
       const int hold = test_.hold_frame;
@@ -611,6 +621,7 @@ class Bench : public BenchCore<Enc, Dec> {
     line_slot_ = cycle_ + kResetCycles + 1;
     source_line_start_ = line_slot_;
     cut_frame_ = 0;
+    mark_sent_output();
     enc_lost_frames_ = 1;
     dec_lost_frames_ = 1;
     dec_extra_status_ = kShortFrame;
@@ -720,8 +731,10 @@ class Bench : public BenchCore<Enc, Dec> {
       if (start_hold && !any_refused_ && source_frame_ >= 2 && enc_frame_ < source_frame_ - 1)
         ++measurements_.bank_wait_cycles;
     }
-    if (test_.min_input_falls > 0 || test_.cut_under_hold) count_input_falls(link_fire);
+    if (test_.backpressure) count_input_falls(link_fire);
     count_mid_chunk_stalls(chunk_fire, link_fire);
+    if (link_fire && dec_.s_axis_tuser && cut_frame_ >= 0 && link_queue_.front().frame == cut_frame_ + 1)
+      mark_sent_output();
     watch_underrun();
     if (chunk_fire) take_chunk_beat();
     if (pixel_fire) take_pixel_beat();
@@ -744,8 +757,11 @@ class Bench : public BenchCore<Enc, Dec> {
     if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_) ++stalls_.encoder_ready;
     if (link_in_chunk_ && !dec_.s_axis_tvalid) ++stalls_.link_valid;
     if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready) ++stalls_.decoder_ready;
-    if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_ && enc_.m_axis_tlast) ++stalls_.encoder_last;
-    if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready && dec_.s_axis_tlast) ++stalls_.decoder_last;
+    if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_ && enc_.m_axis_tlast &&
+        enc_frame_ < int(frames_.size()))
+      ++stalls_.encoder_last[enc_frame_];
+    if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready && dec_.s_axis_tlast && !link_queue_.empty())
+      ++stalls_.decoder_last[link_queue_.front().frame];
     if (chunk_fire) enc_in_chunk_ = !enc_.m_axis_tlast;
     if (link_fire) link_in_chunk_ = !dec_.s_axis_tlast;
   }
@@ -755,12 +771,14 @@ class Bench : public BenchCore<Enc, Dec> {
   void count_input_falls(bool link_fire) {
     InputFalls& input = input_falls_;
     const bool ready = dec_.s_axis_tready;
-    const int frame = input.chunk_frame;
-    if (link_in_chunk_ && input.ready_before && !ready) ++input.falls[frame];
-    if (link_in_chunk_ && dec_.s_axis_tvalid && !ready && !dec_.s_axis_tuser) ++input.stalled_cycles[frame];
-    input.ready_before = ready;
-
     const bool offered = dec_.s_axis_tvalid;
+    const int frame = input.chunk_frame;
+    if (link_in_chunk_ && offered && input.ready_before && !ready && !input.after_start)
+      ++(buffer_may_be_full() ? input.falls : input.other_falls)[frame];
+    if (link_in_chunk_ && offered && !ready && !dec_.s_axis_tuser) ++input.stalled_cycles[frame];
+    input.ready_before = ready;
+    if (link_fire) input.after_start = dec_.s_axis_tuser;
+
     ChunkBeat beat;
     read_words(dec_.s_axis_tdata, beat.data);
     beat.keep = uint32_t(dec_.s_axis_tkeep);
@@ -989,17 +1007,71 @@ class Bench : public BenchCore<Enc, Dec> {
     if (head.frame != 0 || head.beat.user || decoder_beats_[0] < 2) return;
     cut_.cycle = cycle_;
     cut_.beats = decoder_beats_[0];
+    cut_.full_beats = full_input_beats(frames_[0]);
     cut_.inside_chunk = link_in_chunk_;
     while (!link_queue_.empty() && link_queue_.front().frame == 0) link_queue_.pop_front();
     cut_frame_ = 0;
+    mark_sent_output();
     dec_lost_frames_ = 1;
     dec_extra_status_ |= kShortFrame;
     printf("link ends frame 0 at cycle %ld after %ld beats, %s, with the decoder input full\n", cycle_, cut_.beats,
            cut_.inside_chunk ? "inside a chunk" : "at a chunk boundary");
   }
 
+  // Ready stays low after a move only while the demux's input FIFO is full, and that FIFO fills
+  // only behind a beat that its receive buffer refused. A buffer holds four chunks, or 256 beats,
+  // so with no chunk released the first refusal comes at the beat found here. The refused beat
+  // and the one behind it fill the FIFO, and a third waits in the skid register.
+  static constexpr int kBufferChunks = 4, kBufferBeats = 256, kInputFifoBeats = 2;
+
+  long full_input_beats(const FramePlan& frame) const {
+    std::vector<int> chunks(build_.num_slices, 0), beats(build_.num_slices, 0);
+    const long refused = first_refusal(frame, chunks, beats);
+    return refused < 0 ? long(frame.beats.size()) : refused + kInputFifoBeats + 1;
+  }
+
+  // beat of the frame that a receive buffer refuses first, or -1, with no chunk released
+  static long first_refusal(const FramePlan& frame, std::vector<int>& chunks, std::vector<int>& beats) {
+    for (size_t b = 0; b < frame.beats.size(); ++b) {
+      const int slice = frame.expected.chunks[frame.beat_chunk[b]].slice;
+      const bool first = b == 0 || frame.beat_chunk[b - 1] != frame.beat_chunk[b];
+      if ((first && chunks[slice] == kBufferChunks) || beats[slice] == kBufferBeats) return long(b);
+      chunks[slice] += first;
+      ++beats[slice];
+    }
+    return -1;
+  }
+
+  // A chunk leaves its receive buffer before its line is output, so a buffer can hold at most the
+  // beats taken less those of lines already output. A refused beat of a full buffer is the fifth
+  // chunk or the 257th beat.
+  bool buffer_may_be_full() const {
+    const InputFalls& input = input_falls_;
+    for (int s = 0; s < build_.num_slices; ++s)
+      if (input.chunks_in[s] - input.chunks_out[s] > kBufferChunks ||
+          input.beats_in[s] - input.beats_out[s] > kBufferBeats)
+        return true;
+    return false;
+  }
+
+  // The beat on m_axis has left the raster output, so the cut frame must be exact up to it. The
+  // link's cut and the next frame's start beat moving both come before the decoder's abort.
+  void mark_sent_output() {
+    if (out_frame_ != cut_frame_ || out_frame_ >= int(frames_.size())) return;
+    const long beats = frames_[out_frame_].received.width / build_.pixels_per_beat;
+    cut_sent_ = std::max(cut_sent_, long(out_line_) * beats + out_beat_ + (dec_.m_axis_tvalid ? 1 : 0));
+  }
+
   void advance_link() {
     const LinkBeat& head = link_queue_.front();
+    const FramePlan& taken = frames_[head.frame];
+    const long index = decoder_beats_[head.frame];
+    if (!head.refused && index < long(taken.beats.size())) {
+      const int chunk = taken.beat_chunk[index];
+      const int slice = taken.expected.chunks[chunk].slice;
+      input_falls_.chunks_in[slice] += index == 0 || taken.beat_chunk[index - 1] != chunk;
+      ++input_falls_.beats_in[slice];
+    }
     if (!head.refused) accepted_[head.frame] = head.link_end;
     ++decoder_beats_[head.frame];
     // The frame-start beat may wait inside the decoder, so its bank must be free once the
@@ -1078,6 +1150,12 @@ class Bench : public BenchCore<Enc, Dec> {
       fail(text);
     }
     if (out_frame_ == cut_frame_ && dec_.m_axis_tuser && (out_line_ || out_beat_)) {
+      if (out_beat_ != 0) {
+        char text[160];
+        snprintf(text, sizeof text, "decoder started frame %d at line %d beat %d of frame %d, before fill beats and "
+                 "tlast completed the line", out_frame_ + 1, out_line_, out_beat_, out_frame_);
+        fail(text);
+      }
       cut_fill_ = false;
       printf("decoder output of frame %d stopped at line %d beat %d, frame %d starts at cycle %ld\n", out_frame_,
              out_line_, out_beat_, out_frame_ + 1, cycle_);
@@ -1123,6 +1201,18 @@ class Bench : public BenchCore<Enc, Dec> {
     bool fill_beat = out_frame_ == cut_frame_;
     for (int i = 0; i < beat; ++i)
       fill_beat &= get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels) == 0;
+    if (fill_beat && long(out_line_) * beats + out_beat_ < cut_sent_) {
+      fill_beat = false;
+      bool replaces = false;
+      for (int i = 0; i < beat; ++i)
+        replaces |= frame.expected.decoded.pix[size_t(out_line_) * width + out_beat_ * beat + i] != 0;
+      if (replaces) {
+        char text[200];
+        snprintf(text, sizeof text, "zero beat at frame %d line %d beat %d replaces model data, before beat %ld of "
+                 "the frame that was on m_axis at the cut", out_frame_, out_line_, out_beat_, cut_sent_ - 1);
+        fail(text);
+      }
+    }
     if (cut_fill_ && !fill_beat) {
       char text[160];
       snprintf(text, sizeof text, "pixel beat at frame %d line %d beat %d follows a fill beat and is not one",
@@ -1149,6 +1239,11 @@ class Bench : public BenchCore<Enc, Dec> {
       }
     }
     if (++out_beat_ < beats) return;
+    for (int s = 0; s < frame.config.slices; ++s) {
+      const hsr::Chunk& chunk = frame.expected.chunks[size_t(out_line_) * frame.config.slices + s];
+      ++input_falls_.chunks_out[s];
+      input_falls_.beats_out[s] += hsr::chunk_beats(chunk.bits);
+    }
     if (!test_.backpressure) {
       const double rate = double(width) / double(cycle_ - out_line_first_ + 1);
       measurements_.output_rate_sum += rate;
@@ -1366,23 +1461,23 @@ class Bench : public BenchCore<Enc, Dec> {
       if (errors_.empty() && test_.link_valid_percent < 100 && stalls_.link_valid == 0)
         fail("cover point missed: no link stall inside a chunk");
     }
-    if (test_.cover_last_beat_stall) {
-      printf("cover stalls on a chunk's last beat: encoder tready low %ld, decoder tready low %ld cycles\n",
-             stalls_.encoder_last, stalls_.decoder_last);
-      if (errors_.empty() && (stalls_.encoder_last == 0 || stalls_.decoder_last == 0))
-        fail("cover point missed: a chunk's last beat was never held on both ports");
-    }
+    if (test_.cover_last_beat_stall) cover_last_beat_stall();
     if (test_.cover_coarse_fraction) cover_coarse_fraction();
-    if (test_.min_input_falls > 0) check_input_falls();
+    if (test_.backpressure) check_input_falls();
     if (test_.cut_under_hold) check_held_cut();
     if (test_.cover_top_clamp) cover_top_clamp();
     return errors_.empty();
   }
 
+  // Ready may fall inside a chunk only behind a full receive buffer.
   void check_input_falls() {
     for (size_t f = 0; f < frames_.size(); ++f) {
-      printf("measure input_ready_falls %ld in chunks of frame %zu (minimum %d), %ld cycles with a beat refused\n",
-             input_falls_.falls[f], f, test_.min_input_falls, input_falls_.stalled_cycles[f]);
+      printf("measure input_ready_falls %ld in chunks of frame %zu with a receive buffer possibly full (minimum %d), "
+             "%ld with none, %ld cycles with a beat refused\n", input_falls_.falls[f], f, test_.min_input_falls,
+             input_falls_.other_falls[f], input_falls_.stalled_cycles[f]);
+      if (errors_.empty() && input_falls_.other_falls[f] > 0)
+        fail("decoder s_axis_tready fell " + std::to_string(input_falls_.other_falls[f]) + " times inside chunks of "
+             "frame " + std::to_string(f) + " while no receive buffer could be full");
       if (errors_.empty() && input_falls_.falls[f] < test_.min_input_falls)
         fail("cover point missed: decoder s_axis_tready fell " + std::to_string(input_falls_.falls[f]) +
              " times inside chunks of frame " + std::to_string(f) + ", minimum " +
@@ -1391,28 +1486,74 @@ class Bench : public BenchCore<Enc, Dec> {
   }
 
   void check_held_cut() {
-    printf("measure held_cut frame 0 ended at cycle %ld after %ld beats %s, frame 1 start waited %ld cycles with "
-           "the output held and moved at cycle %ld\n", cut_.cycle, cut_.beats,
-           cut_.inside_chunk ? "inside a chunk" : "at a chunk boundary", cut_.start_held, cut_.start_taken);
+    printf("measure held_cut frame 0 ended at cycle %ld after %ld beats (full input at %ld at the least) %s, frame 1 "
+           "start waited %ld cycles with the output held and moved at cycle %ld, frame 0 exact up to beat %ld\n",
+           cut_.cycle, cut_.beats, cut_.full_beats, cut_.inside_chunk ? "inside a chunk" : "at a chunk boundary",
+           cut_.start_held, cut_.start_taken, cut_sent_ - 1);
     if (!errors_.empty()) return;
     if (cut_.cycle < 0) fail("cover point missed: the decoder input never filled while its output was held");
+    else if (!cut_.inside_chunk) fail("the link ended frame 0 at a chunk boundary, not inside a chunk");
+    else if (cut_.beats < cut_.full_beats)
+      fail("the link ended frame 0 after " + std::to_string(cut_.beats) + " beats, before any receive buffer "
+           "could be full (" + std::to_string(cut_.full_beats) + " beats)");
     else if (cut_.start_held < kCutHoldCycles)
       fail("frame 1's start waited only " + std::to_string(cut_.start_held) + " cycles with the output held");
+  }
+
+  // The encoder output must hold a last beat in every frame whose CRC field crosses into the last
+  // beat or fills it alone. The decoder input can refuse a last beat only in frames of chunks over
+  // 64 beats, where four chunks exceed a receive buffer's 256 beats.
+  void cover_last_beat_stall() {
+    bool long_frame = false;
+    for (size_t f = 0; f < frames_.size(); ++f) {
+      const FramePlan& frame = frames_[f];
+      if (frame.refusal != 0) continue;
+      bool field_end = false, long_chunks = false;
+      for (const hsr::Chunk& chunk : frame.expected.chunks) {
+        const uint32_t tail = chunk.bits % 256;
+        field_end |= frame.config.crc_en && tail >= 1 && tail <= uint32_t(hsr::kCrcBits);
+        long_chunks |= hsr::chunk_beats(chunk.bits) * kBufferChunks > kBufferBeats;
+      }
+      long_frame |= long_chunks;
+      printf("cover stalls on a chunk's last beat: frame %zu, encoder tready low %ld, decoder tready low %ld cycles%s%s\n",
+             f, stalls_.encoder_last[f], stalls_.decoder_last[f], field_end ? ", field in the last beat" : "",
+             long_chunks ? ", chunks over 64 beats" : "");
+      if (!errors_.empty()) continue;
+      if (field_end && stalls_.encoder_last[f] == 0)
+        fail("cover point missed: no last beat held on the encoder output in frame " + std::to_string(f));
+      if (long_chunks && stalls_.decoder_last[f] == 0)
+        fail("cover point missed: no last beat held on the decoder input in frame " + std::to_string(f));
+    }
+    if (errors_.empty() && !long_frame)
+      fail("cover point missed: no frame has chunks over 64 beats, so the decoder input never holds a last beat");
   }
 
   // Samples that the decoder must clamp at the top of their range, in its loop and, for RGB, in the
   // inverse transform. The model's encoder reconstructs exactly as the decoder does.
   void cover_top_clamp() {
-    long loop = 0, inverse = 0;
+    const char* const names[4] = {"DPCM", "BP", "ICH", "coarse"};
+    long clamps[4][3] = {}, loop = 0, inverse = 0;
     bool rgb = false;
     for (const FramePlan& frame : frames_) {
       if (frame.refusal != 0) continue;
-      loop += frame.expected.top_clamps;
+      for (int mode = 0; mode < 4; ++mode)
+        for (int k = 0; k < 3; ++k) {
+          clamps[mode][k] += frame.expected.top_clamps[mode][k];
+          loop += frame.expected.top_clamps[mode][k];
+        }
       inverse += frame.expected.inverse_top_clamps;
       rgb = rgb || !frame.config.ycbcr;
     }
-    printf("cover top clamps: %ld reconstructed samples, %ld inverse transform samples\n", loop, inverse);
+    std::string counts;
+    for (int mode : {hsr::kModeCoarse, hsr::kModeDpcm, hsr::kModeBp})
+      counts += std::string(", ") + names[mode] + " " + std::to_string(clamps[mode][0]) + " " +
+                std::to_string(clamps[mode][1]) + " " + std::to_string(clamps[mode][2]);
+    printf("cover top clamps: reconstructed samples per component%s, %ld inverse transform samples\n", counts.c_str(),
+           inverse);
     if (loop == 0) fail("cover point missed: no reconstructed sample clamped at the top");
+    for (int mode : test_.top_clamp_modes)
+      if (clamps[mode][0] + clamps[mode][1] + clamps[mode][2] == 0)
+        fail(std::string("cover point missed: no ") + names[mode] + " reconstruction clamped at the top");
     if (rgb && inverse == 0) fail("cover point missed: no RGB sample clamped at the top by the inverse transform");
   }
 
@@ -1585,6 +1726,7 @@ class Bench : public BenchCore<Enc, Dec> {
   long block_reset_cycle_ = -1;
   int cut_frame_ = -1;  // decoder output frame that may stop early
   bool cut_fill_ = false;  // the current line of the cut frame is being filled
+  long cut_sent_ = 0;      // beats of the cut frame that left the raster output before the cut
   uint32_t enc_lost_frames_ = 0, dec_lost_frames_ = 0, dec_extra_status_ = 0;  // highest frame whose configuration each block has
   bool any_refused_ = false;
   std::vector<long> decoder_beats_;  // chunk beats the decoder has taken, per frame

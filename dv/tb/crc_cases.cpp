@@ -360,13 +360,15 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
 
   // The decoder output is held most of the time, so that its input backs up. The receive buffer
   // holds at most four chunks, so it refuses mid-chunk beats, the last included, only for chunks
-  // of more than 64 beats, which the third frame has at 18 bpp on the widest slices.
+  // of more than 64 beats, which the third frame has at 18 bpp on the widest slices. The bench
+  // checks each frame for the holds that its chunks allow.
   hsr::Config tall = position;
   tall.slice_height = 2;
   tall.frame_height = 24;
   TestCase& stalls = add("crc_backpressure_last_beat",
-                         "random stalls with the field across two beats and alone in the last beat; the last beat of "
-                         "a chunk held on the encoder output and the decoder input",
+                         "random stalls; a chunk's last beat held on the encoder output in the frame with the field "
+                         "across two beats and in the one with the field alone in the last beat, and on the decoder "
+                         "input in the frame of chunks over 64 beats",
                          with_residue(tall, build, 1), "ui", 915);
   stalls.configs.push_back(with_residue(tall, build, 32));
   stalls.images.push_back({"text", 916});
