@@ -450,7 +450,8 @@ test                                  checks
                                       element within its words; as above
 ``err_last_group_prefix``,            a size prefix out of range, or coarse
 ``err_last_group_coarse``             code ``10``, in the last group of line
-                                      0, the only slice error of the frame;
+                                      0, the only slice error of the frame
+                                      and of that reason in the model;
                                       the front opens the slice's line 1 in
                                       that group's parse cycle and must turn
                                       it to fill, next slice row exact
@@ -597,10 +598,12 @@ test                                      checks
                                           and a frame of 18 bpp on the widest
                                           slices, whose chunks exceed the 64
                                           beats after which the receive buffer
-                                          can refuse a last beat (cover: a
-                                          chunk's last beat held on the
-                                          encoder output and on the decoder
-                                          input)
+                                          can refuse a last beat (cover, per
+                                          frame: a chunk's last beat held on
+                                          the encoder output in the two frames
+                                          whose field reaches the last beat,
+                                          and on the decoder input in the
+                                          frame of long chunks)
 ``crc_enable_mid_frame``                  ``CRC_EN`` written in the middle of
                                           each frame, on, off, on; each frame
                                           runs with its own value
@@ -730,6 +733,14 @@ and ``err_tkeep_extra_abort_mid_chunk`` start one after part of a frame,
 ``dec_backpressure_abort`` starts one while beats of the old frame wait in
 the demux's input FIFO.
 
+In the last two the testbench notes how far the output of the cut frame had
+got at the encoder reset or the link's cut, and again when the next frame's
+start beat moves into the decoder. Both come before the abort, so the beat then
+offered on ``m_axis`` has left the raster output, and it and every beat before
+it must match the model. Only after that point may a zero beat that differs
+from the model start the fill, which must run to the line's ``tlast`` beat.
+The next frame's ``tuser`` must come on the first beat of a line.
+
 The ``make test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), every throughput point at
 that full height (``throughput_*_full``), ``rate_129_3840`` on the large
@@ -741,7 +752,7 @@ random runs and every mode on wide frames. CI does not run it.
 Decoder input backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the other tests the decoder drains its receive buffers faster than the
+In most other tests the decoder drains its receive buffers faster than the
 link fills them, so its ``s_axis_tready`` stays high inside chunks. The tests
 below hold the decoder output off until the buffers are full. The chunk
 demux's input FIFO then fills behind a beat that its buffer refuses, and
@@ -753,17 +764,22 @@ testbench fails if the beat on the port changes or drops meanwhile. Chunks and
 pixels are compared with the model as in every test.
 
 Each test counts per frame the times that ``s_axis_tready`` fell between a
-chunk's first beat and its ``tlast`` beat, prints them as
-``input_ready_falls`` with the cycles in which a beat was refused, and fails
-if any frame has fewer than 50. A receive buffer holds four chunks or 256
-beats. Once the buffers are full, a buffer that holds four chunks refuses the
-first beat of the next one until its oldest chunk is done, which gives about
-one fall per chunk. A buffer of fewer, longer chunks refuses on its beat count
-and frees a beat at a time, which gives several falls per chunk. The first
-fill takes about seven slice lines, and the frames are sized for at least 75
-falls each on the suite's seeds. A change that stops the buffers from
-filling, in the holds, the link model or the buffer depth, then fails the test
-instead of passing with a handful of falls.
+chunk's first beat and its ``tlast`` beat with a beat offered. A fall right
+after a frame-start beat is left out, because that beat waits for its bank.
+A receive buffer holds four chunks or 256 beats. Once the buffers are full, a
+buffer that holds four chunks refuses the first beat of the next one until its
+oldest chunk is done, which gives about one fall per chunk. A buffer of fewer,
+longer chunks refuses on its beat count and frees a beat at a time, which
+gives several falls per chunk. A chunk leaves its buffer before its line is
+output, so a slice's buffer holds at most the beats taken less those of the
+lines already output. A fall counts only while some slice may hold a full
+buffer by that bound, and a fall while none can fails every backpressure test.
+The count is printed as ``input_ready_falls`` with those other falls and the
+cycles in which a beat was refused, and the tests below fail if any frame has
+fewer than 50. The first fill takes about seven slice lines, and the frames
+are sized for at least 60 falls each on the suite's seeds. A change that
+stops the buffers from filling, in the holds, the link model or the buffer
+depth, then fails the test instead of passing with a handful of falls.
 
 =================================  ============================================
 test                               checks
@@ -793,13 +809,17 @@ test                               checks
                                    input FIFO full), the link ends frame 0
                                    there and offers frame 1's start, which
                                    must wait 256 cycles with the output held
-                                   before it is released at 60 % ready;
-                                   ``SHORT_FRAME`` at frame 1's first pixel and
-                                   in the closing reads, ``FRAME_COUNT`` 1,
-                                   ``SLICE_ERR`` and ``CRC_ERR`` zero, frame 0
-                                   exact up to the line in progress at the
-                                   abort, which may end in fill beats, and
-                                   frame 1 exact (cover:
+                                   before it is released at 60 % ready; the
+                                   cut must fall inside a chunk and after at
+                                   least the beats that fill the first
+                                   receive buffer to refuse one, with no
+                                   chunk released, and the FIFO and skid
+                                   register behind it; ``SHORT_FRAME`` at
+                                   frame 1's first pixel and in the closing
+                                   reads, ``FRAME_COUNT`` 1, ``SLICE_ERR`` and
+                                   ``CRC_ERR`` zero, frame 0 exact up to the
+                                   line in progress at the abort, and frame 1
+                                   exact (cover:
                                    ``c_dec_abort_waits_input_full``)
 =================================  ============================================
 
@@ -873,7 +893,8 @@ Corner cases
   those in which the link withholds ``tvalid``, between a chunk's first and
   last beat, and fails if either count is zero where its stalls are on. The
   decoder input backpressure tests count the falls of the decoder's
-  ``s_axis_tready`` inside chunks and fail below 50 in a frame.
+  ``s_axis_tready`` inside chunks and fail below 50 in a frame, and every
+  backpressure test fails on a fall while no receive buffer can be full.
 * A register write in the middle of a frame that must act only from the next
   frame.
 * Widths that are not multiples of 3 or 16, the largest width and the
@@ -891,8 +912,10 @@ Cover points
 * Clamped RGB samples in the quantization check, printed.
 * Stalls in the middle of a chunk and of a line, by construction of the
   backpressure tests.
-* With ``CRC_EN = 1``: a chunk's last beat held on the encoder output and the
-  decoder input (``crc_backpressure_last_beat``, checked), the field at
+* With ``CRC_EN = 1``: a chunk's last beat held on the encoder output in each
+  frame whose field crosses into the last beat or fills it alone, and on the
+  decoder input in each frame of chunks over 64 beats
+  (``crc_backpressure_last_beat``, checked per frame), the field at
   ``B(L) mod 256`` of 0, 1, 31, 32 and 255 (``crc_field_positions``, by
   construction), group 0 free on every line at the minimum widths
   (``crc_min_width_*``, checked), and the share of flips that still parse,
@@ -938,22 +961,29 @@ functions ``clamp_sum`` (``hsr_dec_loop``), ``clamp_comp`` (``hsr_dec_back``)
 and ``clamp_sample`` (``hsr_color_inv``) return from their low and high
 branches, so both branches read zero however often they are taken, and the
 function's last line counts every call. The tests below make the decoder
-clamp at the top and check its pixels against the model. Each fails unless
-the model's reconstruction, and for RGB its inverse transform, went above the
-top at least once (``cover_top_clamp``).
+clamp at the top and check its pixels against the model. The model counts
+the samples that its reconstruction takes above the top per mode (coarse,
+DPCM, BP) and per component, for pixels inside the slice only, so that the
+padding pixel of a width not divisible by 3 does not count. Each test fails
+unless the reconstruction, every mode named below, and for RGB the inverse
+transform, went above the top at least once (``cover_top_clamp``). The two
+tests at the top QP set ``QP_BASE`` to ``QP_MAX`` and every ``RC_OFS`` to 8,
+so that a flat group stays at ``QP_MAX`` too, and fail if a free group is
+below it.
 
 ==================================  ==========================================
 test                                checks
 ==================================  ==========================================
 ``clamp_rgb8_near_white``           8-bit RGB at 8 bpp on ``near_white`` with
                                     BP and ICH on
-``clamp_rgb8_saturated_qp_top``     8-bit RGB on ``saturated`` with every free
-                                    group at the top QP
+``clamp_rgb8_saturated_qp_top``     8-bit RGB on ``saturated`` with BP and
+                                    ICH on and every free group at QP 15;
+                                    coarse, DPCM and BP clamped
 ``clamp_ycbcr8_near_white``         8-bit YCbCr at 12.5 bpp on ``near_white``
-                                    with BP and ICH on
+                                    with BP and ICH on; BP clamped
 ``clamp_rgb12_saturated``           12-bit RGB at 12.5 bpp on ``saturated``
-``clamp_ycbcr12_saturated_qp_top``  12-bit YCbCr on ``saturated`` at the top
-                                    QP
+``clamp_ycbcr12_saturated_qp_top``  12-bit YCbCr on ``saturated`` with every
+                                    free group at QP 23
 ==================================  ==========================================
 
 ========================================  =====  =================================
