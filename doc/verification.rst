@@ -804,17 +804,24 @@ test                               checks
                                    on either build; 12-bit and 10-bit RGB at
                                    18 bpp on two slices of
                                    ``MAX_SLICE_WIDTH``, 8 lines each
-``dec_backpressure_abort``         the output held from the start; once ready
-                                   is low between two beats of frame 0 (the
-                                   input FIFO full), the link ends frame 0
-                                   there and offers frame 1's start, which
-                                   must wait 256 cycles with the output held
-                                   before it is released at 60 % ready; the
-                                   cut must fall inside a chunk and after at
-                                   least the beats that fill the first
-                                   receive buffer to refuse one, with no
-                                   chunk released, and the FIFO and skid
-                                   register behind it; ``SHORT_FRAME`` at
+``dec_backpressure_abort``         8-bit RGB at 18 bpp on two slices of
+                                   ``MAX_SLICE_WIDTH``, 16 lines, whose chunks
+                                   of more than 64 beats make the buffers
+                                   refuse on their beat count; the output held
+                                   from the start; once ready is low between
+                                   two beats of frame 0 (the input FIFO full),
+                                   the link ends frame 0 there and offers
+                                   frame 1's start, which must wait 256 cycles
+                                   with the output held before it is released
+                                   at 60 % ready; the cut must fall inside a
+                                   chunk and after at least the beats that
+                                   fill the first receive buffer to refuse
+                                   one, with no chunk released, and the FIFO
+                                   and skid register behind it; when frame
+                                   1's start moves, a buffer must still be
+                                   possibly full by the bound above, so that
+                                   the start meets a full input FIFO;
+                                   ``SHORT_FRAME`` at
                                    frame 1's first pixel and in the closing
                                    reads, ``FRAME_COUNT`` 1, ``SLICE_ERR`` and
                                    ``CRC_ERR`` zero, frame 0 exact up to the

@@ -95,12 +95,17 @@ std::vector<TestCase> backpressure_cases(const hsr::Build& build) {
   tests.push_back(sparse);
 
   // ABORT BEHIND A FULL INPUT FIFO
+  // Chunks of more than 64 beats make the buffers refuse on their beat count and free a beat at a
+  // time once the output runs, so the beat behind the one taken is refused again and frame 1's
+  // start reaches the demux with its input FIFO full. Buffers that refuse on their chunk count
+  // take the rest of a chunk at once and empty the FIFO before the start beat arrives.
   TestCase abort = make_test("dec_backpressure_abort",
-                             "decoder output held from the start; once the demux's input FIFO is full the link "
-                             "ends frame 0 inside a chunk and offers frame 1's start, which waits 256 cycles before the output "
-                             "is released: SHORT_FRAME, frame 0 exact up to the cut line, frame 1 exact",
+                             "8-bit RGB at 18 bpp on two of the widest slices, decoder output held from the "
+                             "start; once the demux's input FIFO is full the link ends frame 0 inside a chunk and "
+                             "offers frame 1's start, which waits 256 cycles before the output is released and then "
+                             "meets a full input FIFO: SHORT_FRAME, frame 0 exact up to the cut line, frame 1 exact",
                              1107);
-  const hsr::Config cut = make_config(8, false, 160, all, 288, 16, true);
+  const hsr::Config cut = make_config(8, false, 288, std::min(2, all), build.max_slice_width, 16, true);
   abort.configs = {cut, cut};
   abort.images = {{"text", 1107}, {"ui", 1108}};
   abort.decoder_ready_percent = 60;

@@ -152,6 +152,7 @@ struct HeldCut {
   bool inside_chunk = false;
   long start_held = 0;          // cycles frame 1's start waited with the output held
   long start_taken = -1;
+  bool start_behind_full = false;  // a receive buffer possibly full when frame 1's start moved
 };
 
 // TESTBENCH
@@ -792,7 +793,10 @@ class Bench : public BenchCore<Enc, Dec> {
 
     if (cut_.cycle >= 0 && offered && beat.user) {
       if (!ready && !dec_.m_axis_tready) ++cut_.start_held;
-      if (ready && cut_.start_taken < 0) cut_.start_taken = cycle_;
+      if (ready && cut_.start_taken < 0) {
+        cut_.start_taken = cycle_;
+        cut_.start_behind_full = buffer_may_be_full();
+      }
     }
   }
 
@@ -1498,6 +1502,8 @@ class Bench : public BenchCore<Enc, Dec> {
            "could be full (" + std::to_string(cut_.full_beats) + " beats)");
     else if (cut_.start_held < kCutHoldCycles)
       fail("frame 1's start waited only " + std::to_string(cut_.start_held) + " cycles with the output held");
+    else if (!cut_.start_behind_full)
+      fail("frame 1's start moved when no receive buffer could be full, so the demux's input FIFO was not");
   }
 
   // The encoder output must hold a last beat in every frame whose CRC field crosses into the last
