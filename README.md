@@ -114,21 +114,23 @@ twelve zero-blanking throughput tests and `zero_blanking_latency` miss it and
 are listed as known failures, as is `zero_blanking_latency` on the small
 build.
 
-Seeds beyond the suite's own, on the RTL before this landing's last two
-decoder changes (the demux's input FIFO and its event timing) and the
-encoder's size tables: `make -C dv soak` passed 840 of 840 runs on the small
-build (30 tests, seeds 5003 to 5030) and 240 of 240 on the large build (seeds
-5003 to 5010); with `SOAK_SUITE=long` the long suite's random and mode tests
-passed 160 of 160 (small, seeds 6001 to 6008) and `random_long_*` 16 of 16
-(large, seed 6001). Those soak runs predate the random tests' draws from
-their seeds, so they moved images, stalls, flipped bits and start states over
-the suite's fixed configurations. Each soak seed now also draws the random
-tests' configurations, tables included. `make -C dv reset-seeds` with the
-twelve reset and abort tests passed 384 of 384 on the small build (seeds 17 to 48) and 192 of 192 on
-the large build (seeds 17 to 32). In `make -C dv test-long` on the small
-build 26 of 47 tests ran and passed, among them `full_frame` (2,560 lines,
-latency 1.841 lines, 1,151 s) and four 2,560-line throughput tests; the other
-21 were not run.
+Seeds beyond the suite's own, on the final RTL: `make -C dv soak` with
+`SOAK_SEEDS` 5101 to 5110 passed 620 of 620 runs (its 31 default tests on both
+builds). Each seed draws the random tests' configurations, tables included,
+and moves the images, stalls, flipped bits and start states. The bench of that
+run predates the per-frame error-bit checks of the stream tests, the drawn
+`CRC_EN` and the stronger backpressure, abort and clamp checks. `make -C dv
+reset-seeds` (`basic_rgb8` and `reset_first_cycle`, seeds 1 to 16) passed 64
+of 64 on the final RTL. During release 1.0, on its RTL before the demux's
+input FIFO and the encoder's size tables and before the random tests drew
+their configurations, `make -C dv soak` passed 840 of 840 runs on the small
+build and 240 of 240 on the large, the long suite's random and mode tests 160
+of 160 (small) and `random_long_*` 16 of 16 (large), and `reset-seeds` with
+twelve reset and abort tests in `RESET_TESTS` 384 of 384 (small) and 192 of 192
+(large). In `make -C dv test-long` on that RTL's small build 26 of 47
+tests ran and passed, among them `full_frame` (2,560 lines, latency 1.841
+lines, 1,151 s) and four 2,560-line throughput tests; the other 21 were not
+run.
 
 Chunk CRC (`CRC_EN = 1`, the reset value): the suite runs with the CRC on, and
 17 release tests also run with it off (`*_crc_off`), which gives release 1.0's
@@ -428,10 +430,14 @@ None is a known data corruption or hang.
   suite are unchanged, and the rows on the two smallest benches (`enc_mux`
   and `dec_crc`) still compile their whole bench.
 - Decoder backpressure: the four `dec_backpressure_*` tests hold the
-  decoder's output until the receive buffers fill, and require at least 50
-  falls of `s_axis_tready` inside chunks per frame. The tightest margins are
-  75 to 79 falls, on the first frame at 18 bpp. The abort test reaches the
-  demux's full input FIFO on one image and seed per build only.
+  decoder's output until the receive buffers fill. Three of them require at
+  least 50 falls of `s_axis_tready` inside chunks per frame, counted only with
+  a beat offered while a receive buffer could be full, and the lowest count on
+  the suite's seeds is 62. Every backpressure test fails on a fall while no
+  buffer could be full. The abort test cuts frame 0 after enough beats to fill
+  every receive buffer and the input FIFO, and its frame-1 start then meets a
+  full input FIFO (`c_dec_abort_waits_input_full`). It does so on one image and
+  seed per build.
 - Coverage: some lines and branches are reached by no test (figures above).
   The clamp functions of the decoder's loop, back half and colour inverse show
   zero on their low and high branches however often they run, because
