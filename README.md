@@ -134,10 +134,12 @@ run.
 
 Chunk CRC (`CRC_EN = 1`, the reset value): the suite runs with the CRC on, and
 17 release tests also run with it off (`*_crc_off`), which gives release 1.0's
-chunks bit for bit. `make -C dv flip-seeds` on the six CRC flip tests of the
-small build, seeds 1001 to 1020, passed 120 of 120: all 400 random single-bit
-flips anywhere in a chunk and all 40 flips in the field were flagged, 105 of
-the random flips still parsed, and only the flipped slice's row was damaged.
+chunks bit for bit. `make -C dv flip-seeds` on the six CRC flip tests of both
+builds, seeds 1001 to 1020, passed 240 of 240 on the final RTL, with the error
+bits read at every frame boundary. Every one of the 404 (small) and 411
+(large) random single-bit flips anywhere in a chunk and of the 40 flips in the
+field on each build was flagged in its own frame, 107 of the random flips on
+each build still parsed, and only the flipped slice's row was damaged.
 The minimum slice width with the CRC is 288 for every format except RGB 12 at
 8 bpp, which needs 296 on the large build and 294 on the small
 (`rate_control.rst`). At those widths group 0 of every line is free, and
@@ -355,8 +357,8 @@ None is a known data corruption or hang.
   is above two line times of 288 cycles.
 - Timing at 480 MHz: synthesis of the full large build meets the clock by its
   estimate of the layout (+66 ps on the encoder, +89 ps on the decoder,
-  `make synth`), but six report paths still miss (figures above). After two
-  attempts at each, these stay as they are in this release:
+  `make synth`), but these report paths still miss (figures above) and stay
+  as they are in this release:
   - The colour-history match. Its pick meets the cycle (+161 ps), the match
     as a whole misses by 115 ps, and it holds 65,299 cells per engine against
     the target of 49,248 (57,443 in release 1.0). The history after group
@@ -374,8 +376,13 @@ None is a known data corruption or hang.
     changed in this release, and the encoder loop's report slack moved
     between +49 and -91 ps in three runs.
   - The encoder's input-to-register path from `s_axis_tuser` through the
-    input skid buffer's pass-through into the splitter (-64 ps). A registered
-    skid output would cut it at one cycle of latency, and was not tried.
+    input skid buffer's pass-through into the splitter (-64 ps), against the
+    port budget of 30% of the period. One attempt: with the skid's output
+    registered (`OUT_REG`) `make synth.hsr_enc.large` met every input path
+    (+92 ps, estimate +48 ps), but the bank hold of each frame start then
+    falls on the frame's third beat instead of its second, which breaks the
+    port timing of `interface.rst` and the throughput tests (18 cycles of
+    ready low in active lines), so it was not kept.
 
   The rate model's drain stage now forms both limits from registered
   configuration and line terms, and its four stages meet timing in both
