@@ -359,13 +359,15 @@ None is a known data corruption or hang.
   estimate of the layout (+66 ps on the encoder, +89 ps on the decoder,
   `make synth`), but these report paths still miss (figures above) and stay
   as they are in this release:
-  - The colour-history match. Its pick meets the cycle (+161 ps), the match
+  - The colour-history match, after two attempts. Its pick meets the cycle
+    (+161 ps), the match
     as a whole misses by 115 ps, and it holds 65,299 cells per engine against
     the target of 49,248 (57,443 in release 1.0). The history after group
     `n - 3` is complete only in the start cycle of group `n`, which leaves one
     compute cycle for all three pixels, so one matcher cannot serve the
     group's three cycles without changing `hsr_ich` and its proofs.
-  - The decoder front. The first attempt gave the funnel shifters and the
+  - The decoder front, after two attempts. The first gave the funnel shifters
+    and the
     rate report their own copies of the content length (-232 to -137 ps). The
     second compares the stuffing `u` with fill bounds registered a cycle
     earlier and registers the word count (-127 ps on the RTL of that
