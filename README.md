@@ -360,17 +360,16 @@ None is a known data corruption or hang.
   `make synth`), but these report paths still miss (figures above) and stay
   as they are in this release:
   - The colour-history match, after two attempts. Its pick meets the cycle
-    (+161 ps), the match
-    as a whole misses by 115 ps, and it holds 65,299 cells per engine against
-    the target of 49,248 (57,443 in release 1.0). The history after group
-    `n - 3` is complete only in the start cycle of group `n`, which leaves one
-    compute cycle for all three pixels, so one matcher cannot serve the
-    group's three cycles without changing `hsr_ich` and its proofs.
+    (+161 ps), the match as a whole misses by 115 ps, and it holds 65,299
+    cells per engine against the target of 49,248 (57,443 in release 1.0). The
+    history after group `n - 3` is complete only in the start cycle of group
+    `n`, which leaves one compute cycle for all three pixels, so one matcher
+    cannot serve the group's three cycles without changing `hsr_ich` and its
+    proofs.
   - The decoder front, after two attempts. The first gave the funnel shifters
-    and the
-    rate report their own copies of the content length (-232 to -137 ps). The
-    second compares the stuffing `u` with fill bounds registered a cycle
-    earlier and registers the word count (-127 ps on the RTL of that
+    and the rate report their own copies of the content length (-232 to -137
+    ps). The second compares the stuffing `u` with fill bounds registered a
+    cycle earlier and registers the word count (-127 ps on the RTL of that
     attempt). On the final RTL the word count misses by 240 ps from the rate
     model's queue head, the funnels by 87 ps and the decoder's report to
     fullness by 86 ps. The front laid out on its own closes at both corners.
