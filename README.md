@@ -93,23 +93,18 @@ requirements' figures.
 | input ready during active lines, product geometry, 8 to 18 bpp, noise, text and gradient | 1.0 | 1.0 | 1.0 | `make test` (`throughput_*`, `product_line`) |
 | decoder output pixels per clock, no gap inside a line | 8 | 2 | 8 / 2 | `make test` (`throughput_*`) |
 | decoder line period with zero horizontal blanking | equal to the source | equal to the source | equal | `make test` (`throughput_*_zero_blanking`, `zero_blanking`) |
-| latency, encoder input to decoder output, product timing (largest) | 1.860 lines | 1.676 lines | under 2 | `make test` (`throughput_*_product`, `product_line`) |
-| latency with zero horizontal blanking (largest) | 2.159 lines of 960 cycles, 2.510 of 288 | 2.451 lines of 288 cycles | under 2, missed | `make test` (`throughput_*_zero_blanking`, `zero_blanking_latency`) |
-| link buffer peak at the exact rate | 7,744 to 70,464 of 524,288 bits | 10,264 to 31,909 of 131,072 bits | no overflow or underflow | `make test` (`throughput_*`) |
-| 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, 706 s in CI) |
+| latency, encoder input to decoder output, product timing (largest) | 1.862 lines | 1.677 lines | under 2 | `make test` (`throughput_*_product`, `product_line`) |
+| latency with zero horizontal blanking (largest) | 2.180 lines of 960 cycles, 2.580 of 288 | 2.521 lines of 288 cycles | under 2, missed | `make test` (`throughput_*_zero_blanking`, `zero_blanking_latency`) |
+| link buffer peak at the exact rate | 7,744 to 70,862 of 524,288 bits | 10,264 to 32,027 of 131,072 bits | no overflow or underflow | `make test` (`throughput_*`) |
+| 129/16 bpp over a 3,840-line slice row: link drift | | 0 bits | 0 | `make test` (`rate_129_3840`, small build only, 397 s in CI) |
 
 The input-ready figure excludes the hold while each frame's configuration bank
 is loaded, which falls on the frame's second beat, because the first waits in
-the input skid buffer. The figures were read from the `measure` lines
-of `make test` in a run of `bash .ci/run` on a clean clone of this landing's
-RTL (on a machine also running synthesis), where the top-level suite passed
-355 tests on the two builds with 14 listed known failures. In that run the
-`enc_input` unit bench failed, because its top-level check wrote `FORMAT`
-without `CRC_EN` but coded the model's frames with the CRC on; the check now
-codes them with the CRC off, as written. That fix, the coverage and mutant
-fixes below and the decoder front bench's CRC wiring came after the run, and
-the full run was not repeated. Every
-throughput test checks the two-line latency bound; on the large build the
+the input skid buffer. The figures were read from the `measure` lines of
+`make test` in the run of `bash .ci/run` on a clean clone of the final RTL
+described under CI below, where the top-level suite passed 381 tests on the
+two builds with 14 listed known failures and every unit bench passed. Every
+throughput test checks the two-line latency bound. On the large build the
 twelve zero-blanking throughput tests and `zero_blanking_latency` miss it and
 are listed as known failures, as is `zero_blanking_latency` on the small
 build.
@@ -149,7 +144,10 @@ The minimum slice width with the CRC is 288 for every format except RGB 12 at
 Quality, RGB-domain PSNR from ffmpeg's psnr filter on the nine images of the
 quality suite (the project's text, UI, PQ text, gradient, noise and colour
 thrash images, and ffmpeg's testsrc2, smptehdbars and mandelbrot), measured by
-`make -C dv quality` with the default tables and `CRC_EN = 1`:
+`make -C dv quality` with the default tables and `CRC_EN = 1`, on this
+landing's RTL before its timing changes (the registered ports, the rate
+model's drain stage and the decoder front's second attempt), and not run
+again on the final RTL:
 
 | build | source | rate | median dB | min dB | target | measured on |
 |---|---|---|---|---|---|---|
@@ -225,30 +223,29 @@ back) were laid out and proved again on the final or merged RTL. `make gate`
 passed on the small build's encoder and decoder before the colour-history
 rework and has not been run since.
 
-Formal proofs, `make formal` (times from a run of `bash .ci/run` on a clean
-clone of this landing's RTL, beside the other lanes; a run fails past
-2,700 s):
+Formal proofs, `make formal` (times from the run of `bash .ci/run` on a clean
+clone of the final RTL described under CI below, beside the other lanes; a
+run fails past 2,700 s):
 
 | run | unit and property | engine | depth | result |
 |---|---|---|---|---|
-| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M`, every decision by the coarse rule | k-induction | unbounded | pass (470 s) |
-| `rate_ctrl.free` | the same with free groups possible | k-induction | unbounded | pass (495 s) |
-| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (21 s) |
-| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc | 12 | pass (743 s) |
-| `ich.history` | `hsr_ich`: valid entries distinct, move to front, with the induction invariants | smtbmc | 12 | pass (204 s) |
-| `ich.history_small` | the same at 8 entries of 6-bit pixels | abc pdr | unbounded | pass (231 s) |
-| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (13 s) |
-| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (48 s) |
-| `fifo.depth3`, `fifo.depth4` | `hsr_fifo`: count, flags, order | k-induction | unbounded | pass (3 s, 3 s) |
-| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (87 s) |
-| `dec_rxbuf.head` | `hsr_dec_rxbuf`: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding | k-induction | unbounded | pass (12 s) |
-| `dec_rxbuf.bound` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | k-induction (bitwuzla) | unbounded | pass (47 s) |
-| `dec_rxbuf.full` | `hsr_dec_rxbuf`: a full buffer is reached under the same assumptions (witness) | abc bmc3 | 264 | pass (35 s) |
-| `crc_step` | `hsr_crc_step`: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear) | smtbmc | combinational | pass (17 s) |
+| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M`, every decision by the coarse rule | k-induction | unbounded | pass (212 s) |
+| `rate_ctrl.free` | the same with free groups possible | k-induction | unbounded | pass (240 s) |
+| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (19 s) |
+| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc | 12 | pass (810 s) |
+| `ich.history` | `hsr_ich`: valid entries distinct, move to front, with the induction invariants | smtbmc | 12 | pass (225 s) |
+| `ich.history_small` | the same at 8 entries of 6-bit pixels | abc pdr | unbounded | pass (209 s) |
+| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (14 s) |
+| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (60 s) |
+| `fifo.depth3`, `fifo.depth4` | `hsr_fifo`: count, flags, order | k-induction | unbounded | pass (6 s, 7 s) |
+| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (105 s) |
+| `dec_rxbuf.head` | `hsr_dec_rxbuf`: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding | k-induction | unbounded | pass (14 s) |
+| `dec_rxbuf.bound` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | k-induction (bitwuzla) | unbounded | pass (64 s) |
+| `dec_rxbuf.full` | `hsr_dec_rxbuf`: a full buffer is reached under the same assumptions (witness) | abc bmc3 | 264 | pass (48 s) |
+| `crc_step` | `hsr_crc_step`: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear) | smtbmc | combinational | pass (30 s) |
 
-The two rate-model rows come from `make formal.rate_ctrl.coarse` and
-`make formal.rate_ctrl.free` on the registered drain stage, outside CI, on a
-machine at a load of about 50. Their induction rests on invariants that tie
+The two rate-model proofs run on the registered drain stage. Their induction
+rests on invariants that tie
 each registered term to its direct form, each stage to the group it holds,
 and each decision to the coarse rule of `doc/rate_control.rst` evaluated on
 the unit's own fullness.
@@ -267,69 +264,62 @@ package with 8 entries of 6-bit pixels in place of the 32 entries of 38 bits.
 Coverage, `make coverage` (Verilator line and branch coverage per block,
 every cover property of `rtl/hsr_enc_cov.sv` and `rtl/hsr_dec_cov.sv` hit,
 90% per block required). The small build runs the whole suite except
-`rate_129_3840`, the large build a selection of 49 tests
+`rate_129_3840`, the large build a selection of 51 tests
 (`COVERAGE_LARGE_TESTS` in `dv/Makefile`). Exclusions, each with its reason,
-are in `dv/coverage_exclusions.tsv` and cover only the cover modules, the
-checkers and the macro simulation models.
+are in `dv/coverage_exclusions.tsv`: the cover modules, the macro simulation
+models and the checkers listed there. The procedural lines of the other
+checkers count with their block.
 
 | build | block | lines | branches |
 |---|---|---|---|
-| small (suite) | `hsr_enc` | 96.3% (652 of 677) | 96.6% (802 of 830) |
-| small (suite) | `hsr_dec` | 95.1% (547 of 575) | 96.5% (664 of 688) |
-| large (45 tests) | `hsr_enc` | 96.3% (649 of 674) | 96.6% (800 of 828) |
-| large (45 tests) | `hsr_dec` | 94.9% (540 of 569) | 96.2% (658 of 684) |
+| small (suite) | `hsr_enc` | 96.3% (655 of 680) | 96.7% (828 of 856) |
+| small (suite) | `hsr_dec` | 95.8% (572 of 597) | 97.1% (709 of 730) |
+| large (51 tests) | `hsr_enc` | 96.3% (652 of 677) | 96.7% (826 of 854) |
+| large (51 tests) | `hsr_dec` | 95.6% (565 of 591) | 96.4% (700 of 726) |
 
-These figures come from the run of `bash .ci/run` above, with the large
-build's selection of 45 tests. Every cover property was hit on the small
-build; on the large build `c_dec_crc_cut_unchecked` and `c_crc_off` were not,
-so the selection gained `err_short_frame_mid_chunk` and `basic_rgb8_crc_off`,
-which hit them on the small build. The selection with them has not run. The
-coverage build took 966 s and its run 1,099 s, beside the other lanes.
+These figures and every cover property's hit on both builds come from the CI
+run below. Its coverage build took 987 s and its run 880 s, beside the other
+lanes. In the CI run before it, on the same RTL with the earlier bench, the
+abort test no longer reached `c_dec_abort_waits_input_full`, because the
+decoder's registered input skid let the input FIFO drain before frame 1's
+start arrived. The test now cuts frame 0 behind buffers that refuse by beat
+count and asserts the full input.
 
 Mutants (deliberate test bugs applied to copies of `rtl/`), table
-`dv/mutants/mutants.tsv`, `make mutants`: 42 rows, M39 to M50 on the chunk
-CRC's lines. In the run of `bash .ci/run` above, 31 rows were killed by the
-test their row names and M11, M27, M30, M44, M47, M48 and M50 were proved
-equivalent (`dv/mutants/equiv.py`, run again by `make mutants`); M06, M20
-and M49 are waived with their reasons, one more than the two allowed. M05
-survived there, because `rate_fraction_3` no longer shows the lost fraction
-with the CRC on; its row now also runs `rate_fraction_3_crc_off`, which kills
-it (`dv/mutants/run.py --ids M05`). The five decoder-front rows were run
-again on the front bench with its CRC wiring and were killed. The mutant lane
-took 2,398 s with eight jobs. Each row is now found by its text and its
-occurrence in the file, and `make mutants` first checks that every row still
-resolves to its line (`dv/mutants/anchors.py`).
+`dv/mutants/mutants.tsv`, `make mutants`: 42 rows, M01 to M51 less nine
+retired, M39 to M50 on the chunk CRC's lines. In the CI run below, 32 rows
+were killed by the test their row names, and M06, M11, M27, M30, M44, M47,
+M48 and M50 were proved equivalent again (`dv/mutants/equiv.py`). M20 and M49
+are waived with their reasons. The mutant lane took 1,538 s with eight jobs.
+Each row is found by its text and its occurrence in the file, and
+`make mutants` first checks that every row still resolves to its line
+(`dv/mutants/anchors.py`). In the CI run before it, the proof of M30 failed to
+elaborate, because its miter still named the raster output's frame-end port
+of release 1.0. The miter now reads the renamed port.
 
-CI (`bash .ci/run` on a clean clone, eight cores): the run above took about
-2,550 s from start to end, on a machine also running synthesis, above the
+CI (`bash .ci/run` on a clean clone, eight cores, nothing else running on the
+machine): the run of the final RTL took 2,523 s from start to end, above the
 half hour that CI aims at. The lanes' own times, each measured beside the
-others: lint 369 s, elab 16 s, formal 981 s, test 2,499 s (the unit benches
-run beside the top-level suite; `enc_input` took 1,900 s), coverage 2,110 s
-and mutants 2,398 s.
+others: lint 296 s, elab 13 s, formal 811 s, test 2,506 s, coverage 1,906 s
+and mutants 1,538 s. The test lane sets the total. Its large build's
+simulation model, compiled at `-O2`, was ready 2,007 s after the start, while
+the coverage lane's large model at `-O1` was ready after 1,005 s, and the
+top-level suite of both builds starts only when both models are built.
 
-Since that run the lanes do less work:
+This landing's first attempt at the CI time made the lanes do less work:
 
 - `make test` verilates the encoder once per build. The whole-encoder check of
   `enc_input` links the encoder models of the top-level build and runs beside
-  the suite, and every seed of the bench runs as its own process. The 16
-  seeds of the input harness take 28 s in all, three at a time. The rest of
-  the bench's 1,900 s went into its four models, built one after another,
-  and its eight whole-encoder seeds. On the small build alone, without the
-  compiler cache, the bench took 553 s before (466 s of it verilating the
-  encoder) and 179 s after, leaving out the top-level build's encoder model
-  that `make test` builds in any case. Both ran on a loaded machine, and
-  every seed printed the same result line.
+  the suite, and every seed of the bench runs as its own process. The bench
+  took 193 s in the run above, against 1,963 s in release 1.0's CI.
 - Each top-level mutant reads its copy of `rtl/` by relative paths, and so
   do the rows on the encoder core and decoder front benches. A row's build
   then compiles only the C++ that its line reaches and takes the rest from
-  the compiler cache. A rate-buffer mutant differs from the unmutated model in
-  2 of 42 files, and its build took 171 s after the unmutated one's 631 s.
-  A row waits for a baseline that fills the cache, and every make job runs a
-  row. The proofs of the seven equivalent rows (830 s on a loaded machine)
-  ran after the rows and now run beside them.
+  the compiler cache. A row waits for a baseline that fills the cache, every
+  make job runs a row, and the proofs of the equivalent rows run beside the
+  rows. The mutant lane took 1,538 s, against 2,398 s in an earlier run of
+  this landing on a loaded machine.
 - The coverage lane runs as many tests at a time as there are cores.
-
-A full run of `bash .ci/run` with these changes has not been measured yet.
 
 ## Known issues
 
@@ -431,12 +421,11 @@ None is a known data corruption or hang.
   12 cycles. `ich.lag` is bounded at 12 and `enc_balance.order` at 12. The
   rate model is proved only at widths below the minimum slice width, where a
   line has four groups and the ramp never resets.
-- CI took longer than the half-hour aim in its last full run (figures
-  above). The changes listed there remove the input bench's own encoder
-  builds and most of the mutant lane's compiles, but their effect on a full
-  run is not measured. The coverage lane's large build and the top-level
-  suite are unchanged, and the rows on the two smallest benches (`enc_mux`
-  and `dec_crc`) still compile their whole bench.
+- CI takes 2,523 s on a clean clone with eight cores and an otherwise idle
+  machine, against the half-hour aim, after one attempt at shortening it
+  (figures above). The test lane's large simulation model at `-O2` is the
+  critical path, because the suite of both builds waits for it while the
+  coverage and mutant lanes compile on the same cores.
 - Decoder backpressure: the four `dec_backpressure_*` tests hold the
   decoder's output until the receive buffers fill. Three of them require at
   least 50 falls of `s_axis_tready` inside chunks per frame, counted only with
