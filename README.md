@@ -13,8 +13,9 @@ Every chunk can carry a CRC-32C in the last 32 bits of its budget
 misrouted chunk is flagged as an error of its own slice. Software can set the
 decoder's start threshold from the link rate (`START_LEVEL.START_BITS`), and the
 raster output holds its stream and flags `UNDERRUN` rather than send a pixel
-that was not decoded in time. It is not VESA DSC and is not compatible with
-it.
+that was not decoded in time. Every output port of both blocks comes from a
+register, and no input port reaches an output port within a cycle. It is not
+VESA DSC and is not compatible with it.
 
 ```
             +------------------------------- hsr_enc ------------------------------+
