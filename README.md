@@ -335,7 +335,9 @@ None is a known data corruption or hang.
   slices) 2.580 on the large build and 2.521 on the small; these 14 tests are
   listed known failures. Two attempts were made: `START_BITS` set from the
   link rate, and the raster start without its former margins. Together they
-  took 0.02 to 0.07 line times off the release figures. A chunk leaves only
+  took 0.02 to 0.07 line times off the release figures, and the registered
+  ports then added about 18 cycles on a frame's first line and one on every
+  line (Port timing below). A chunk leaves only
   when its slice line is complete and the link sends the line's chunks one
   after another, so a line's last slice starts decoding 1.875 line times
   (large) or 1.5 (small) after its first pixel arrived. The encoder then adds
