@@ -619,9 +619,9 @@ W1C write and a new event on the same  the event wins and the bit stays set
 W1C write of one bit and an event on   both act, one bit clears and the other
 another bit                            sets
 read of ``STATUS``, ``IRQ_PENDING``,   the read returns the old value
-``SLICE_ERR``, ``FRAME_COUNT`` or
-``CFG_REFUSAL`` and an event that
-updates it
+``SLICE_ERR``, ``CRC_ERR``,
+``FRAME_COUNT`` or ``CFG_REFUSAL``
+and an event that updates it
 frame start and its bank still busy    the frame-start beat is held in the
                                        skid buffer with ``s_axis_tready`` low
                                        until the bank is released, then the
