@@ -428,7 +428,9 @@ None is a known data corruption or hang.
   machine, against the half-hour aim, after one attempt at shortening it
   (figures above). The test lane's large simulation model at `-O2` is the
   critical path, because the suite of both builds waits for it while the
-  coverage and mutant lanes compile on the same cores.
+  coverage and mutant lanes compile on the same cores. The load average stayed
+  between 8 and 35 through the run, so the lanes' total work, and not their
+  order, sets the time.
 - Decoder backpressure: the four `dec_backpressure_*` tests hold the
   decoder's output until the receive buffers fill. Three of them require at
   least 50 falls of `s_axis_tready` inside chunks per frame, counted only with
