@@ -10,7 +10,7 @@ order: depth 12
 
 [engines]
 occupancy: smtbmc yices
-order: smtbmc boolector
+order: smtbmc --stbv bitwuzla
 
 [script]
 occupancy: read_slang hsr_pkg.sv hsr_ram_1r1w_cut.sv hsr_enc_balance.sv hsr_enc_balance_fv.sv --top hsr_enc_balance_fv -G DEPTH=192 -G ORDER=0

@@ -3,7 +3,7 @@ mode prove
 depth 5
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang hsr_pkg.sv hsr_ram_sp_cut.sv hsr_fifo.sv hsr_enc_ratebuf.sv hsr_enc_ratebuf_fv.sv --top hsr_enc_ratebuf_fv

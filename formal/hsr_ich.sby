@@ -2,6 +2,7 @@
 # 8 entries of 6-bit pixels instead of 32 of 38 bits, with the unit's own 8-pixel queue. At full
 # size, with the same invariants, the history's induction step had not finished after 6 minutes
 # with bitwuzla or 4 with yices, so the full-size run is bounded.
+# The reduced history is proved by k-induction at depth 3.
 [tasks]
 history
 history_small
@@ -12,16 +13,17 @@ lag
 history: mode bmc
 history: depth 12
 history_small: mode prove
+history_small: depth 3
 order: mode prove
 order: depth 4
 lag: mode bmc
 lag: depth 12
 
 [engines]
-history: smtbmc yices
-history_small: abc pdr
+history: smtbmc bitwuzla
+history_small: smtbmc bitwuzla
 order: smtbmc boolector
-lag: smtbmc yices
+lag: smtbmc bitwuzla
 
 [script]
 history: read_slang hsr_pkg.sv hsr_ich.sv hsr_ich_fv.sv --top hsr_ich_fv -G ORDER=0

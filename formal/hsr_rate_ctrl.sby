@@ -7,7 +7,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc boolector
+smtbmc yices
 
 [script]
 coarse: read_slang hsr_pkg.sv hsr_rate_ctrl.sv hsr_rate_ctrl_fv.sv --top hsr_rate_ctrl_fv -G WIDTH=10 -G BPP_X16=135 -G MODEL=185 -G INIT=30 -G WORST=155 -G FLUSH=12
