@@ -198,7 +198,9 @@ coverage:
 # measurements and the closing count. Known failures are listed, not counted.
 # LONG_TESTS start first, so that the longest test does not run alone at the end. TESTS, when
 # set, narrows the suite to the tests it names, as test, config/test or config/*. SKIP_TESTS
-# leaves out the tests it names, as test or config/test.
+# leaves out the tests it names, as test or config/test. A name in TESTS that matches no test
+# of a build in CONFIGS fails the run, because a renamed test would otherwise drop out of a
+# list unnoticed.
 LONG_TESTS ?= rate_129_3840 rate_129_narrow
 TESTS ?=
 SKIP_TESTS ?=
@@ -211,9 +213,14 @@ run-suite:
 	  'BEGIN { split(long, names, " "); for (i in names) first[names[i]] = 1; \
 	           split(only, names, " "); for (i in names) chosen[names[i]] = 1; \
 	           split(skip, names, " "); for (i in names) skipped[names[i]] = 1 } \
+	   { configs[$$1] = 1; named[$$2] = named[$$1 "/" $$2] = named[$$1 "/*"] = 1 } \
 	   only != "" && !($$2 in chosen) && !(($$1 "/" $$2) in chosen) && !(($$1 "/*") in chosen) { next } \
 	   ($$2 in skipped) || (($$1 "/" $$2) in skipped) { next } \
-	   $$2 in first { print; next } { rest[++count] = $$0 } END { for (i = 1; i <= count; i++) print rest[i] }' \
+	   $$2 in first { print; next } { rest[++count] = $$0 } \
+	   END { for (i = 1; i <= count; i++) print rest[i]; \
+	         for (name in chosen) { split(name, parts, "/"); \
+	           if (!(name in named) && (!(2 in parts) || parts[1] in configs)) unknown = unknown " " name } \
+	         if (unknown != "") { print "FAIL  TESTS names no test of SUITE=$(SUITE) in the builds:" unknown > "/dev/stderr"; exit 1 } }' \
 	  $(RESULTS)/list.bench > $(RESULTS)/list
 	@test -s $(RESULTS)/list || { echo "FAIL  no test of SUITE=$(SUITE) TESTS=$(TESTS) in the builds"; exit 1; }
 	@cut -d' ' -f1,2 $(RESULTS)/list | xargs -P $(JOBS) -n 2 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; start=$$(date +%s); \
