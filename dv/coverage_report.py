@@ -76,17 +76,37 @@ def excluded_by(row, key):
             and line in ("*", key[3]))
 
 
+def load_missed_limits(entries, build):
+    # The coverage lists are fitted to the RTL of one full run, and a point that they lose after
+    # an RTL change would only lower the figures a little. Hold the missed points of each block
+    # and kind to that run's count instead.
+    if not entries:
+        return None
+    limits = {}
+    for entry in entries:
+        fields = entry.split(":")
+        if len(fields) != 4 or fields[1] not in BLOCKS or fields[2] not in ("line", "branch") \
+                or not fields[3].isdigit():
+            sys.exit(f"coverage: missed limit {entry!r} is not build:block:kind:count")
+        if fields[0] == build:
+            limits[(fields[1], fields[2])] = int(fields[3])
+    return limits
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--limit", type=float, default=90.0)
+    parser.add_argument("--build")
+    parser.add_argument("--missed-limit", nargs="*", default=[], metavar="BUILD:BLOCK:KIND:COUNT")
     args = parser.parse_args()
 
     points, failures = parse(args.data)
     if not points:
         failures.append("no points in the data")
     exclusions = load_exclusions(args.exclusions)
+    missed_limits = load_missed_limits(args.missed_limit, args.build)
 
     # POINT CHECKS
     strays = defaultdict(int)
@@ -129,6 +149,16 @@ def main():
                 failures.append(f"{block} {kind} below {args.limit}%")
             for key in sorted(k for k in counted if merged[k] == 0):
                 print(f"      missed {block} {kind} {Path(key[2]).name}:{key[3]} {key[5]}")
+            if missed_limits is not None:
+                missed = len(counted) - covered
+                most = missed_limits.get((block, kind))
+                if most is None:
+                    failures.append(f"no missed limit for {block} {kind} of build {args.build}")
+                elif missed > most:
+                    print(f"FAIL  {block} {kind} {missed} points missed, at most {most}")
+                    failures.append(f"{block} {kind} misses more points than its limit")
+                else:
+                    print(f"PASS  {block} {kind} {missed} points missed, at most {most}")
     for index, row in enumerate(exclusions):
         if index not in used:
             failures.append(f"exclusion {row[2]}:{row[3]} ({row[0]} {row[1]}) matches no point")
