@@ -979,11 +979,12 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` builds both configurations with Verilator's line and branch
-coverage and runs the ``test`` suite on each. The cover properties of
-``rtl/hsr_enc_cov.sv`` and ``rtl/hsr_dec_cov.sv`` are bound into the blocks in
-this build only. Each test writes its own data file with every instance kept
-apart, so that a module used by both blocks counts for each of them, and
-``dv/coverage_report.py`` reports the merged data of a build per block.
+coverage and runs a selection of the ``test`` suite on each. The cover
+properties of ``rtl/hsr_enc_cov.sv`` and ``rtl/hsr_dec_cov.sv`` are bound into
+the blocks in this build only. Each test writes its own data file with every
+instance kept apart, so that a module used by both blocks counts for each of
+them, and ``dv/coverage_report.py`` reports the merged data of a build per
+block.
 
 The run fails when:
 
@@ -992,18 +993,60 @@ The run fails when:
 * a point lies outside both blocks or is of an unknown kind;
 * the lines or the branches of ``hsr_enc`` or ``hsr_dec`` are below 90 %;
 * a cover property was never hit;
+* a block misses more lines or branches than in the run that the selection
+  was taken from (``COVERAGE_MISSED``);
+* a name in the test lists matches no test of the bench;
 * an exclusion matches no point.
 
-The small build runs the whole suite. The large build's coverage model is
-about four times the small one's C++, so its build is the longest step, and
-it runs a selection (``COVERAGE_LARGE_TESTS`` in ``dv/Makefile``): the tests
-that added points in a greedy pass over the small build's per-test data, the
-tests aimed at the cover properties, and ``err_last_group_prefix``, whose
-syntax error in a line's last group turns the slice's next line to fill after
-the front has opened it. The selection must reach every limit
-on its own. The coverage build compiles its model at ``-O1`` (``-O0`` for the
-code that runs once), and its tests have a time-out of 3600 s because
-``rate_129_3840`` exceeded 900 s in the coverage build.
+Each build runs the tests of its list in ``dv/Makefile``
+(``COVERAGE_SMALL_TESTS`` and ``COVERAGE_LARGE_TESTS``). A list covers exactly
+the points that the full run covers, that is every line, branch and cover
+property hit there, counted as ``dv/coverage_report.py`` counts them after the
+exclusions. The counters slow every test, and every small test already runs
+without them in ``make test``, so the whole suite would add much time to CI
+for the same figures.
+
+``dv/coverage_select.py`` reads the per-test data of a full run and prints the
+lists. It picks tests by weighted greedy set cover, with each test's wall time
+as its weight, and then drops every test whose points the others also cover.
+The lists were generated from the CI run on the RTL and bench of ``57eea98``.
+That run took the small suite without ``rate_129_3840`` and 51 tests of the
+large build, so the large list is chosen from those 51. The large build has no
+data for its other tests.
+
+=====  =========  ==========================
+build  tests      test seconds in the CI run
+=====  =========  ==========================
+small  24 of 198  203 of 2367
+large  24 of 51   1786 of 3852
+=====  =========  ==========================
+
+The seconds were measured while the other CI lanes loaded the machine, so they
+rank the tests only roughly. A branch and bound search for the least total
+over the same data finds 199 s and 1726 s, which is within that noise. The
+eight longest runs of the lists start first (``COVERAGE_LONG_TESTS``), because
+the large build's ``dec_backpressure_abort`` alone takes about as long as the
+rest of the run spread over eight cores.
+
+The lists are fitted to the RTL of that run. After an RTL change a point can
+move to a test that is not listed, and the figures would drop a little
+without reaching the 90 % limit. To catch this, the report fails when a block
+misses more lines or branches than in that run (``COVERAGE_MISSED``, printed
+by the script with the lists). When it fails, we run the whole suite with
+counters and generate the lists again:
+
+.. code-block:: sh
+
+   make -C dv coverage COVERAGE_TESTS='small/* large/*' COVERAGE_SKIP= COVERAGE_MISSED=
+   python3 dv/coverage_select.py build/tb/coverage/results/test
+
+``COVERAGE_SKIP=`` takes ``rate_129_3840`` in as well, and ``COVERAGE_MISSED=``
+turns the limit off, as it belongs to the lists. The script prints the lines
+that replace those in ``dv/Makefile``.
+
+The coverage build compiles its model at ``-O1`` (``-O0`` for the code that
+runs once), and its tests have a time-out of 3600 s because ``rate_129_3840``
+exceeded 900 s in the coverage build.
 
 Exclusions are listed with their reasons in ``dv/coverage_exclusions.tsv``.
 Each row excludes a whole file outside the design: the two cover modules, the
@@ -1156,8 +1199,9 @@ link drift                bits and cycles by which a frame's        ``test``
 RGB PSNR                  own computation and ffmpeg's ``psnr``     ``quality``
                           filter on the raw source and decoded
                           images, which must agree within 0.01 dB
-line and branch coverage  Verilator ``--coverage-line`` over the    ``coverage``
-                          ``test`` suite, merged and annotated
+line and branch coverage  Verilator ``--coverage-line`` over a      ``coverage``
+                          selection of the ``test`` suite, merged
+                          and annotated
 ========================  ========================================  ===============
 
 Throughput and latency only mean something in tests without backpressure, and
@@ -1199,9 +1243,9 @@ command                                   does
                                           every mode enabled, and of text,
                                           testsrc2 and mandelbrot at 8 bpp
                                           for slice widths from 288 to 960
-``make -C dv coverage``                   the ``test`` suite with coverage,
-                                          a selection of it on the large
-                                          build (``COVERAGE_TESTS``)
+``make -C dv coverage``                   a selection of the ``test`` suite
+                                          with coverage on both builds
+                                          (``COVERAGE_TESTS``)
 ``make -C dv selftest``                   the testbench against its
                                           stand-ins, clean and with planted
                                           faults
