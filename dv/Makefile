@@ -60,12 +60,27 @@ VERILATE_DIR := $(if $(filter relative,$(RTL_PATHS)),$(abspath $(RTL)/..),$(ROOT
 RTL_READ := $(if $(filter relative,$(RTL_PATHS)),$(notdir $(abspath $(RTL))),$(RTL))
 
 TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
-# RTL_DEPENDS= keeps existing models while the RTL is being edited
-RTL_DEPENDS ?= $(wildcard $(RTL)/*.sv $(RTL)/*.f $(RTL)/macro_models/*.sv)
 # SOURCES_enc and SOURCES_dec replace a block's file list and parameters, for a netlist with its
 # cell models
 SOURCES_enc ?=
 SOURCES_dec ?=
+
+# MODEL DEPENDENCIES
+# A block's model depends on its own file list and the files it names, the macro list and its
+# files, the files that these include, and the coverage build's cover file. SOURCES_<block>
+# takes the place of the block's list. RTL_DEPENDS, when given, replaces all of them for every
+# block, and RTL_DEPENDS= keeps existing models while the RTL is being edited.
+list_files = $(addprefix $(dir $(1)),$(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' $(1) 2>/dev/null))
+included = $(wildcard $(shell grep -H '^[[:space:]]*`include' $(1) /dev/null 2>/dev/null | \
+  sed -n 's|^\(.*/\)[^/]*:[[:space:]]*`include[[:space:]]*"\([^"]*\)".*|\1\2|p'))
+block_files = $(or $(SOURCES_$(1)),$(RTL)/hsr_$(1).f $(call list_files,$(RTL)/hsr_$(1).f)) \
+  $(if $(MACROS),$(MACROS) $(call list_files,$(MACROS))) \
+  $(if $(filter coverage,$(VARIANT)),$(RTL)/hsr_$(1)_cov.sv)
+ifeq ($(origin RTL_DEPENDS),undefined)
+block_depends = $(sort $(call block_files,$(1)) $(call included,$(call block_files,$(1))))
+else
+block_depends = $(RTL_DEPENDS)
+endif
 
 .PHONY: all build common test test-long quality coverage selftest run-suite reset-seeds flip-seeds soak clean
 .DELETE_ON_ERROR:
@@ -98,7 +113,7 @@ common: $(COMMON_OBJECTS)
 # $(1) config, $(2) block (enc or dec). WRAP_<block> names a wrapper with the block's ports
 # and TOP_<block> its module, for a unit bench that stands in for part of the block.
 define verilate_block
-$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(RTL_DEPENDS) $(WRAP_$(2))
+$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(call block_depends,$(2)) $(WRAP_$(2))
 	@test -n "$(VERILATE)" || { echo "no front end command for FRONTEND=$(FRONTEND) (tools/tools.mk defines SIM_VERILATE)"; exit 1; }
 	@test -f $(RTL)/hsr_$(2).f || { echo "rtl/hsr_$(2).f is missing"; exit 1; }
 	@mkdir -p $$(@D)
