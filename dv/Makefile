@@ -126,14 +126,16 @@ $(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(call block_depends,$(2)) $(WRAP_$(2))
 	  Vhsr_$(2)__ALL.a libverilated.a $(MODEL_OPT)
 endef
 
-# $(1) config
+# $(1) config. The bench's main file is compiled from the config's folder with the models'
+# headers named from there, so its command names no build folder and a mutant's bench finds it
+# in the compiler cache.
 define link_bench
 $(OUT)/$(1)/main.o: $(TB)/main.cpp $(TB_HEADERS) $(foreach b,$(BLOCKS),$(OUT)/$(1)/$(b)/Vhsr_$(b)__ALL.a)
-	$(CXX) $(CXXFLAGS) -I$(MODEL) $(foreach b,$(BLOCKS),-I$(OUT)/$(1)/$(b)) $(STANDIN_DEFINES) \
-	  $$(addprefix -isystem ,$$(call runtime_includes,$(OUT)/$(1)/$(RUNTIME_BLOCK))) \
+	cd $(OUT)/$(1) && $(OBJCACHE) $(CXX) $(CXXFLAGS) -I$(MODEL) $(foreach b,$(BLOCKS),-I$(b)) $(STANDIN_DEFINES) \
+	  $$(addprefix -isystem ,$$(patsubst $(OUT)/$(1)/%,%,$$(call runtime_includes,$(OUT)/$(1)/$(RUNTIME_BLOCK)))) \
 	  -DVM_COVERAGE=$(if $(filter coverage,$(VARIANT)),1,0) \
 	  -DHSR_NUM_SLICES=$(word 1,$(PARAMS_$(1))) -DHSR_PIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) \
-	  -DHSR_MAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) -c -o $$@ $$<
+	  -DHSR_MAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) -c -o main.o $$<
 
 $(OUT)/$(1)/hsr_tb: $(OUT)/$(1)/main.o $(COMMON_OBJECTS)
 	$(CXX) -o $$@ $$^ $(foreach b,$(BLOCKS),$(OUT)/$(1)/$(b)/Vhsr_$(b)__ALL.a) \
