@@ -1231,7 +1231,8 @@ For triage, ``hsr_tb --trace`` prints the cycle of every line start, chunk
 completion and link event, ``--first-frame N`` drops the frames of a test
 before frame ``N``, and ``--seed N`` runs a test with case seed ``N`` in place
 of its own (the image seeds move by the same amount, and a random test draws
-its configurations from ``N``).
+its configurations from ``N``). ``--stop-at-error`` ends a test at its first
+error instead of running on to show what follows.
 
 Builds go to ``build/tb``. ``JOBS`` sets how many tests run at once (2 by
 default), ``SEED`` the random-reset seed and ``CONFIGS`` the builds. A test

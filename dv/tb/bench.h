@@ -160,9 +160,9 @@ template <class Enc, class Dec>
 class Bench : public BenchCore<Enc, Dec> {
   using Core = BenchCore<Enc, Dec>;
   using Core::build_, Core::chance, Core::check_stable, Core::chunk_held_, Core::chunk_output, Core::context_,
-      Core::cycle_, Core::data_error, Core::dec_, Core::dec_apb_, Core::enc_, Core::enc_apb_, Core::errors_,
-      Core::fail, Core::idle_inputs, Core::kBeatPixels, Core::kMaxErrors, Core::pixel_held_, Core::set_clock,
-      Core::simulator_error, Core::test_, Core::tick;
+      Core::cycle_, Core::data_error, Core::dec_, Core::dec_apb_, Core::enc_, Core::enc_apb_, Core::error_limit_,
+      Core::errors_, Core::fail, Core::idle_inputs, Core::kBeatPixels, Core::kMaxErrors, Core::pixel_held_,
+      Core::set_clock, Core::simulator_error, Core::test_, Core::tick;
 
  public:
   Bench(Enc& enc, Dec& dec, const hsr::Build& build, const TestCase& test, const std::string& workdir,
@@ -659,7 +659,7 @@ class Bench : public BenchCore<Enc, Dec> {
         fail("watchdog: " + std::to_string(budget) + " cycles passed; " + progress());
         return;
       }
-      if (int(errors_.size()) >= kMaxErrors) return;
+      if (int(errors_.size()) >= error_limit_) return;
       step();
     }
   }

@@ -180,6 +180,7 @@ class BenchCore {
  public:
   const std::vector<std::string>& errors() const { return errors_; }
   const std::string& first_data_error() const { return first_data_error_; }
+  void stop_at_first_error() { error_limit_ = 1; }
 
  protected:
   static constexpr int kMaxErrors = 8;
@@ -312,6 +313,7 @@ class BenchCore {
   ApbPort<Enc> enc_apb_;
   ApbPort<Dec> dec_apb_;
   std::vector<std::string> errors_;
+  int error_limit_ = kMaxErrors;  // errors after which the main loop ends
   std::string first_data_error_;
   long cycle_ = 0;
 

@@ -38,6 +38,7 @@ constexpr hsr::Build kBuild{HSR_NUM_SLICES, HSR_PIXELS_PER_BEAT, HSR_MAX_SLICE_W
 struct Arguments {
   std::string suite = "test", test, workdir = ".";
   bool list = false, trace = false;
+  bool stop_at_error = false;  // end at the first error, for mutant runs
   int first_frame = 0;  // triage: drop the frames before this one
   int link_offset = -1;
   long case_seed = -1;  // replaces the test's own seed, image seeds move by the same amount
@@ -60,6 +61,7 @@ Arguments parse(int argc, char** argv) {
     else if (word == "--workdir") arguments.workdir = value();
     else if (word == "--list") arguments.list = true;
     else if (word == "--trace") arguments.trace = true;
+    else if (word == "--stop-at-error") arguments.stop_at_error = true;
     else if (word == "--first-frame") arguments.first_frame = std::stoi(value());
     else if (word == "--link-offset") arguments.link_offset = std::stoi(value());
     else if (word == "--seed") arguments.case_seed = std::stol(value());
@@ -163,6 +165,7 @@ int main(int argc, char** argv) {
     if (!chosen->stream.empty()) {
       tb::StreamBench<std::remove_reference_t<decltype(enc)>, std::remove_reference_t<decltype(dec)>> bench(
           enc, dec, kBuild, *chosen, context.get());
+      if (arguments.stop_at_error) bench.stop_at_first_error();
       pass = bench.run();
       if (!bench.errors().empty()) first_error = bench.errors().front();
       if (!bench.first_data_error().empty() && bench.first_data_error() != first_error)
@@ -171,6 +174,7 @@ int main(int argc, char** argv) {
       tb::Bench<std::remove_reference_t<decltype(enc)>, std::remove_reference_t<decltype(dec)>> bench(
           enc, dec, kBuild, *chosen, arguments.workdir, context.get());
       if (arguments.trace) bench.trace();
+      if (arguments.stop_at_error) bench.stop_at_first_error();
 #ifdef HSR_STANDIN_ENC
       bench.skip_link_bound();
 #endif
