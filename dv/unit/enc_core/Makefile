@@ -34,7 +34,9 @@ RATE_SRCS := $(RTL)/hsr_pkg.sv $(RTL)/hsr_rate_ctrl.sv $(RTL)/hsr_rate_ctrl_chk.
 
 TB_SRCS := tb_cfg_banks.sv
 
-VFLAGS := --cc --exe --build -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
+# The model's C++ goes into 16 files rather than one per build job, so that a mutant recompiles
+# only the files its line reaches and finds the rest in the compiler cache.
+VFLAGS := --cc --exe --build -j 2 --output-groups 16 --assert -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_enc_core -O2 -CFLAGS "-O1 -std=c++17"
 
 include ../rtl_home.mk
