@@ -1298,8 +1298,12 @@ completer's reset guard, and M51 replaced it.
   after a change to the table's format.
 * ``run.py`` then treats a row whose occurrence is gone as stale, which fails
   the target, because it no longer tests anything.
-* Each test command runs once on an unmodified copy and must pass. Otherwise
-  its rows count as untested and fail.
+* Each test command must pass on an unmodified copy, or its rows count as
+  untested and fail. The top-level commands differ only in their tests, so
+  each pairing of blocks in RTL (``enc``, ``dec`` or ``both``) builds one
+  bench on the unmodified copy and runs the union of its commands' tests once.
+  A command passes when all of its own tests pass. A unit-bench command runs
+  as it stands.
 * A mutant that does not lint, compile or link fails the target, because every
   row left in the table is expected to build.
 * A unit-bench row builds only the bench it names (``run-rate``,
@@ -1313,17 +1317,34 @@ completer's reset guard, and M51 replaced it.
   decoder. The stand-in outputs a frame only after its last chunk has arrived,
   so in that test it still holds pixels of frame 2 when frame 4 starts, which
   the bench rejects as a reuse of that frame's bank.
+* A top-level row starts from a copy of its pairing's baseline, the copy of
+  ``rtl/`` and the bench's build folder, with the file times kept. The mutated
+  file is then the only source newer than the build. In ``dv/Makefile`` a
+  block's model depends only on its own file list, ``rtl/macro_models.f``, the
+  files these name and the files those include, so make verilates again only
+  the block that holds the mutated line, or both blocks when the file is in
+  both lists (M51), and relinks the bench. Each row's ``build.log`` shows
+  which blocks were verilated.
 * ``toplevel.sh`` verilates its copy from the folder above it, reading the
   sources as ``rtl/...`` (``RTL_PATHS=relative`` in ``dv/Makefile``), and so
   do the encoder core and decoder front benches (``dv/unit/rtl_home.mk``).
   The generated C++ then names no build folder, so a row compiles only the
   files that its line reaches and finds the rest in the compiler cache. The
-  top-level rows and baselines are held until the shortest baseline with both
-  blocks in RTL has ended, and each unit-bench row until its own baseline has
-  ended. The jobs start longest first.
+  bench's main file is compiled from its own folder for the same reason. The
+  encoder core benches split their model into 16 files (``--output-groups``),
+  because with Verilator's default of one file per build job every row
+  compiled half of the model again.
+* The three benches are built first, the one with both blocks after the other
+  two, so that it finds their compiles in the cache. A top-level row starts
+  once its pairing's bench is built, beside the baseline's tests, and each
+  unit-bench row once its own baseline has passed. A row whose baseline
+  failed is not run. Ready jobs start longest first.
 * A mutant is killed when its test fails: a difference from the model, a
-  checker assertion or a bench's cycle watchdog. The wall-clock limit of 30
-  minutes per test is only a guard, and reaching it fails the target.
+  checker assertion or a bench's cycle watchdog. ``toplevel.sh`` runs the
+  bench with ``--stop-at-error``, which ends a test at its first error,
+  because the rest of a failing run only describes the fault. The wall-clock
+  limit of 30 minutes per test is only a guard, and reaching it fails the
+  target.
 * A row marked ``equivalent`` is proved again by ``dv/mutants/equiv.py`` from
   ``dv/mutants/equiv/<id>.eqy`` (gold against gate, with the unmutated
   submodules read as black boxes) or ``<id>.sby`` (a miter of both copies).

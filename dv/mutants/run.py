@@ -14,6 +14,8 @@ ROOT = HERE.parent.parent
 sys.path.insert(0, str(HERE))
 from anchors import anchor_fields, read_table, resolve, write_table  # noqa: E402
 
+TOPLEVEL = "dv/mutants/toplevel.sh"
+
 # Verilator's own compile failure, and a C++ error in the generated model
 BUILD_ERROR = re.compile(r"^%Error: Exiting due to|^\S+\.(cpp|h):\d+:\d+: error:|MUTANT-BUILD-ERROR", re.M)
 
@@ -24,6 +26,15 @@ def apply(row, copy, number):
     code, sep, comment = lines[number - 1].partition("//")
     lines[number - 1] = code.replace(row["old"], row["new"], 1) + sep + comment
     target.write_text("".join(lines))
+
+
+def top_level(command):
+    """The blocks in RTL and the tests of a top-level command, or None for a unit bench."""
+    words = command.split()
+    if TOPLEVEL not in words:
+        return None
+    at = words.index(TOPLEVEL)
+    return words[at + 3], words[at + 4:]
 
 
 def run_test(command, copy, workdir, timeout, env):
@@ -111,7 +122,7 @@ def main():
     # SHARED OBJECTS
     # The top bench's C++ objects do not depend on the RTL, so they are built once and copied.
     env = dict(os.environ)
-    if any("toplevel.sh" in r["test"] for r in running):
+    if any(top_level(r["test"]) for r in running):
         common = build / "common"
         result = subprocess.run(["make", "-C", str(ROOT / "dv"), f"BUILD={common}", "-j2", "common"],
                                 capture_output=True, text=True)
@@ -120,84 +131,152 @@ def main():
             sys.exit("mutants: the bench's shared objects do not build")
         env["HSR_MUTANT_COMMON"] = str(common / "common")
 
-    # BASELINE
-    # Each test must pass on the unmutated tree first, or its kills would mean nothing.
-    def baseline(command, index):
-        workdir = build / "baseline" / str(index)
+    # BASELINES
+    # Each test must pass on the unmutated tree first, or its kills would mean nothing. The
+    # top-level commands differ only in their tests, so each pairing of blocks (enc, dec or both)
+    # builds its bench once and runs the union of its commands' tests, and a command passes when
+    # all of its own tests do. A unit bench's command runs as it stands.
+    commands = sorted({r["test"] for r in running})
+    pairings = {}
+    for command in commands:
+        if top_level(command):
+            blocks, tests = top_level(command)
+            union = pairings.setdefault(blocks, [])
+            union += [test for test in tests if test not in union]
+    units = [c for c in commands if not top_level(c)]
+    broken = {}
+
+    def baseline_dir(key):
+        return build / "baseline" / (key if key in pairings else str(units.index(key)))
+
+    def pairing_command(blocks, tests):
+        return " ".join(["bash", TOPLEVEL, "--all", "{rtl}", "{build}", blocks] + tests)
+
+    def build_bench(blocks):
+        workdir = baseline_dir(blocks)
         workdir.mkdir(parents=True, exist_ok=True)
-        return run_test(command, fresh_copy(base, workdir), workdir, args.timeout, env)
+        (workdir / "build.log").unlink(missing_ok=True)
+        return run_test(pairing_command(blocks, []), fresh_copy(base, workdir), workdir, args.timeout, env)
+
+    def baseline(key):
+        workdir = baseline_dir(key)
+        if key in pairings:
+            return run_test(pairing_command(key, pairings[key]), workdir / "rtl", workdir, args.timeout, env)
+        workdir.mkdir(parents=True, exist_ok=True)
+        return run_test(key, fresh_copy(base, workdir), workdir, args.timeout, env)
+
+    def report(command, outcome, detail):
+        if outcome != "pass":
+            broken[command] = f"{outcome} {detail}".strip()
+        print(f"BASELINE   {'pass' if outcome == 'pass' else 'FAIL'} {command}"
+              f"{'' if outcome == 'pass' else ': ' + broken[command]}", flush=True)
 
     # MUTANTS
+    # A top-level row starts from a copy of its pairing's baseline, rtl/ and build folder with their
+    # file times, so that the mutated file is the only source newer than the build. Make then
+    # verilates and compiles again only the blocks whose lists name it and relinks the bench.
     def mutate(row):
         workdir = build / row["id"]
         if workdir.exists():
             shutil.rmtree(workdir)
         workdir.mkdir(parents=True)
-        copy = fresh_copy(base, workdir)
+        if top_level(row["test"]):
+            origin = baseline_dir(top_level(row["test"])[0])
+            for part in ("rtl", "tb"):
+                shutil.copytree(origin / part, workdir / part, symlinks=True)
+            copy = workdir / "rtl"
+        else:
+            copy = fresh_copy(base, workdir)
         apply(row, copy, lines[row["id"]])
         return run_test(row["test"], copy, workdir, args.timeout, env)
 
-    # The baselines share the pool with the mutants; a mutant's outcome counts only once its
-    # test has passed on the unmutated tree.
-    commands = sorted({r["test"] for r in running})
-    broken = set()
-    outcomes = {}
-    start = time.time()
     # ORDER
-    # Longest first, so that no long build starts last: rows with both blocks in RTL, then one
-    # block, then the unit benches, and within each the commands with more tests. A unit-bench row
-    # waits for the baseline of its command, and every other top-level job for the shortest
-    # baseline with both blocks in RTL. Those builds fill the compiler cache with the unmutated
-    # C++, so a held build compiles only what its line reaches.
-    def command_of(job):
-        return job[1] if job[0] == "baseline" else job[1]["test"]
+    # A pairing's baseline and rows start once its bench is built, and a unit-bench row once the
+    # baseline of its command has passed, so that it finds the unmutated C++ in the compiler cache.
+    # The bench with both blocks waits for the other two to end, for the same reason. A row whose
+    # bench or baseline failed is not run, as it could not count. Ready jobs start longest first:
+    # the benches, then top-level work by its number of tests, then the unit benches.
+    jobs = [("build", blocks) for blocks in pairings] + [("baseline", key) for key in list(pairings) + units] + \
+           [("mutant", row) for row in running]
 
-    def weight(command):
-        words = command.split()
-        if "toplevel.sh" not in command:
-            return (0, 0)
-        return (2 if words[4] == "both" else 1, len(words) - 5)
+    def name(job):
+        return job[0], job[1]["id"] if job[0] == "mutant" else job[1]
 
-    jobs = [("baseline", c, i) for i, c in enumerate(commands)] + [("mutant", r, None) for r in running]
-    jobs.sort(key=lambda job: weight(command_of(job)), reverse=True)
-    primers = [job for job in jobs if job[0] == "baseline" and weight(job[1])[0] == 2]
-    primer = min(primers, key=lambda job: weight(job[1])[1]) if primers else None
+    def needs(job):
+        kind, item = job
+        if kind == "build":
+            return [("build", blocks) for blocks in ("enc", "dec") if item == "both" and blocks in pairings]
+        if kind == "baseline":
+            return [("build", item)] if item in pairings else []
+        pairing = top_level(item["test"])
+        return [("build", pairing[0])] if pairing else [("baseline", item["test"])]
 
-    def gate(job):
-        if "toplevel.sh" in command_of(job):
-            return primer[1] if primer and job is not primer else None
-        return command_of(job) if job[0] == "mutant" else None
+    def priority(job):
+        kind, item = job
+        if kind == "build":
+            return (3, ["both", "dec", "enc"].index(item))
+        if kind == "baseline" and item in pairings:
+            return (2, len(pairings[item]))
+        if kind == "mutant" and top_level(item["test"]):
+            return (2, len(top_level(item["test"])[1]))
+        return (1 if kind == "baseline" else 0, 0)
 
-    held = {}
-    for job in jobs:
-        if gate(job) is not None:
-            held.setdefault(gate(job), []).append(job)
+    def record(job, outcome, detail):
+        kind, item = job
+        if kind == "build":
+            if outcome != "pass":
+                for command in commands:
+                    if top_level(command) and top_level(command)[0] == item:
+                        report(command, "bench " + outcome, detail)
+            return outcome == "pass"
+        if kind == "baseline" and item in pairings:
+            log = (baseline_dir(item) / "log.txt").read_text()
+            failures = dict(re.findall(r"^failed (\S+): (.*)$", log, re.M))
+            for command in commands:
+                if top_level(command) and top_level(command)[0] == item:
+                    failing = [test for test in top_level(command)[1] if test in failures]
+                    if outcome in ("no build", "time-out") or (outcome != "pass" and not failures):
+                        report(command, outcome, detail)
+                    elif failing:
+                        report(command, "fail", f"{failing[0]}: {failures[failing[0]]}")
+                    else:
+                        report(command, "pass", "")
+            return True
+        if kind == "baseline":
+            report(item, outcome, detail)
+            return outcome == "pass"
+        outcomes[item["id"]] = (outcome, detail)
+        word = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+        print(f"{word.upper():<11}{item['id']}  {item['unit']:<10} {item['file']}:{lines[item['id']]}  "
+              f"{detail}", flush=True)
+        return True
+
+    outcomes = {}
+    finished = {}
+    waiting = list(jobs)
+    start = time.time()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {}
-
-        def submit(what, item, index):
-            future = pool.submit(baseline, item, index) if what == "baseline" else pool.submit(mutate, item)
-            futures[future] = (what, item)
-            return future
-
-        pending = {submit(*job) for job in jobs if gate(job) is None}
-        while pending:
-            done, pending = wait(pending, return_when=FIRST_COMPLETED)
-            for future in done:
-                what, item = futures[future]
-                if what == "baseline":
-                    pending |= {submit(*job) for job in held.pop(item, [])}
-                outcome, detail = future.result()
-                if what == "baseline":
-                    if outcome != "pass":
-                        broken.add(item)
-                    print(f"BASELINE   {'pass' if outcome == 'pass' else 'FAIL'} {item}"
-                          f"{'' if outcome == 'pass' else ': ' + outcome + ' ' + detail}", flush=True)
+        active = {}
+        while waiting or active:
+            for job in sorted(waiting, key=priority, reverse=True):
+                wanted = needs(job)
+                if any(n not in finished for n in wanted):
                     continue
-                outcomes[item["id"]] = (outcome, detail)
-                word = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
-                print(f"{word.upper():<11}{item['id']}  {item['unit']:<10} {item['file']}:{lines[item['id']]}  "
-                      f"{detail}", flush=True)
+                if job[0] == "build" or all(finished[n] for n in wanted):
+                    if len(active) >= max(1, args.jobs):
+                        continue
+                    kind, item = job
+                    work = build_bench if kind == "build" else baseline if kind == "baseline" else mutate
+                    active[pool.submit(work, item)] = job
+                else:
+                    finished[name(job)] = False
+                waiting.remove(job)
+            if not active:
+                continue
+            done, _ = wait(active, return_when=FIRST_COMPLETED)
+            for future in done:
+                job = active.pop(future)
+                finished[name(job)] = record(job, *future.result())
     for row in running:
         if row["test"] in broken:
             outcomes.pop(row["id"], None)
