@@ -224,26 +224,26 @@ back) were laid out and proved again on the final or merged RTL. `make gate`
 passed on the small build's encoder and decoder before the colour-history
 rework and has not been run since.
 
-Formal proofs, `make formal` (times from the run of `bash .ci/run` on a clean
-clone of the final RTL described under CI below, beside the other lanes; a
-run fails past 2,700 s):
+Formal proofs, `make formal` (wall times from the second attempt's run of
+`bash .ci/run` described under CI below, beside the other lanes on a loaded
+machine; a run fails past 2,700 s):
 
 | run | unit and property | engine | depth | result |
 |---|---|---|---|---|
-| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M`, every decision by the coarse rule | k-induction | unbounded | pass (212 s) |
-| `rate_ctrl.free` | the same with free groups possible | k-induction | unbounded | pass (240 s) |
-| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (19 s) |
-| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc | 12 | pass (810 s) |
-| `ich.history` | `hsr_ich`: valid entries distinct, move to front, with the induction invariants | smtbmc | 12 | pass (225 s) |
-| `ich.history_small` | the same at 8 entries of 6-bit pixels | abc pdr | unbounded | pass (209 s) |
-| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (14 s) |
-| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (60 s) |
+| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M`, every decision by the coarse rule | k-induction | unbounded | pass (199 s) |
+| `rate_ctrl.free` | the same with free groups possible | k-induction | unbounded | pass (217 s) |
+| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (63 s) |
+| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc (bitwuzla) | 12 | pass (356 s) |
+| `ich.history` | `hsr_ich`: valid entries distinct, move to front, with the induction invariants | smtbmc | 12 | pass (229 s) |
+| `ich.history_small` | the same at 8 entries of 6-bit pixels | k-induction (bitwuzla), depth 3 | unbounded | pass (15 s) |
+| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (20 s) |
+| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (64 s) |
 | `fifo.depth3`, `fifo.depth4` | `hsr_fifo`: count, flags, order | k-induction | unbounded | pass (6 s, 7 s) |
-| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (105 s) |
-| `dec_rxbuf.head` | `hsr_dec_rxbuf`: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding | k-induction | unbounded | pass (14 s) |
-| `dec_rxbuf.bound` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | k-induction (bitwuzla) | unbounded | pass (64 s) |
-| `dec_rxbuf.full` | `hsr_dec_rxbuf`: a full buffer is reached under the same assumptions (witness) | abc bmc3 | 264 | pass (48 s) |
-| `crc_step` | `hsr_crc_step`: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear) | smtbmc | combinational | pass (30 s) |
+| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (66 s) |
+| `dec_rxbuf.head` | `hsr_dec_rxbuf`: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding | k-induction | unbounded | pass (15 s) |
+| `dec_rxbuf.bound` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | k-induction (bitwuzla) | unbounded | pass (68 s) |
+| `dec_rxbuf.full` | `hsr_dec_rxbuf`: a full buffer is reached under the same assumptions (witness) | abc bmc3 | 264 | pass (69 s) |
+| `crc_step` | `hsr_crc_step`: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear) | smtbmc | combinational | pass (46 s) |
 
 The two rate-model proofs run on the registered drain stage. Their induction
 rests on invariants that tie
@@ -264,63 +264,79 @@ package with 8 entries of 6-bit pixels in place of the 32 entries of 38 bits.
 
 Coverage, `make coverage` (Verilator line and branch coverage per block,
 every cover property of `rtl/hsr_enc_cov.sv` and `rtl/hsr_dec_cov.sv` hit,
-90% per block required). The small build runs the whole suite except
-`rate_129_3840`, the large build a selection of 51 tests
-(`COVERAGE_LARGE_TESTS` in `dv/Makefile`). Exclusions, each with its reason,
-are in `dv/coverage_exclusions.tsv`: the cover modules, the macro simulation
-models and the checkers listed there. The procedural lines of the other
-checkers count with their block.
+90% per block required). Each build runs a list of 24 tests
+(`COVERAGE_SMALL_TESTS` and `COVERAGE_LARGE_TESTS` in `dv/Makefile`), which
+`dv/coverage_select.py` chose from the per-test data of a full run (the small
+suite except `rate_129_3840`, and 51 tests of the large build) so that they
+cover exactly the points of that run at the least test time. The report fails
+when a block misses more lines or branches than that run did, and
+`doc/verification.rst` gives the commands that run the whole suite with
+counters and choose the lists again. Exclusions, each with its reason, are in
+`dv/coverage_exclusions.tsv`: the cover modules, the macro simulation models
+and the checkers listed there. The procedural lines of the other checkers
+count with their block.
 
 | build | block | lines | branches |
 |---|---|---|---|
-| small (suite) | `hsr_enc` | 96.3% (655 of 680) | 96.7% (828 of 856) |
-| small (suite) | `hsr_dec` | 95.8% (572 of 597) | 97.1% (709 of 730) |
-| large (51 tests) | `hsr_enc` | 96.3% (652 of 677) | 96.7% (826 of 854) |
-| large (51 tests) | `hsr_dec` | 95.6% (565 of 591) | 96.4% (700 of 726) |
+| small (24 tests) | `hsr_enc` | 96.3% (655 of 680) | 96.7% (828 of 856) |
+| small (24 tests) | `hsr_dec` | 95.8% (572 of 597) | 97.1% (709 of 730) |
+| large (24 tests) | `hsr_enc` | 96.3% (652 of 677) | 96.7% (826 of 854) |
+| large (24 tests) | `hsr_dec` | 95.6% (565 of 591) | 96.4% (700 of 726) |
 
-These figures and every cover property's hit on both builds come from the CI
-run below. Its coverage build took 987 s and its run 880 s, beside the other
-lanes. In the CI run before it, on the same RTL with the earlier bench, the
-abort test no longer reached `c_dec_abort_waits_input_full`, because the
-decoder's registered input skid let the input FIFO drain before frame 1's
-start arrived. The test now cuts frame 0 behind buffers that refuse by beat
-count and asserts the full input.
+These figures and every cover property's hit on both builds come from the
+coverage lane of the last CI run described below. They equal those of the
+full run that the lists were chosen from, point for point.
 
 Mutants (deliberate test bugs applied to copies of `rtl/`), table
 `dv/mutants/mutants.tsv`, `make mutants`: 42 rows, M01 to M51 less nine
-retired, M39 to M50 on the chunk CRC's lines. In the CI run below, 32 rows
+retired, M39 to M50 on the chunk CRC's lines. In both CI runs described below, 32 rows
 were killed by the test their row names, and M06, M11, M27, M30, M44, M47,
 M48 and M50 were proved equivalent again (`dv/mutants/equiv.py`). M20 and M49
-are waived with their reasons. The mutant lane took 1,538 s with eight jobs.
-Each row is found by its text and its occurrence in the file, and
-`make mutants` first checks that every row still resolves to its line
-(`dv/mutants/anchors.py`). In the CI run before it, the proof of M30 failed to
-elaborate, because its miter still named the raster output's frame-end port
-of release 1.0. The miter now reads the renamed port.
+are waived with their reasons. Each row is found by its text and its
+occurrence in the file, and `make mutants` first checks that every row still
+resolves to its line (`dv/mutants/anchors.py`). The eight top-level test
+commands share three baselines, one bench per pairing of blocks in RTL, and a
+top-level row starts from a copy of its pairing's bench, so that only the block
+holding the mutated line is verilated again (`doc/verification.rst`, mutants).
 
-CI (`bash .ci/run` on a clean clone, eight cores, nothing else running on the
-machine): the run of the final RTL took 2,523 s from start to end, above the
-half hour that CI aims at. The lanes' own times, each measured beside the
-others: lint 296 s, elab 13 s, formal 811 s, test 2,506 s, coverage 1,906 s
-and mutants 1,538 s. The test lane sets the total. Its large build's
-simulation model, compiled at `-O2`, was ready 2,007 s after the start, while
-the coverage lane's large model at `-O1` was ready after 1,005 s, and the
-top-level suite of both builds starts only when both models are built.
+CI (`bash .ci/run` on a clean clone, eight cores). On the RTL of this landing,
+the run of release 1.1 with nothing else on the machine took 2,523 s from
+start to end: lint 296 s, elab 13 s, formal 811 s, test 2,506 s, coverage
+1,906 s and mutants 1,538 s, each measured beside the others. The machine's
+load average stayed between 8 and 35, so the lanes' total work, and not their
+order, sets the time. Two attempts were made to bring it under the half hour
+that CI aims at.
 
-This landing's first attempt at the CI time made the lanes do less work:
+The first attempt made `make test` verilate the encoder once per build, with
+the whole-encoder check of `enc_input` linking the top-level build's models,
+had each mutant read its copy of `rtl/` by relative paths so that its build
+takes the C++ its line does not reach from the compiler cache, and ran as many
+coverage tests at a time as there are cores. The run above is its result.
 
-- `make test` verilates the encoder once per build. The whole-encoder check of
-  `enc_input` links the encoder models of the top-level build and runs beside
-  the suite, and every seed of the bench runs as its own process. The bench
-  took 193 s in the run above, against 1,963 s in release 1.0's CI.
-- Each top-level mutant reads its copy of `rtl/` by relative paths, and so
-  do the rows on the encoder core and decoder front benches. A row's build
-  then compiles only the C++ that its line reaches and takes the rest from
-  the compiler cache. A row waits for a baseline that fills the cache, every
-  make job runs a row, and the proofs of the equivalent rows run beside the
-  rows. The mutant lane took 1,538 s, against 2,398 s in an earlier run of
-  this landing on a loaded machine.
-- The coverage lane runs as many tests at a time as there are cores.
+The second attempt cut the work of three lanes. Each figure is the user and
+system time of the target alone, measured on a machine shared with other work:
+
+| change | measured by | before | after |
+|---|---|---|---|
+| seven proofs on a faster solver, same properties, depths and sizes | `make formal` | 519 CPU s | 195 CPU s |
+| coverage lists of 24 tests per build in place of the whole small suite and 51 large tests | `make coverage`, test seconds of the lists in the run above | 6,219 s | 1,989 s |
+| three shared mutant baselines, rows built from a copy of their baseline's bench, tests stopped at the first error | `make mutants MUTANT_JOBS=8`, an intermediate version of the change | 4,610 CPU s | 3,212 CPU s |
+
+The run of `bash .ci/run` on the merged tree of the second attempt passed
+every lane but the test lane, whose `rate_129_3840` ran past its 900 s
+time-out. That run shared the machine with a full mutant run and a full
+top-level suite of two other branches for most of its time, so its total of
+3,566 s (lint 853 s, elab 41 s, formal 368 s, coverage 2,905 s, mutants
+2,971 s) measures neither attempt. The tree of that run also held a third
+change, the slice engines verilated once as hierarchical blocks of the
+simulation models, which cut the compile of the large encoder's model from
+2,441 to 622 CPU s. It is not in this landing: in the same run the suite's
+tests took two to seven times their earlier wall time, more than the load
+explains for `rate_129_narrow` (869 s against 134 s), and there was no time to
+settle which. Without that change, the tree as it lands then ran
+`make -C dv test` on both builds: 381 passed with the 14 listed known
+failures, `rate_129_3840` in 719 s and `rate_129_narrow` in 204 s, with the
+other branch's suite still loading the machine.
 
 ## Known issues
 
@@ -425,12 +441,13 @@ None is a known data corruption or hang.
   rate model is proved only at widths below the minimum slice width, where a
   line has four groups and the ramp never resets.
 - CI takes 2,523 s on a clean clone with eight cores and an otherwise idle
-  machine, against the half-hour aim, after one attempt at shortening it
-  (figures above). The test lane's large simulation model at `-O2` is the
-  critical path, because the suite of both builds waits for it while the
-  coverage and mutant lanes compile on the same cores. The load average stayed
-  between 8 and 35 through the run, so the lanes' total work, and not their
-  order, sets the time.
+  machine (the run of release 1.1 on this RTL), against the half-hour aim.
+  This is the best figure after two attempts at shortening it (CI below). The
+  second attempt's changes were measured one target at a time in CPU seconds,
+  and the one CI run of its merged tree was loaded by other work, so no total
+  on an idle machine exists for it. The hierarchical verilation of the slice
+  engines, which cut the large encoder's compile by three quarters, is not in
+  this landing, because its suite ran slower by more than the load explains.
 - Decoder backpressure: the four `dec_backpressure_*` tests hold the
   decoder's output until the receive buffers fill. Three of them require at
   least 50 falls of `s_axis_tready` inside chunks per frame, counted only with
