@@ -333,7 +333,7 @@ simulation models, which cut the compile of the large encoder's model from
 2,441 to 622 CPU s. It is not in this landing: in the same run the suite's
 tests took two to seven times their earlier wall time, more than the load
 explains for `rate_129_narrow` (869 s against 134 s), and there was no time to
-settle which. Without that change, the tree as it lands then ran
+settle whether the hierarchical models simulate slower. Without that change, the tree as it lands then ran
 `make -C dv test` on both builds: 381 passed with the 14 listed known
 failures, `rate_129_3840` in 719 s and `rate_129_narrow` in 204 s, with the
 other branch's suite still loading the machine.
