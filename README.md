@@ -331,9 +331,12 @@ top-level suite of two other branches for most of its time, so its total of
 change, the slice engines verilated once as hierarchical blocks of the
 simulation models, which cut the compile of the large encoder's model from
 2,441 to 622 CPU s. It is not in this landing: in the same run the suite's
-tests took two to seven times their earlier wall time, more than the load
-explains for `rate_129_narrow` (869 s against 134 s), and there was no time to
-settle whether the hierarchical models simulate slower. Without that change, the tree as it lands then ran
+tests took two to seven times their earlier wall time (`rate_129_narrow` 869 s
+against 134 s), and it was taken out before that was explained. Run later side
+by side with the flat models under the same load, the hierarchical models ran
+the large build's long tests 10 to 18% faster and the small build's about 5%
+slower (`small/rate_129_3840` 350 against 332 CPU s), so the slow run was the
+load. The change waits for a CI run of its own. Without that change, the tree as it lands then ran
 `make -C dv test` on both builds: 381 passed with the 14 listed known
 failures, `rate_129_3840` in 719 s and `rate_129_narrow` in 204 s, with the
 other branch's suite still loading the machine.
@@ -447,7 +450,8 @@ None is a known data corruption or hang.
   and the one CI run of its merged tree was loaded by other work, so no total
   on an idle machine exists for it. The hierarchical verilation of the slice
   engines, which cut the large encoder's compile by three quarters, is not in
-  this landing, because its suite ran slower by more than the load explains.
+  this landing, because it was taken out of a failed CI run before side-by-side
+  runs showed that the load, and not the models, had slowed its tests.
 - Decoder backpressure: the four `dec_backpressure_*` tests hold the
   decoder's output until the receive buffers fill. Three of them require at
   least 50 falls of `s_axis_tready` inside chunks per frame, counted only with
