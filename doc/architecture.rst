@@ -33,9 +33,50 @@ build one 2560 x 2560 panel at 120 Hz. The file lists ``rtl/hsr_enc.f`` and
 the large build, and the small build overrides the three parameters at the
 top.
 
-Each block has one clock ``clk`` and one active-low asynchronous reset
-``rst_n``, which is released through ``hsr_reset_sync``. The APB4 port runs on
-``clk``. There is no clock crossing inside either block.
+Clocks and resets
+-----------------
+
+In release 1.1 each block has one clock ``clk`` and one active-low
+asynchronous reset ``rst_n``, which is released through ``hsr_reset_sync``.
+The APB4 port runs on ``clk``, and there is no clock crossing inside either
+block.
+
+The tops of this release do not have the link clock domain yet, and the rest
+of this section specifies it for release 2.0. Each block then has a second
+clock ``link_clk`` with its own active-low asynchronous reset ``link_rst_n``,
+asynchronous to ``clk``. ``link_clk`` runs between half of ``clk`` and
+``clk`` (Interface, Link clock) and is timed at 480 MHz like ``clk``.
+The link domain holds only the units that keep pace with the chunk stream:
+
+* in the encoder, the rate buffers with their chunk descriptors, the chunk
+  packer with its CRC, and ``m_axis``;
+* in the decoder, ``s_axis`` with its skid buffer, the chunk demux with its
+  CRC and framing checks, and the receive buffers.
+
+Everything else stays on ``clk``, the APB4 port and every register included.
+The bitstream and the meaning of every register do not change.
+
+Each reset is asserted asynchronously and released through the
+``hsr_reset_sync`` of its own domain, and each domain keeps its ports closed
+for one more cycle of its clock, as release 1.1 does for ``rst_n``. Signals
+pass between the domains only through three wrappers:
+
+* ``hsr_cdc_sync``, a level synchronizer of two flops per bit, for single-bit
+  levels and Gray codes;
+* ``hsr_cdc_fifo``, an asynchronous FIFO with flop storage, Gray pointers
+  through ``hsr_cdc_sync`` and conservative full and empty flags;
+* ``hsr_cdc_handshake``, a request and acknowledge crossing for a multi-bit
+  value that its source register holds until the acknowledge.
+
+Either reset resets both halves of every FIFO and handshake, asserted
+asynchronously, and each half is released by the synchronizer of its own
+domain. Each side sees a synchronized level that says its peer half is in
+reset, and neither side offers or accepts a transfer until both halves are out
+of reset. A crossing therefore never holds an entry written before a reset of
+either side. The constraints bound every path from a Gray register or a
+handshake's source register to its first synchronizer flop by one period
+(2,083 ps), and no logic sits on these paths. The crossings themselves are
+listed under Link clock domain below.
 
 Encoder
 -------
@@ -440,7 +481,8 @@ small ones of the same capacity. The receive buffer sets its shape itself:
 each bank is four 128x64 macros side by side, which take 1,376 µm² in the
 macros' Liberty files against 3,035 µm² for the two 64x256 macros that the
 bit count would choose. The small build's FIFOs and buffers hold
-1280 pixels in 2-pixel words.
+1280 pixels in 2-pixel words. In release 2.0 the rate buffer is two banks of
+128 x 256 on ``link_clk``, shaped as the receive buffer's (Link clock domain).
 
 The line buffer needs a read and a write every cycle. It is built on a
 single-port macro with words of four pixels, read ahead and written behind
@@ -513,7 +555,10 @@ without a divide operator.
 Budgets
 -------
 
-* Clock: 480 MHz, 2,083 ps at the ASAP7 slow corner.
+* Clock: 480 MHz, 2,083 ps at the ASAP7 slow corner. In release 2.0
+  ``link_clk`` is timed at the same 480 MHz, and runs between half of ``clk``
+  and ``clk``, at least at the link's beat rate (Interface, Link
+  clock).
 * Line time: the product's 7680-pixel lines at 2.654 Gpx/s give ``T = 1389``
   cycles, of which 960 are active at eight pixels per beat. The small build's
   2560-pixel lines at 786 Mpx/s give ``T = 1562``.
@@ -544,3 +589,396 @@ Budgets
   the large build ``START_BITS`` is 562 bits (three beats), which the link
   brings in 5 to 12 cycles, against 10 beats for the release rule. The target
   at zero blanking needs a shorter ``P_enc``.
+* Latency in release 2.0: from the crossing delays and the packer and demux
+  stages counted in link cycles, we expect the link domain to add about 25
+  ``clk`` cycles to every line at half of ``clk`` (0.02 product line times),
+  and the frame-start request and grant about 15 more to a frame's first line.
+  This is computed from the stages above, not measured.
+
+Link clock domain
+-----------------
+
+The tops of this release do not have the link clock domain yet, and this
+section specifies it for release 2.0. The partition and the wrappers are under
+Clocks and resets above.
+
+Crossings
+~~~~~~~~~
+
+Every signal between the domains passes one of the crossings below. The widths
+follow from ``hsr_pkg``, where ``B(L)`` takes ``LINE_BITS_W`` (16) bits, a line
+index or height ``HEIGHT_W`` (13), ``SLICES`` ``SLICE_CNT_W`` (4),
+``W x bpp_x16`` ``WIDTH_W + BPP_W`` (20) and the start need ``FULL_W + 3``
+(19). ``S`` is ``NUM_SLICES``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 12 10 36
+
+   * - crossing
+     - wrapper
+     - bits
+     - direction
+     - instances
+     - carries
+   * - chunk beats
+     - ``hsr_cdc_fifo``, 8 deep
+     - 257
+     - clk to link
+     - per engine
+     - a 256-bit chunk beat, or the chunk record behind the chunk's last beat,
+       with one bit that tells them apart
+   * - rate buffer room
+     - ``hsr_cdc_sync``
+     - 9
+     - link to clk
+     - per engine
+     - rate buffer lines freed by the packer, modulo 512, Gray-coded
+   * - frame cut
+     - ``hsr_cdc_handshake``
+     - 14
+     - clk to link
+     - per block
+     - the line count (13) and bank (1) of a frame cut by an early frame start
+   * - bank release
+     - ``hsr_cdc_handshake``
+     - 2
+     - link to clk
+     - per block
+     - one bit per bank whose frame has ended at ``m_axis``, each with its
+       ``FRAME_DONE``
+   * - chunk lanes
+     - two ``hsr_cdc_fifo``, 8 deep
+     - 277
+     - link to clk
+     - per engine
+     - a kind (2), 256 data bits and the open fields (19): chunk beats, close
+       records and abort records
+   * - frame-start request
+     - ``hsr_cdc_handshake``
+     - 1
+     - link to clk
+     - per block
+     - a frame-start beat waits at the demux
+   * - frame grant
+     - ``hsr_cdc_handshake``
+     - 72
+     - clk to link
+     - per block
+     - the frame's bank parity, its refusal and the bank fields that the link
+       side uses
+   * - link events
+     - ``hsr_cdc_handshake``
+     - ``2 + 2S`` (18, 6)
+     - link to clk
+     - per block
+     - ``SHORT_FRAME`` with the frame abort, ``EXTRA_CHUNKS``, and per slice
+       the framing errors and CRC failures
+   * - input enable
+     - ``hsr_cdc_sync``
+     - 1
+     - clk to link
+     - per block
+     - ``CTRL.ENABLE`` for the decoder's ``s_axis_tready``
+
+The first four belong to the encoder and the others to the decoder. The
+peer-in-reset levels are part of each FIFO and handshake and are not counted
+here. The FIFOs hold 16,448 flops of entries in the large encoder
+(8 engines x 8 x 257) and 35,456 in the large decoder (8 x 2 x 8 x 277).
+
+The records carry these fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 10
+
+   * - record
+     - field
+     - bits
+   * - chunk record (encoder, in the data bits)
+     - ``B(L)``
+     - 16
+   * -
+     - ``CRC_EN``
+     - 1
+   * -
+     - slice index
+     - 4
+   * -
+     - line index within the frame
+     - 13
+   * -
+     - row first, frame first
+     - 2
+   * -
+     - last slice of the line, last line of the frame
+     - 2
+   * -
+     - bank parity
+     - 1
+   * - open fields (decoder, beside a chunk's first beat)
+     - ``B(L)``
+     - 16
+   * -
+     - row first, frame first
+     - 2
+   * -
+     - bank parity
+     - 1
+   * - close record (decoder, in the data bits)
+     - beats forwarded
+     - 8
+   * -
+     - a one bit found, and the position of the last one bit
+     - 17
+   * -
+     - damaged
+     - 1
+   * - frame grant
+     - bank parity, refused
+     - 2
+   * -
+     - ``SLICES``
+     - 4
+   * -
+     - ``SLICE_HEIGHT``, ``FRAME_HEIGHT``
+     - 26
+   * -
+     - ``W x bpp_x16``
+     - 20
+   * -
+     - ``CRC_EN``
+     - 1
+   * -
+     - start need
+     - 19
+
+The encoder's slice index is also given by the crossing that carries the
+record. It is kept because the packer takes the CRC seed ``16 x y + s`` from
+the record as one field.
+
+Encoder link side
+~~~~~~~~~~~~~~~~~
+
+Each engine gathers its mux words into 256-bit beats on ``clk`` as in release
+1.1, and forms the chunk's ``B(L)`` there. Every beat crosses whole as one
+entry of the engine's beat crossing, so the crossing never carries two mux
+words a link cycle. The gather's queue holds four beats and pushes one entry a
+``clk`` cycle. The chunk record follows the chunk's last beat, because the
+gather knows the last beat only at the chunk's end and the link side needs the
+fields only once the chunk is complete. The link side counts the beats between
+records.
+
+The mux-word model emits at most two words (96 bits) a ``clk`` cycle, that is
+0.375 beats. At half of ``clk`` the link side takes 0.5 entries a ``clk``
+cycle, so the crossing does not fill while the link side takes. Its write side
+sees entries as held for one pointer round trip after the link side has taken
+them, about 11 ``clk`` cycles at half of ``clk``, in which the gather pushes at
+most 4.1 beats, a record and the extra beat of a chunk end. Eight entries
+cover that.
+
+``word_ready`` is registered, as in release 1.1. It is high when the gather's
+queue has room for the two beats that the words already in flight can
+complete, and the core's view of the rate buffer has at least four free
+lines. The view is 256 less the lines that the gather has produced and the
+link side has not yet freed, which counts the beats in the queue, in the
+crossing and in the RAM. The freed count arrives through ``hsr_cdc_sync`` a
+few cycles late, so the view is never larger than the room. A crossing that is
+full holds the queue, which lowers ``word_ready`` as well.
+
+The rate buffer is two single-port banks of 128 x 256, beat parity selecting
+the bank, shaped as the receive buffer's banks. In every link cycle it takes
+one read of the packer and one write:
+
+* The packer's read takes its bank first. The oldest queued beat is written
+  when its bank is free, and the beat behind it as well in a cycle without a
+  read.
+* The packer reads the RAM in address order (its zero padding beats come from
+  no RAM read), so two reads in a row never take the same bank. A queued beat
+  therefore waits at most one link cycle, and at most two beats are queued. The
+  queue has four entries, so that its ready comes from flops.
+
+The link side keeps the descriptors of up to four complete chunks. A record
+waits at the head of its crossing while all four are taken. The packer reads no
+configuration bank. It takes ``B(L)``, ``CRC_EN``, the seed and the frame end
+from the record, and keeps its strict order and CRC as in release 1.1. A frame
+ends with the chunk marked as the last slice of the last line of the frame, or
+at the count of the frame cut. A chunk marked frame first does not start while
+the packer's frame is still open, so a cut report that arrives late still
+closes the old frame before the next one begins. The frame cut is reported as
+in release 1.1 (Input repair), through its handshake. A second cut waits on
+``clk`` until the first is acknowledged, which costs nothing, because cuts are
+at least a line apart and a transfer takes a few cycles.
+
+When the packer ends a frame it sets that bank's bit in the release register,
+and the bank release crossing carries the register to ``clk``. ``clk`` releases
+each bank and sets ``FRAME_DONE`` once per bit, the older frame first when a
+transfer holds both.
+
+Decoder link side
+~~~~~~~~~~~~~~~~~
+
+A frame-start beat waits at the demux, which sends the frame-start request.
+On ``clk`` the request takes the place of the port's frame-start event of
+release 1.1. The register block copies the staging copy, loads the frame's
+bank, derives its values and checks it. The frame grant then returns the
+bank's parity, the refusal and the fields of the table above, which the link
+side keeps per parity. The demux counts slices and lines, forms ``B(L)`` and
+checks ``tlast``, ``tkeep`` and the CRC from that copy, as release 1.1 does
+from the bank, and the receive buffers take their start need and ``CRC_EN``
+from it. ``clk`` loads a parity only after the raster output has released the
+bank, and by then every chunk of the frame that used it has left the link
+side.
+
+The receive buffers keep the banks and the write queue of release 1.1. The
+front's reads are replaced by a forwarder per engine, which reads the buffer in
+address order and pushes into the engine's lanes. In every link cycle the
+buffer takes one write of the demux and one read of the forwarder. The read
+takes its bank first, and a queued beat waits at most two link cycles (one more
+than in the encoder, because the forwarder's read address jumps where it drops
+the rest of a chunk), so the four-entry queue does not fill. The read-ahead of
+release 1.1 is not kept, because the next chunk's first beat waits in its
+lane.
+
+The forwarder works through the chunks in order:
+
+#. Once the start rule of Rate control holds for a chunk, in the link
+   domain on the whole beats written, it pushes the chunk's first beat with the
+   open fields into the chunk's lane.
+#. It pushes every further beat as soon as it is written and its lane has
+   room.
+#. When the chunk is complete, it pushes the rest of the chunk up to the beat
+   that holds the last one bit below the end of the coded data, and then the
+   close record into the other lane. The beats behind that one are dropped,
+   and all beats not yet pushed when the chunk holds no one bit.
+
+Chunks use the two lanes in turn, starting with lane 0 after a reset or an
+abort. Ahead of a chunk's first beat, a lane therefore carries the close
+record of the chunk before it. The front takes the close record in a line's last
+commit, the next chunk's first beat in the parse cycle and its second in the
+report cycle, so the line boundary still takes no cycle of its own. A close
+record is copied into flops when it reaches the head of its lane, so the last
+commit reads flops. The front takes the words of a beat that was dropped as
+zeros, from the beat count of the close record. After its last commit the front
+pops its own lane until the close record is visible, so a one bit in the
+padding, which keeps the forwarder on the chunk's tail, cannot hold it. The
+lane that the front has left is emptied on ``clk`` up to its next record, one
+entry a cycle.
+
+We use two lanes and drop the tail because a chunk usually ends in padding.
+The content ``P`` of a line is at least ``B(L) - I``, so up to ``I`` bits
+(24 beats at the reset value) follow the coded data, and on a link faster than
+the front the lane is full of them when the front reaches the line end.
+Release 1.1 skips them by moving a pointer, and a FIFO cannot skip. At zero
+blanking on the large build, with ``W = 960`` and 8 bpp on a flat image, popping
+them would cost a lane of eight beats and the forwarding of the other 14 at
+every line end, 22 cycles or more against a line of 960 cycles in which the
+front has no spare cycle (``3G = W``).
+
+Decoder start rule with the link clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``START_BITS`` and the release rule keep their definitions in Rate control
+(Decoder start rule), with the rate ``r`` counted in bits per ``clk`` cycle
+(Interface, Link clock). The argument of that note carries over for three
+reasons.
+
+*Every beat is delayed alike.* A beat counts as arrived when it is written to
+the receive buffer. The forwarder reads it in the next link cycle and pushes
+it in the one after, and the front can use it once the lane's write pointer has
+passed the synchronizer and the word queue has taken the beat, about 2 link
+cycles and 4 ``clk`` cycles later (8 ``clk`` cycles at half of ``clk``). The
+first beat takes the same path a link cycle later, because the start rule is
+registered. The front thus starts the line at least this delay after the rule
+holds and sees every later beat no later than this delay after it arrived,
+unless the forwarder is still busy with earlier beats. The release argument
+holds with the arrivals shifted by the delay, and ``START_BITS`` needs no term
+for it. It adds to the latency only.
+
+*The forwarder outruns the front.* The forwarder's read never waits (port
+schedule above), so it moves a beat in every link cycle while beats are
+waiting. At half of ``clk`` that is 384 bits per three ``clk`` cycles. The front
+takes at most six words (288 bits) per group, and the words before the commit of
+group ``n`` are at most ``Fill + n x X`` (``Fill`` at most 359 and ``X`` at
+most 215 bits, for 12-bit RGB), that is about 72 bits per cycle over a line. Its
+first commit waits for the chunk's first two beats. By the commit of group ``n``
+the forwarder has then made at least ``2 + floor(3n / 2)`` beats usable, at
+least ``384 + 384 n`` bits, against at most ``min(288 (n + 1), Fill + n x X)``
+asked for. Beats that arrived before the line started therefore never hold the
+front, and later beats arrive at most one a link cycle, as fast as the
+forwarder moves them.
+
+*The lanes are deep enough.* When the front pops entry ``k - 8`` of its lane,
+at most three beats wait in its word queue (16 words), so it consumes at least
+seven beats (1,792 bits) before it needs beat ``k``. At 288 bits per three
+cycles that takes at least 18 ``clk`` cycles. The pointer round trip is about
+12 ``clk`` cycles at half of ``clk``: a link cycle to push, the write pointer
+through two ``clk`` flops and a cycle to take the entry, the read pointer
+register and the read pointer through two link flops.
+
+Below half of ``clk`` the second and third reasons fail, and the front can
+wait inside a line although ``START_BITS`` holds for the rate. The raster
+output then leaves gaps and sets ``UNDERRUN`` (Interface, Link clock).
+
+Frame abort and status
+~~~~~~~~~~~~~~~~~~~~~~
+
+The demux decides a short frame as in release 1.1, once the beats ahead of
+the frame-start beat have entered their receive buffers. The receive buffers
+then drop every chunk of the old frame, and every forwarder pushes an abort
+record into both its lanes, behind which nothing of the old frame follows. The
+link events crossing carries ``SHORT_FRAME``, and its arrival starts the abort
+on ``clk`` at once:
+
+* the fronts stop and pop both lanes up to and including their abort records;
+* the backs, the output buffers and the raster output act as in release 1.1
+  (Frame abort above), and the raster output releases the old bank;
+* ``clk`` grants the held frame start only after every lane has given up its
+  abort record and the old bank is free.
+
+No FIFO is flushed from one side. The record alone would let a front decode
+the old frame's beats still ahead of it in its lane, and the raster output
+could then send more of the old frame, so the abort also travels out of band.
+
+Framing errors, CRC failures, ``SHORT_FRAME`` and ``EXTRA_CHUNKS`` are
+registered on ``link_clk`` and sent through the link events crossing. Events
+that come while a transfer is open are collected and sent with the next one,
+which keeps every sticky bit. A chunk's ``damaged`` flag, which the front
+needs for decoding, travels in band in its close record. The status bits do not,
+because a complete chunk that an abort drops before its close record leaves
+would then lose its CRC failure, which Interface (Decoder input) requires
+to be reported.
+
+Resets of one domain
+~~~~~~~~~~~~~~~~~~~~
+
+Interface (Resets of one domain) gives what each reset alone does at the ports.
+Inside the blocks:
+
+* Encoder, ``link_rst_n`` alone. ``clk`` sees the peer-in-reset level of the
+  beat crossings and sets ``LINK_RESET``. Each bank carries a send flag, set at
+  its frame start while both halves of the crossings are out of reset and
+  cleared on a link reset. The gathers drop every chunk of a bank whose flag is
+  clear, so the engines keep coding and the input keeps its pace. A dropped
+  frame releases its bank on ``clk`` once every slice's gather has dropped its
+  last chunk (the last line of the frame, or the cut frame's last line), or at
+  once if all its chunks had left the gathers before the reset. It sets no
+  ``FRAME_DONE``.
+* Encoder, ``rst_n`` alone. The packer finishes the chunk it is sending, whose
+  beats are all in the rate buffer, and sends no release for it. The link side
+  then drops its descriptors and empties the rate buffers, and takes nothing
+  from a beat crossing until they are empty. The freed count is reset by either
+  reset, like a wrapper's halves, and counts only lines written after the reset
+  of ``clk``, so the first frame after it finds the whole buffer free.
+* Decoder, ``link_rst_n`` alone. ``clk`` sees the lanes' peer-in-reset level,
+  sets ``LINK_RESET`` and runs the abort above without the lane drain, since
+  the lanes are empty.
+* Decoder, ``rst_n`` alone. The link side drops the frame in progress, empties
+  the receive buffers and forgets its copies of the grant. It accepts and
+  discards beats up to a frame-start beat, which waits for the grant of the
+  register block once ``clk`` is out of reset. Events of the link side are lost
+  while the crossing is closed, as the registers that hold them are reset.
+
+``LINK_RESET`` is set when the synchronized level rises while ``clk`` is out of
+reset. At power-up the level starts high and only falls, so no event is
+raised whichever reset is released first.
