@@ -23,6 +23,10 @@ port                   dir    width                       meaning
 =====================  =====  ==========================  =======================
 ``clk``                in     1                           clock
 ``rst_n``              in     1                           asynchronous reset, low
+``link_clk``           in     1                           link clock, release 2.0
+``link_rst_n``         in     1                           asynchronous reset of
+                                                          the link domain, low,
+                                                          release 2.0
 ``s_axis_tvalid``      in     1                           pixel beat valid
 ``s_axis_tready``      out    1                           pixel beat accepted
 ``s_axis_tdata``       in     ``36 x PIXELS_PER_BEAT``    pixels, pixel 0 in the
@@ -43,10 +47,16 @@ The APB4 signals are ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``,
 ``pwdata[31:0]``, ``pstrb[3:0]`` and ``pprot[2:0]`` in, and ``pready``,
 ``prdata[31:0]`` and ``pslverr`` out.
 
+The tops of this release do not have ``link_clk`` and ``link_rst_n`` yet. In
+release 2.0 the chunk stream ``m_axis`` runs on ``link_clk`` and every other
+port on ``clk`` (Link clock below).
+
 Ports of hsr_dec
 ----------------
 
-The decoder has the same clock, reset, APB4 and ``irq`` ports. Its
+The decoder has the same clock, reset, APB4 and ``irq`` ports, and in release
+2.0 the same ``link_clk`` and ``link_rst_n``, on which its ``s_axis`` then
+runs. Its
 ``s_axis`` is the 256-bit chunk stream (``tdata``, ``tkeep``, ``tlast``,
 ``tuser``) and its ``m_axis`` the pixel stream (``tdata`` of
 ``36 x PIXELS_PER_BEAT`` bits, ``tuser`` on the first beat of a frame,
@@ -112,6 +122,99 @@ the decoder's latency and keeps one pixel per clock under any backpressure.
 The stage holds up to two beats that the raster output has sent, and it
 sends them whatever happens after, an aborted frame included.
 
+Link clock
+----------
+
+The tops of this release do not have the link clock domain yet, and this
+section specifies it for release 2.0. The other sections hold for both
+releases where they do not say otherwise.
+
+=========================================  ============  ============
+ports                                      ``hsr_enc``   ``hsr_dec``
+=========================================  ============  ============
+``clk``, ``rst_n``, APB4, ``irq``          ``clk``       ``clk``
+``s_axis_*``                               ``clk``       ``link_clk``
+``m_axis_*``                               ``link_clk``  ``clk``
+``link_clk``, ``link_rst_n``               ``link_clk``  ``link_clk``
+=========================================  ============  ============
+
+``link_clk`` is asynchronous to ``clk``. Both are timed at 480 MHz. The
+blocks work as specified when ``link_clk`` runs at no less than half of
+``clk``, at no more than ``clk``, and at no less than the beat rate of the
+configured link, ``S x ceil(B / 256)`` beats in each line time with ``B`` the
+largest ``B(L)`` of the frame. At 18 bpp and ``clk`` at 480 MHz this gives:
+
+=====  ==================  ===========  ==========  ==========  ==============
+build  timing              beats a      line time   beat rate   lowest
+                           line         (cycles)                ``link_clk``
+=====  ==================  ===========  ==========  ==========  ==============
+large  product             544          1389        188 M/s     240 MHz
+large  zero blanking       544          960         272 M/s     272 MHz
+small  product             180          1562        55 M/s      240 MHz
+small  zero blanking       180          1280        68 M/s      240 MHz
+=====  ==================  ===========  ==========  ==========  ==============
+
+Decoder start rule
+~~~~~~~~~~~~~~~~~~
+
+Software sets ``START_BITS`` by the rule of Rate control (START_BITS),
+with the rate ``r`` counted in bits per ``clk`` cycle::
+
+    r = r_link x f_link / f_clk
+
+where ``r_link`` is the number of chunk bits that the link delivers in a
+``link_clk`` cycle while it sends the engine's chunk (at most 256), and
+``f_link / f_clk`` is the clock ratio, from 1/2 to 1. The crossing between the
+domains adds nothing to the need. For example, a link that sends a beat in
+every cycle of a ``link_clk`` at 270 MHz, with ``clk`` at 480 MHz, gives
+``r = 144``. Then ``3 x r >= X`` for every format, and the need is
+``Fill + 256`` bits, 562 for 8-bit RGB.
+
+Port timing and events
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every output port still comes from a register of its own domain, and no input
+port reaches an output port within a cycle of either clock. Where release 2.0
+differs from the rest of this note:
+
+* The decoder's ``s_axis_tready`` follows ``CTRL.ENABLE`` through a two-flop
+  synchronizer. It falls at the third rising edge of ``link_clk`` after the
+  edge that ends the access cycle of the write that clears ``ENABLE``, or one
+  edge later, and rises in the same way after the write that sets it.
+* The decoder's frame start sends a request to the register block, which
+  copies the staging copy when the request arrives. A write to a shadowed
+  register or to ``UPDATE_HOLD`` reaches the frame when its access cycle ends
+  before the edge at which the frame-start beat moves, and the next frame when
+  it ends 2 ``link_clk`` cycles and 4 ``clk`` cycles after that edge or later.
+  Between these it reaches one of the two. The bank preparation then adds a
+  request and a grant crossing to the time the beat waits.
+* Events that the link domain sees reach ``STATUS`` through a crossing. The
+  encoder's ``FRAME_DONE``, and the decoder's ``SLICE_ERR`` and ``CRC_ERR`` bits
+  of framing and CRC errors, ``SHORT_FRAME`` and ``EXTRA_CHUNKS``, are set at
+  most 2 ``link_clk`` cycles and 4 ``clk`` cycles after the edge at which the
+  beat that causes them moves (for a CRC failure, the edge at which the
+  chunk's last beat enters its receive buffer), and one transfer later
+  (3 cycles of each clock more) when the crossing is busy with an earlier
+  event. Events that meet in one transfer set their bits in the same cycle.
+  Two frame ends of the encoder in one transfer act in consecutive cycles, the
+  older frame first, so ``FRAME_COUNT`` counts both. ``irq`` follows each bit
+  one cycle later, as for every event.
+* ``LINK_RESET`` is set at most 4 ``clk`` cycles after ``link_rst_n`` falls
+  while the ``clk`` domain is out of reset. It is not set when both domains
+  leave a reset, whichever is released first.
+
+Link clock below the range
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``link_clk`` below the allowed range corrupts nothing and hangs nothing,
+because no wait between the domains depends on the clock ratio, only on data
+or room that the other side provides. In the encoder the chunk packer and the crossings then
+carry fewer bits than the engines make, so the rate buffers fill, the engines
+stall and ``s_axis_tready`` falls inside active lines. The chunks stay exact.
+In the decoder the fronts wait for words inside lines, so the raster output
+leaves gaps and sets ``UNDERRUN`` (Output underrun), as for a link slower than
+the start rule was set for.
+
 Registers
 ---------
 
@@ -160,7 +263,8 @@ address     register         access  reset value
 ==========  ===============  ======  ==========================================
 0x000       ``ID``           RO      ``0x48534501`` (encoder),
                                      ``0x48534402`` (decoder)
-0x004       ``VERSION``      RO      ``0x00010001``
+0x004       ``VERSION``      RO      ``0x00010001`` (release 1.1),
+                                     ``0x00020000`` (release 2.0)
 0x008       ``BUILD``        RO      ``0x03C00088`` (large),
                                      ``0x05000022`` (small)
 0x010       ``CTRL``         RW      ``0x00000000``
@@ -216,8 +320,9 @@ Reset values are decimal unless they have a prefix.
 register         bits       field                access  reset       meaning
 ===============  =========  ===================  ======  ==========  ============================
 ``ID``           [31:0]     ``ID``               RO      see map
-``VERSION``      [15:0]     ``MINOR``            RO      1           release 1.1
-\                [31:16]    ``MAJOR``            RO      1
+``VERSION``      [15:0]     ``MINOR``            RO      1           release 1.1, 0 in
+                                                                     release 2.0
+\                [31:16]    ``MAJOR``            RO      1           2 in release 2.0
 ``BUILD``        [3:0]      ``NUM_SLICES``       RO      parameter
 \                [7:4]      ``PIXELS_PER_BEAT``  RO      parameter
 \                [26:16]    ``MAX_SLICE_WIDTH``  RO      parameter
@@ -227,9 +332,13 @@ register         bits       field                access  reset       meaning
                                                                      previous settings
 ``STATUS``       [6:0]      events               W1C     0           tables below, encoder bit 6
                                                                      reads zero
+\                [7]        ``LINK_RESET``       W1C     0           release 2.0, tables below
 ``IRQ_ENABLE``   [6:0]      enables              RW      0           one per ``STATUS`` bit,
                                                                      encoder bit 6 reads zero
+\                [7]        enable               RW      0           release 2.0, for
+                                                                     ``LINK_RESET``
 ``IRQ_PENDING``  [6:0]      pending              RO      0           ``STATUS & IRQ_ENABLE``
+\                [7]        pending              RO      0           release 2.0
 ``FRAME_COUNT``  [31:0]     ``FRAME_COUNT``      RO      0           frames completed, wrapping
 ``SLICE_ERR``    [S-1:0]    ``SLICE_ERR``        W1C     0           decoder: bit s for slice s
                                                                      (``S = NUM_SLICES``),
@@ -303,6 +412,8 @@ bit    name                set when
 4      ``EARLY_SOF``       a frame start came before the frame's last line
 5      ``EXTRA_LINES``     beats came after the frame's last line, or without
                            a frame start
+7      ``LINK_RESET``      release 2.0: the link domain was reset while the
+                           ``clk`` domain was not
 =====  ==================  ====================================================
 
 Decoder STATUS
@@ -323,9 +434,14 @@ bit    name                set when
 5      ``CRC_ERROR``       a chunk failed its CRC check (set with any
                            ``CRC_ERR`` bit)
 6      ``UNDERRUN``        the raster output waited on an engine inside a line
+7      ``LINK_RESET``      release 2.0: the link domain was reset while the
+                           ``clk`` domain was not
 =====  ==================  ====================================================
 
-Encoder bit 6 reads zero.
+Encoder bit 6 reads zero. Bit 7 reads zero in release 1.1 on both blocks,
+and ``IRQ_ENABLE[7]`` and ``IRQ_PENDING[7]`` do too. ``LINK_RESET`` takes a
+free bit of the registers that already hold the events, so that software
+clears and enables it like the others.
 
 ``SLICE_ERR`` is set per slice by the same events that set ``SLICE_ERROR``
 and is cleared per bit by software. Clearing ``SLICE_ERR`` does not clear
@@ -345,7 +461,8 @@ Output underrun
 Once a decoder line has started at the raster output, its beats leave one per
 cycle as long as every engine decodes at one pixel per clock, which holds
 when the link delivers each chunk at least at the rate that the start rule
-was set for (``rate_control.rst``, Decoder start rule). A link slower than
+was set for (``rate_control.rst``, Decoder start rule) and, in release 2.0,
+``link_clk`` is in its allowed range (Link clock). A link slower than
 that setting makes an engine wait for words, and the raster output can then
 reach a word of the line that has not been written. It never reads such a
 word. It holds ``m_axis_tvalid`` low until the word is written, which leaves a
@@ -599,6 +716,90 @@ and can be reset alone.
 * A reset of the decoder alone makes it ignore the chunk stream up to the next
   frame start, as above.
 
+Resets of one domain
+~~~~~~~~~~~~~~~~~~~~
+
+The tops of this release do not have the link clock domain yet, and this
+subsection specifies release 2.0. There ``rst_n`` resets the ``clk`` domain and
+``link_rst_n`` the link domain, each asserted asynchronously and released
+through its own synchronizer. A reset of both acts as the reset above, and the
+link ports stay closed up to the third rising edge of ``link_clk`` after
+``link_rst_n`` rises. No port accepts a transfer while the logic behind it is
+in reset. A reset of one domain alone does this:
+
+Encoder:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - port
+     - ``rst_n`` alone
+     - ``link_rst_n`` alone
+   * - ``s_axis_tready``
+     - low, as in release 1.1. After it, beats before a frame start are
+       discarded and set ``EXTRA_LINES``
+     - unchanged. Frames in flight and frames that start during the reset are
+       taken and coded, and their chunks are dropped
+   * - ``m_axis_tvalid`` and payload
+     - the chunk being sent is finished, then ``tvalid`` stays low until the
+       first chunk of a frame that starts after the reset
+     - low, a chunk in progress is cut. Afterwards low until the first chunk
+       of a frame that starts once the link domain is out of reset
+   * - ``m_axis_tready``
+     - taken for the chunk being finished
+     - ignored
+   * - APB4
+     - as in release 1.1, an access waits with ``pready`` low
+     - unchanged
+   * - ``irq``
+     - low, the registers are reset
+     - unchanged, and ``LINK_RESET`` can raise it
+   * - chunk stream
+     - whole chunks, the frame ends early. The decoder sees a short frame at
+       the next frame start
+     - may end inside a chunk. The decoder sees a short frame at the next
+       frame start. Frames whose chunks are dropped set no ``FRAME_DONE`` and
+       release their banks
+
+Decoder:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - port
+     - ``rst_n`` alone
+     - ``link_rst_n`` alone
+   * - ``s_axis_tready``
+     - the frame in progress is dropped. Beats are taken and discarded up to a
+       frame-start beat, which waits with ``tready`` low until the ``clk``
+       domain is out of reset and has prepared its bank
+     - low. Afterwards beats up to the next frame start are taken, discarded
+       and set ``EXTRA_CHUNKS``
+   * - ``m_axis_tvalid`` and payload
+     - low, as in release 1.1
+     - the raster output completes the line it is sending with fill beats and
+       ``tlast``, if it has sent any beat of it, and sends nothing more of the
+       frame
+   * - ``m_axis_tready``
+     - ignored
+     - taken
+   * - APB4
+     - as in release 1.1
+     - unchanged
+   * - ``irq``
+     - low, the registers are reset
+     - unchanged, and ``LINK_RESET`` can raise it
+   * - frames
+     - the frame in flight is lost. The next frame decodes normally
+     - the frame in flight is abandoned as a short frame, with ``LINK_RESET``
+       in place of ``SHORT_FRAME``. It sets no ``FRAME_DONE`` and its bank is
+       released. The next frame decodes normally
+
+``LINK_RESET`` is set by a reset of the link domain alone and never by one of
+the ``clk`` domain, whose registers it clears.
+
 Requests that meet
 ------------------
 
@@ -628,4 +829,11 @@ frame start and its bank still busy    the frame-start beat is held in the
                                        load starts
 write to ``IRQ_ENABLE`` and an event   both act, and ``irq`` follows the new
                                        ``IRQ_PENDING`` one cycle later
+release 2.0: APB write to a shadowed   as for the frame-start beat moving in
+register or ``UPDATE_HOLD`` and the    release 1.1
+decoder's frame-start request
+reaching the register block
+release 2.0: decoder frame-start       the bank is prepared only after the
+request and a frame abort in progress  abort has ended in every engine and
+                                       the old bank is released
 =====================================  =======================================
