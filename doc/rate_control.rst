@@ -286,7 +286,10 @@ Software that knows the rate ``r`` at which the link delivers a chunk sets
     Dmin(n-1)  = floor(3 x n x bpp_x16 / 16),  Dmin(-1) = 0
 
 and the front then never waits on the link as long as the link delivers the
-chunk at ``r`` or faster. The argument:
+chunk at ``r`` or faster. ``r`` is counted in bits per ``clk`` cycle. In release
+2.0, whose link side runs on ``link_clk``, software forms it from the link rate
+and the clock ratio as Interface gives (Link clock), and the rule holds
+with the link clock in its allowed range. The argument:
 
 * Group ``n`` is committed no earlier than ``3 x n`` cycles after the line's
   first commit, because the front takes three cycles a group. Before that
@@ -298,7 +301,9 @@ chunk at ``r`` or faster. The argument:
   first commit comes at least two cycles after the rule holds, which covers
   the fetch from the receive buffer to the funnels, so by the commit of group
   ``n`` the link has added at least ``3 x n x r - 256`` bits, the beat being
-  the granularity of the count.
+  the granularity of the count. In release 2.0 the rule is decided in the link
+  domain, and the crossing delays the line start as much as every later beat
+  (Architecture, Decoder start rule with the link clock).
 
 When ``3 x r >= X`` the maximum is at ``n = 0`` and the need is
 ``Fill + 256`` bits, 562 for 8-bit RGB. When ``r`` is below the drain rate
