@@ -53,8 +53,8 @@ The link domain holds only the units that keep pace with the chunk stream:
 * in the decoder, ``s_axis`` with its skid buffer, the chunk demux with its
   CRC and framing checks, and the receive buffers.
 
-Everything else stays on ``clk``, the APB4 port and every register included.
-The bitstream and the meaning of every register do not change.
+Everything else stays on ``clk``, the APB4 port and all registers included.
+The bitstream and the meanings of the registers do not change.
 
 Each reset is asserted asynchronously and released through the
 ``hsr_reset_sync`` of its own domain, and each domain keeps its ports closed
@@ -68,12 +68,12 @@ pass between the domains only through three wrappers:
 * ``hsr_cdc_handshake``, a request and acknowledge crossing for a multi-bit
   value that its source register holds until the acknowledge.
 
-Either reset resets both halves of every FIFO and handshake, asserted
-asynchronously, and each half is released by the synchronizer of its own
+Either reset resets both halves of each FIFO and handshake, asserted
+asynchronously, and each half is released by the synchronizer of its
 domain. Each side sees a synchronized level that says its peer half is in
 reset, and neither side offers or accepts a transfer until both halves are out
-of reset. A crossing therefore never holds an entry written before a reset of
-either side. The constraints bound every path from a Gray register or a
+of reset. A crossing therefore holds no entry written before a reset of either
+side. The constraints bound each path from a Gray register or a
 handshake's source register to its first synchronizer flop by one period
 (2,083 ps), and no logic sits on these paths. The crossings themselves are
 listed under Link clock domain below.
@@ -591,7 +591,7 @@ Budgets
   at zero blanking needs a shorter ``P_enc``.
 * Latency in release 2.0: from the crossing delays and the packer and demux
   stages counted in link cycles, we expect the link domain to add about 25
-  ``clk`` cycles to every line at half of ``clk`` (0.02 product line times),
+  ``clk`` cycles to each line at half of ``clk`` (0.02 product line times),
   and the frame-start request and grant about 15 more to a frame's first line.
   This is computed from the stages above, not measured.
 
@@ -761,9 +761,9 @@ Encoder link side
 ~~~~~~~~~~~~~~~~~
 
 Each engine gathers its mux words into 256-bit beats on ``clk`` as in release
-1.1, and forms the chunk's ``B(L)`` there. Every beat crosses whole as one
-entry of the engine's beat crossing, so the crossing never carries two mux
-words a link cycle. The gather's queue holds four beats and pushes one entry a
+1.1, and forms the chunk's ``B(L)`` there. Each beat crosses whole as one
+entry of the engine's beat crossing, so a link cycle moves one beat and not
+two mux words. The gather's queue holds four beats and pushes one entry a
 ``clk`` cycle. The chunk record follows the chunk's last beat, because the
 gather knows the last beat only at the chunk's end and the link side needs the
 fields only once the chunk is complete. The link side counts the beats between
@@ -784,10 +784,12 @@ lines. The view is 256 less the lines that the gather has produced and the
 link side has not yet freed, which counts the beats in the queue, in the
 crossing and in the RAM. The freed count arrives through ``hsr_cdc_sync`` a
 few cycles late, so the view is never larger than the room. A crossing that is
-full holds the queue, which lowers ``word_ready`` as well.
+full holds the queue, which lowers ``word_ready`` as well. Either reset resets
+both counts, as it resets the halves of a wrapper, and the gather's queue with
+them (Resets of one domain below).
 
 The rate buffer is two single-port banks of 128 x 256, beat parity selecting
-the bank, shaped as the receive buffer's banks. In every link cycle it takes
+the bank, shaped as the receive buffer's banks. In each link cycle it takes
 one read of the packer and one write:
 
 * The packer's read takes its bank first. The oldest queued beat is written
@@ -832,7 +834,7 @@ side.
 
 The receive buffers keep the banks and the write queue of release 1.1. The
 front's reads are replaced by a forwarder per engine, which reads the buffer in
-address order and pushes into the engine's lanes. In every link cycle the
+address order and pushes into the engine's lanes. In each link cycle the
 buffer takes one write of the demux and one read of the forwarder. The read
 takes its bank first, and a queued beat waits at most two link cycles (one more
 than in the encoder, because the forwarder's read address jumps where it drops
@@ -845,7 +847,7 @@ The forwarder works through the chunks in order:
 #. Once the start rule of Rate control holds for a chunk, in the link
    domain on the whole beats written, it pushes the chunk's first beat with the
    open fields into the chunk's lane.
-#. It pushes every further beat as soon as it is written and its lane has
+#. It pushes each further beat as soon as it is written and its lane has
    room.
 #. When the chunk is complete, it pushes the rest of the chunk up to the beat
    that holds the last one bit below the end of the coded data, and then the
@@ -860,7 +862,7 @@ report cycle, so the line boundary still takes no cycle of its own. A close
 record is copied into flops when it reaches the head of its lane, so the last
 commit reads flops. The front takes the words of a beat that was dropped as
 zeros, from the beat count of the close record. After its last commit the front
-pops its own lane until the close record is visible, so a one bit in the
+pops its lane until the close record is visible, so a one bit in the
 padding, which keeps the forwarder on the chunk's tail, cannot hold it. The
 lane that the front has left is emptied on ``clk`` up to its next record, one
 entry a cycle.
@@ -872,7 +874,7 @@ the front the lane is full of them when the front reaches the line end.
 Release 1.1 skips them by moving a pointer, and a FIFO cannot skip. At zero
 blanking on the large build, with ``W = 960`` and 8 bpp on a flat image, popping
 them would cost a lane of eight beats and the forwarding of the other 14 at
-every line end, 22 cycles or more against a line of 960 cycles in which the
+each line end, 22 cycles or more against a line of 960 cycles in which the
 front has no spare cycle (``3G = W``).
 
 Decoder start rule with the link clock
@@ -890,13 +892,13 @@ passed the synchronizer and the word queue has taken the beat, about 2 link
 cycles and 4 ``clk`` cycles later (8 ``clk`` cycles at half of ``clk``). The
 first beat takes the same path a link cycle later, because the start rule is
 registered. The front thus starts the line at least this delay after the rule
-holds and sees every later beat no later than this delay after it arrived,
+holds and sees each later beat no later than this delay after it arrived,
 unless the forwarder is still busy with earlier beats. The release argument
 holds with the arrivals shifted by the delay, and ``START_BITS`` needs no term
 for it. It adds to the latency only.
 
-*The forwarder outruns the front.* The forwarder's read never waits (port
-schedule above), so it moves a beat in every link cycle while beats are
+*The forwarder outruns the front.* The forwarder's read does not wait (port
+schedule above), so it moves a beat in each link cycle while beats are
 waiting. At half of ``clk`` that is 384 bits per three ``clk`` cycles. The front
 takes at most six words (288 bits) per group, and the words before the commit of
 group ``n`` are at most ``Fill + n x X`` (``Fill`` at most 359 and ``X`` at
@@ -904,7 +906,7 @@ most 215 bits, for 12-bit RGB), that is about 72 bits per cycle over a line. Its
 first commit waits for the chunk's first two beats. By the commit of group ``n``
 the forwarder has then made at least ``2 + floor(3n / 2)`` beats usable, at
 least ``384 + 384 n`` bits, against at most ``min(288 (n + 1), Fill + n x X)``
-asked for. Beats that arrived before the line started therefore never hold the
+asked for. Beats that arrived before the line started therefore do not hold the
 front, and later beats arrive at most one a link cycle, as fast as the
 forwarder moves them.
 
@@ -925,7 +927,7 @@ Frame abort and status
 
 The demux decides a short frame as in release 1.1, once the beats ahead of
 the frame-start beat have entered their receive buffers. The receive buffers
-then drop every chunk of the old frame, and every forwarder pushes an abort
+then drop all chunks of the old frame, and each forwarder pushes an abort
 record into both its lanes, behind which nothing of the old frame follows. The
 link events crossing carries ``SHORT_FRAME``, and its arrival starts the abort
 on ``clk`` at once:
@@ -933,8 +935,8 @@ on ``clk`` at once:
 * the fronts stop and pop both lanes up to and including their abort records;
 * the backs, the output buffers and the raster output act as in release 1.1
   (Frame abort above), and the raster output releases the old bank;
-* ``clk`` grants the held frame start only after every lane has given up its
-  abort record and the old bank is free.
+* ``clk`` grants the held frame start only after all lanes have given up their
+  abort records and the old bank is free.
 
 No FIFO is flushed from one side. The record alone would let a front decode
 the old frame's beats still ahead of it in its lane, and the raster output
@@ -943,7 +945,7 @@ could then send more of the old frame, so the abort also travels out of band.
 Framing errors, CRC failures, ``SHORT_FRAME`` and ``EXTRA_CHUNKS`` are
 registered on ``link_clk`` and sent through the link events crossing. Events
 that come while a transfer is open are collected and sent with the next one,
-which keeps every sticky bit. A chunk's ``damaged`` flag, which the front
+which keeps all sticky bits. A chunk's ``damaged`` flag, which the front
 needs for decoding, travels in band in its close record. The status bits do not,
 because a complete chunk that an abort drops before its close record leaves
 would then lose its CRC failure, which Interface (Decoder input) requires
@@ -958,26 +960,27 @@ Inside the blocks:
 * Encoder, ``link_rst_n`` alone. ``clk`` sees the peer-in-reset level of the
   beat crossings and sets ``LINK_RESET``. Each bank carries a send flag, set at
   its frame start while both halves of the crossings are out of reset and
-  cleared on a link reset. The gathers drop every chunk of a bank whose flag is
+  cleared on a link reset. The gathers drop the chunks of a bank whose flag is
   clear, so the engines keep coding and the input keeps its pace. A dropped
-  frame releases its bank on ``clk`` once every slice's gather has dropped its
-  last chunk (the last line of the frame, or the cut frame's last line), or at
-  once if all its chunks had left the gathers before the reset. It sets no
+  frame releases its bank on ``clk`` once the gather of each slice has dropped
+  its last chunk (the last line of the frame, or the cut frame's last line), or
+  at once if all its chunks had left the gathers before the reset. It sets no
   ``FRAME_DONE``.
 * Encoder, ``rst_n`` alone. The packer finishes the chunk it is sending, whose
   beats are all in the rate buffer, and sends no release for it. The link side
   then drops its descriptors and empties the rate buffers, and takes nothing
-  from a beat crossing until they are empty. The freed count is reset by either
-  reset, like a wrapper's halves, and counts only lines written after the reset
-  of ``clk``, so the first frame after it finds the whole buffer free.
+  from a beat crossing until they are empty. The freed count counts only lines
+  written after the reset of ``clk``, so the first frame after it finds the
+  whole buffer free.
 * Decoder, ``link_rst_n`` alone. ``clk`` sees the lanes' peer-in-reset level,
   sets ``LINK_RESET`` and runs the abort above without the lane drain, since
   the lanes are empty.
 * Decoder, ``rst_n`` alone. The link side drops the frame in progress, empties
-  the receive buffers and forgets its copies of the grant. It accepts and
-  discards beats up to a frame-start beat, which waits for the grant of the
-  register block once ``clk`` is out of reset. Events of the link side are lost
-  while the crossing is closed, as the registers that hold them are reset.
+  the receive buffers, forgets its copies of the grant and starts again at
+  lane 0. It accepts and discards beats up to a frame-start beat, which waits for
+  the grant of the register block once ``clk`` is out of reset. Events of the
+  link side are lost while the crossing is closed, as the registers that hold
+  them are reset.
 
 ``LINK_RESET`` is set when the synchronized level rises while ``clk`` is out of
 reset. At power-up the level starts high and only falls, so no event is

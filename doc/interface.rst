@@ -48,8 +48,8 @@ The APB4 signals are ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``,
 ``prdata[31:0]`` and ``pslverr`` out.
 
 The tops of this release do not have ``link_clk`` and ``link_rst_n`` yet. In
-release 2.0 the chunk stream ``m_axis`` runs on ``link_clk`` and every other
-port on ``clk`` (Link clock below).
+release 2.0 the chunk stream ``m_axis`` runs on ``link_clk`` and the other
+ports on ``clk`` (Link clock below).
 
 Ports of hsr_dec
 ----------------
@@ -166,14 +166,14 @@ where ``r_link`` is the number of chunk bits that the link delivers in a
 ``link_clk`` cycle while it sends the engine's chunk (at most 256), and
 ``f_link / f_clk`` is the clock ratio, from 1/2 to 1. The crossing between the
 domains adds nothing to the need. For example, a link that sends a beat in
-every cycle of a ``link_clk`` at 270 MHz, with ``clk`` at 480 MHz, gives
-``r = 144``. Then ``3 x r >= X`` for every format, and the need is
+each cycle of a ``link_clk`` at 270 MHz, with ``clk`` at 480 MHz, gives
+``r = 144``. Then ``3 x r >= X`` for all formats, and the need is
 ``Fill + 256`` bits, 562 for 8-bit RGB.
 
 Port timing and events
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every output port still comes from a register of its own domain, and no input
+Every output port still comes from a register of its domain, and no input
 port reaches an output port within a cycle of either clock. Where release 2.0
 differs from the rest of this note:
 
@@ -198,7 +198,7 @@ differs from the rest of this note:
   event. Events that meet in one transfer set their bits in the same cycle.
   Two frame ends of the encoder in one transfer act in consecutive cycles, the
   older frame first, so ``FRAME_COUNT`` counts both. ``irq`` follows each bit
-  one cycle later, as for every event.
+  one cycle later, as for the other events.
 * ``LINK_RESET`` is set at most 4 ``clk`` cycles after ``link_rst_n`` falls
   while the ``clk`` domain is out of reset. It is not set when both domains
   leave a reset, whichever is released first.
@@ -207,13 +207,13 @@ Link clock below the range
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A ``link_clk`` below the allowed range corrupts nothing and hangs nothing,
-because no wait between the domains depends on the clock ratio, only on data
-or room that the other side provides. In the encoder the chunk packer and the crossings then
-carry fewer bits than the engines make, so the rate buffers fill, the engines
-stall and ``s_axis_tready`` falls inside active lines. The chunks stay exact.
-In the decoder the fronts wait for words inside lines, so the raster output
-leaves gaps and sets ``UNDERRUN`` (Output underrun), as for a link slower than
-the start rule was set for.
+because no wait between the domains depends on the clock ratio, only on data or
+room that the other side provides. In the encoder the chunk packer and the
+crossings then carry fewer bits than the engines make, so the rate buffers
+fill, the engines stall and ``s_axis_tready`` falls inside active lines. The
+chunks stay exact. In the decoder the fronts wait for words inside lines, so
+the raster output leaves gaps and sets ``UNDERRUN`` (Output underrun), as for a
+link slower than the start rule was set for.
 
 Registers
 ---------
@@ -722,10 +722,10 @@ Resets of one domain
 The tops of this release do not have the link clock domain yet, and this
 subsection specifies release 2.0. There ``rst_n`` resets the ``clk`` domain and
 ``link_rst_n`` the link domain, each asserted asynchronously and released
-through its own synchronizer. A reset of both acts as the reset above, and the
-link ports stay closed up to the third rising edge of ``link_clk`` after
-``link_rst_n`` rises. No port accepts a transfer while the logic behind it is
-in reset. A reset of one domain alone does this:
+through the synchronizer of its domain. A reset of both acts as the reset
+above, and the link ports stay closed up to the third rising edge of
+``link_clk`` after ``link_rst_n`` rises. No port accepts a transfer while the
+logic behind it is in reset. A reset of one domain alone does this:
 
 Encoder:
 
@@ -774,7 +774,8 @@ Decoder:
    * - ``s_axis_tready``
      - the frame in progress is dropped. Beats are taken and discarded up to a
        frame-start beat, which waits with ``tready`` low until the ``clk``
-       domain is out of reset and has prepared its bank
+       domain is out of reset and has prepared its bank. Beats discarded after
+       the ``clk`` domain is out of reset set ``EXTRA_CHUNKS``
      - low. Afterwards beats up to the next frame start are taken, discarded
        and set ``EXTRA_CHUNKS``
    * - ``m_axis_tvalid`` and payload
@@ -797,7 +798,7 @@ Decoder:
        in place of ``SHORT_FRAME``. It sets no ``FRAME_DONE`` and its bank is
        released. The next frame decodes normally
 
-``LINK_RESET`` is set by a reset of the link domain alone and never by one of
+``LINK_RESET`` is set by a reset of the link domain alone and not by one of
 the ``clk`` domain, whose registers it clears.
 
 Requests that meet
@@ -834,6 +835,6 @@ register or ``UPDATE_HOLD`` and the    release 1.1
 decoder's frame-start request
 reaching the register block
 release 2.0: decoder frame-start       the bank is prepared only after the
-request and a frame abort in progress  abort has ended in every engine and
+request and a frame abort in progress  abort has ended in all engines and
                                        the old bank is released
 =====================================  =======================================

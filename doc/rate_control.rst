@@ -302,7 +302,7 @@ with the link clock in its allowed range. The argument:
   the fetch from the receive buffer to the funnels, so by the commit of group
   ``n`` the link has added at least ``3 x n x r - 256`` bits, the beat being
   the granularity of the count. In release 2.0 the rule is decided in the link
-  domain, and the crossing delays the line start as much as every later beat
+  domain, and the crossing delays the line start as much as each later beat
   (Architecture, Decoder start rule with the link clock).
 
 When ``3 x r >= X`` the maximum is at ``n = 0`` and the need is
