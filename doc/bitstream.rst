@@ -271,14 +271,14 @@ Element lengths
 The content length of an element is its length without stuffing. With ``pl``
 the prefix length ``z + 1``:
 
-======  ==========================  ===============  ===============
-mode    substream 0                 substream 1      substream 2
-======  ==========================  ===============  ===============
+======  ==========================  ================  ================
+mode    substream 0                 substream 1       substream 2
+======  ==========================  ================  ================
 DPCM    ``2 + pl_0 + 3 s_0``        ``pl_1 + 3 s_1``  ``pl_2 + 3 s_2``
 BP      ``7 + pl_0 + 3 s_0``        ``pl_1 + 3 s_1``  ``pl_2 + 3 s_2``
-ICH     8                           5                5
-Coarse  6                           6                6
-======  ==========================  ===============  ===============
+ICH     8                           5                 5
+Coarse  6                           6                 6
+======  ==========================  ================  ================
 
 The shortest element is one bit (a zero prefix with ``s = 0`` in substream 1
 or 2). The longest content of component ``k`` is ``5 x (b_k + 1) + 1`` bits (a
