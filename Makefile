@@ -10,6 +10,14 @@ PARAMS_small := NUM_SLICES=2 PIXELS_PER_BEAT=2 MAX_SLICE_WIDTH=1280
 
 list_of = $(or $(LIST_$(1)),rtl/$(1).f)
 
+# Wrappers that no top instantiates yet are linted and elaborated as tops of their own, once, with
+# their parameter defaults (build "default").
+WRAPPERS ?= hsr_cdc_sync hsr_cdc_fifo hsr_cdc_handshake
+LIST_hsr_cdc_sync ?= rtl/hsr_cdc.f
+LIST_hsr_cdc_fifo ?= rtl/hsr_cdc.f
+LIST_hsr_cdc_handshake ?= rtl/hsr_cdc.f
+PARAMS_default :=
+
 MACRO_LIST := rtl/macro_models.f
 MACRO_MODELS := $(addprefix rtl/,$(shell cat $(MACRO_LIST)))
 
@@ -41,7 +49,7 @@ include formal/formal.mk
 
 FORMAT_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh' 2>/dev/null))
 
-RUNS := $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(top).$(build)))
+RUNS := $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(top).$(build))) $(addsuffix .default,$(WRAPPERS))
 
 .PHONY: help lint lint-verilator lint-slang lint-format elab test test-unit coverage mutants
 
@@ -55,7 +63,7 @@ help:
 	@echo "  mutants   every row of dv/mutants/mutants.tsv against its test"
 	@echo "  help   this text"
 	@echo "Variables:"
-	@echo "  TOPS=\"$(TOPS)\"   BUILDS=\"$(BUILDS)\"   LIST_<top>=<file list>   BUILD_DIR=$(BUILD_DIR)"
+	@echo "  TOPS=\"$(TOPS)\"   WRAPPERS=\"$(WRAPPERS)\"   BUILDS=\"$(BUILDS)\"   LIST_<top>=<file list>   BUILD_DIR=$(BUILD_DIR)"
 
 # LINT
 lint: lint-verilator lint-slang lint-format
@@ -89,6 +97,7 @@ elab.$(1).$(2):
 endef
 
 $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(eval $(call lint_rules,$(top),$(build)))))
+$(foreach top,$(WRAPPERS),$(eval $(call lint_rules,$(top),default)))
 
 lint-format:
 	@test -n "$(FORMAT_FILES)" || { echo "FAIL  format: no SystemVerilog files found"; exit 1; }
