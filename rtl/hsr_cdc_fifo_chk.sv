@@ -107,6 +107,12 @@ module hsr_cdc_fifo_chk #(
 
   // BOTH HALVES OUT OF RESET
   // Checked without disable iff, since these must hold in reset too.
+  assert property (@(posedge wr_clk) wr_peer_up |-> rd_half_rst_n)
+  else $error("hsr_cdc_fifo: write half sees the read half up while it is in reset");
+
+  assert property (@(posedge rd_clk) rd_peer_up |-> wr_half_rst_n)
+  else $error("hsr_cdc_fifo: read half sees the write half up while it is in reset");
+
   assert property (@(posedge wr_clk) wr_ready |-> wr_half_rst_n && wr_peer_up && rd_half_rst_n)
   else $error("hsr_cdc_fifo: write offered while a half is in reset");
 

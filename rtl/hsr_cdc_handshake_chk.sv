@@ -65,6 +65,12 @@ module hsr_cdc_handshake_chk #(
 
   // BOTH HALVES OUT OF RESET
   // Checked without disable iff, since these must hold in reset too.
+  assert property (@(posedge src_clk) src_peer_up |-> dst_half_rst_n)
+  else $error("hsr_cdc_handshake: source sees the destination up while it is in reset");
+
+  assert property (@(posedge dst_clk) dst_peer_up |-> src_half_rst_n)
+  else $error("hsr_cdc_handshake: destination sees the source up while it is in reset");
+
   assert property (@(posedge src_clk) src_ready |-> src_half_rst_n && src_peer_up && dst_half_rst_n)
   else $error("hsr_cdc_handshake: request taken while a half is in reset");
 
