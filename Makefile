@@ -115,7 +115,7 @@ elab: $(addprefix elab.,$(RUNS))
 # logs are printed in that order once both have ended, so that the suite's closing count comes
 # last. The whole-encoder check of enc_input links the encoder models of the top-level build, so
 # it starts when that build ends and runs beside the suite.
-UNIT_BENCHES := enc_core:run enc_mux:run enc_input:run dec_front:test dec_abort:raster dec_crc:test
+UNIT_BENCHES := enc_core:run enc_mux:run enc_input:run dec_front:test dec_abort:raster dec_crc:test cdc:test
 TB_BUILD = $(or $(BUILD),$(CURDIR)/build/tb)/$(or $(FRONTEND),verilator)
 ENC_INPUT_TOP := $(BUILD_DIR)/unit/enc_input_top
 

@@ -1,0 +1,32 @@
+ROOT    ?= $(abspath ../../..)
+BUILD   ?= $(ROOT)/build/unit/cdc
+RTL     ?= $(ROOT)/rtl
+SEEDS   ?= 1 2 3
+
+VERILATOR ?= verilator
+
+SOURCES := $(addprefix $(RTL)/,hsr_reset_sync.sv hsr_cdc_sync.sv hsr_cdc_sync_chk.sv hsr_cdc_fifo.sv \
+  hsr_cdc_fifo_chk.sv hsr_cdc_handshake.sv hsr_cdc_handshake_chk.sv) tb_cdc.sv
+SIM := $(BUILD)/obj/Vtb_cdc
+
+include ../rtl_home.mk
+
+.PHONY: test clean
+
+$(SIM): $(SOURCES)
+	@mkdir -p $(BUILD)/obj
+	$(VERILATE) --binary --timing -j 2 --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --top-module tb_cdc --Mdir $(abspath $(BUILD))/obj -O2 $(call from_home,$(SOURCES)) \
+	  > $(abspath $(BUILD))/build.log 2>&1 || (tail -40 $(abspath $(BUILD))/build.log; exit 1)
+
+test: $(SIM)
+	@fail=0; for seed in $(SEEDS); do \
+	  $(SIM) +seed=$$seed > $(BUILD)/seed$$seed.log 2>&1; \
+	  if [ $$? -eq 0 ] && grep -q "^PASS" $(BUILD)/seed$$seed.log; then \
+	    echo "PASS  cdc seed $$seed: $$(grep -h '^fifo\|^measure' $(BUILD)/seed$$seed.log | tr '\n' ' ')"; \
+	  else echo "FAIL  cdc seed $$seed: $$(grep -m3 'ERROR\|FAIL\|%Error' $(BUILD)/seed$$seed.log | tr '\n' ' ')"; \
+	    fail=1; fi; \
+	done; exit $$fail
+
+clean:
+	rm -rf $(BUILD)
