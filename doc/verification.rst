@@ -1285,6 +1285,59 @@ and the first differing chunk word (frame, line, slice, beat, byte lane,
 expected, got) or sample (frame, line, slice, position, expected, got). Its
 full log is in ``build/tb/<front end>/results/<suite>/<build>/<test>/log``.
 
+Clock-crossing proofs
+---------------------
+
+The asynchronous FIFO and the handshake wrapper are proved with two clocks in
+``make formal``. SymbiYosys runs with ``multiclock on``, so both clocks and
+both resets are free inputs of the proof and may change at any step, at any
+rate and phase. Each harness starts with both halves in reset and then lets
+either reset rise or fall at any time. The harness counts the values taken and
+delivered since the last reset of either side, so a value written before a
+reset and read after it fails the proof.
+
+=======================  ====================================================  ============  ==========
+run                      property                                              engine        depth
+=======================  ====================================================  ============  ==========
+``cdc_fifo.prove``       ``hsr_cdc_fifo``, 4 entries of 2 bits: the entry      abc pdr       unbounded
+                         written at any position is read at that position
+                         and once, nothing is read before it is written, the
+                         storage never holds more than 4 entries, no write
+                         when full, no read when empty, and neither half
+                         offers a transfer until both halves are out of reset
+``cdc_fifo.cover``       the FIFO fills and its read pointer wraps             smtbmc        60
+                         (witness)
+``cdc_handshake.prove``  ``hsr_cdc_handshake``, 2 bits: at most one value      abc pdr       unbounded
+                         open, each value loaded at the destination once
+                         and unchanged, ``src_done`` only after delivery, the
+                         source register still from the request to its
+                         capture, and nothing taken or delivered until both
+                         halves are out of reset
+``cdc_handshake.cover``  a second value completes after the first (witness)    smtbmc        60
+=======================  ====================================================  ============  ==========
+
+Nothing lost is shown for what is delivered. A value that the source still
+holds when the other clock stops is not delivered, and no liveness property
+is proved. Delivery of every value written is checked by the unit bench
+``dv/unit/cdc``, which drains both FIFOs and both handshakes at its end.
+
+Each proof was shown to catch a planted fault. The fault was applied to a copy
+of the RTL and the proof run on it:
+
+=============================================  =======================  ==============================
+planted fault                                  run                      result
+=============================================  =======================  ==============================
+the read half released by ``rd_rst_n`` alone   ``cdc_fifo.prove``       fails ``a_read_in_reset``,
+                                                                        step 1
+full flag from the top bit alone, as for a     ``cdc_fifo.prove``       fails ``a_no_overflow``,
+binary pointer                                                          step 23
+entry written at ``wr_ptr_next``               ``cdc_fifo.prove``       fails ``a_order``, step 18
+source register loaded on every                ``cdc_handshake.prove``  fails ``a_source_still``,
+``src_valid``                                                           step 15
+acknowledge set to the inverse of the request  ``cdc_handshake.prove``  fails ``a_deliver_once``,
+                                                                        step 18
+=============================================  =======================  ==============================
+
 Mutants
 -------
 
