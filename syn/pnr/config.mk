@@ -3,7 +3,9 @@
 export PLATFORM            = asap7
 export DESIGN_NAME        ?= hsr_enc_core
 export DESIGN_NICKNAME     = $(DESIGN_NAME)
-export SDC_FILE            = $(dir $(DESIGN_CONFIG))constraint.sdc
+# A unit with clocks of its own has its constraints in UNIT.sdc beside this file.
+export SDC_FILE            = $(firstword $(wildcard $(dir $(DESIGN_CONFIG))$(DESIGN_NAME).sdc) \
+  $(dir $(DESIGN_CONFIG))constraint.sdc)
 
 # CORNERS
 # Slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V, 25 C) cells. The RAM macros come with one
