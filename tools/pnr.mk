@@ -2,7 +2,9 @@
 # One slice engine of the encoder and one of the decoder, large configuration, taken unit by unit
 # through OpenROAD-flow-scripts with laypnr as its OpenROAD. Each unit is synthesized alone, with
 # its parameters at the large defaults, and its netlist enters the flow in place of the flow's own
-# synthesis. The flow files (config.mk, constraint.sdc, report.tcl) lie in syn/pnr.
+# synthesis. The flow files (config.mk, constraint.sdc, report.tcl) lie in syn/pnr. A unit with
+# clocks of its own (the clock-crossing FIFO) has its own constraints there, named UNIT.sdc, which
+# synthesis and the flow both take in place of constraint.sdc.
 LAYPNR_EXE ?= $(shell command -v $(LAYPNR))
 PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_FLOW_DIR ?= syn/pnr
@@ -11,25 +13,36 @@ PNR_CORES ?= 2
 # The core is the longest layout by far. It is listed first, so that make -j starts it first, and
 # keeps two threads when PNR_CORES gives the other units one.
 PNR_CORES_hsr_enc_core ?= 2
-PNR_FLOW_FILES = $(addprefix $(PNR_FLOW_DIR)/,config.mk constraint.sdc macro_place.tcl report.tcl)
+PNR_FLOW_FILES = $(addprefix $(PNR_FLOW_DIR)/,config.mk constraint.sdc macro_place.tcl report.tcl) \
+  $(wildcard $(PNR_FLOW_DIR)/hsr_*.sdc)
 PNR_SYNTH_THREADS ?= 2
 PNR_STOP ?= finish
 PNR_ENC_UNITS ?= hsr_enc_core hsr_enc_infifo hsr_enc_ssenc hsr_enc_balance hsr_enc_muxmodel \
   hsr_enc_ratebuf hsr_chunk_packer
 PNR_DEC_UNITS ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf hsr_chunk_demux
-PNR_UNITS ?= $(PNR_ENC_UNITS) $(PNR_DEC_UNITS)
+PNR_CDC_UNITS ?= hsr_cdc_fifo
+PNR_UNITS ?= $(PNR_ENC_UNITS) $(PNR_DEC_UNITS) $(PNR_CDC_UNITS)
 PNR_FIRST_NETLIST = $(PNR_DIR)/$(firstword $(PNR_UNITS))/synth/$(firstword $(PNR_UNITS)).v
 # Copies of a unit in one engine, for the engine totals of the summary.
 PNR_COPIES_hsr_enc_ssenc = 3
 PNR_COPIES_hsr_enc_balance = 3
 PNR_SUMMARY ?= python3 $(PNR_FLOW_DIR)/summary.py
 
-pnr_list = $(if $(filter $(1),$(PNR_ENC_UNITS)),rtl/hsr_enc.f,rtl/hsr_dec.f)
+# Clocks and resets of each unit, for synthesis and the equivalence job.
+PNR_CLOCKS_hsr_cdc_fifo = wr_clk rd_clk
+PNR_RESETS_hsr_cdc_fifo = wr_rst_n rd_rst_n
+pnr_clocks = $(or $(PNR_CLOCKS_$(1)),clk)
+pnr_resets = $(or $(PNR_RESETS_$(1)),rst_n)
+
+pnr_list = $(if $(filter $(1),$(PNR_ENC_UNITS)),rtl/hsr_enc.f,$(if $(filter $(1),$(PNR_CDC_UNITS)), \
+  rtl/hsr_cdc.f,rtl/hsr_dec.f))
+pnr_sdc = $(firstword $(wildcard $(PNR_FLOW_DIR)/$(1).sdc) $(PNR_FLOW_DIR)/constraint.sdc)
 pnr_results = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
 
 pnr_synth_args = top $(1) list $(call pnr_list,$(1)) out $(PNR_DIR)/$(1)/synth/run \
-  sdc $(PNR_FLOW_DIR)/constraint.sdc threads $(PNR_SYNTH_THREADS) stages $(PNR_DIR)/$(1)/synth/run/stages \
+  clocks '$(call pnr_clocks,$(1))' reset '$(call pnr_resets,$(1))' \
+  sdc $(call pnr_sdc,$(1)) threads $(PNR_SYNTH_THREADS) stages $(PNR_DIR)/$(1)/synth/run/stages \
   $(foreach library,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),lib $(library)) \
   $(foreach pattern,$(SYNTH_DONT_USE),dont_use '$(pattern)')
 
@@ -58,8 +71,8 @@ pnr-synth.$(1): $(PNR_DIR)/$(1)/synth/$(1).v
 
 # Synthesis runs in synth/run and its netlist replaces synth/UNIT.v only when it differs, so that a
 # change of the RTL that leaves a unit as it was does not lay the unit out again.
-$(PNR_DIR)/$(1)/synth/$(1).stamp: $(call synth_sources,hsr_enc) $(call synth_sources,hsr_dec) \
-    $(PNR_FLOW_DIR)/constraint.sdc $(SYNTH_SCRIPT) $(SYNTH_MACRO_LIST)
+$(PNR_DIR)/$(1)/synth/$(1).stamp: $(foreach top,$(if $(filter $(1),$(PNR_CDC_UNITS)),hsr_cdc,hsr_enc hsr_dec), \
+    $(call synth_sources,$(top))) $(call pnr_sdc,$(1)) $(SYNTH_SCRIPT) $(SYNTH_MACRO_LIST)
 	@rm -rf $(PNR_DIR)/$(1)/synth/run
 	@mkdir -p $(PNR_DIR)/$(1)/synth/run
 	@echo "layout: synthesis of $(1)"
@@ -108,7 +121,7 @@ $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
 # routed netlist and the synthesis stages are copied one folder below it.
 # EQ_NETLIST=synth checks the unit's synthesis netlist instead, without waiting for the layout.
 EQ_BUDGET_SECONDS ?= 3600
-EQ_RESET ?= rst_n
+EQ_RESET ?=
 EQ_RESET_CYCLES ?= 2
 # free: the netlist has to agree whatever an x of the RTL holds. dont_care: an x may be any value
 # that serves, as the checker's notes advise where the reference's findings name x.
@@ -144,8 +157,9 @@ eq.$(1): $(call eq_needs,$(1))
 	  echo "mode: replace"; \
 	  echo "golden_x: $(EQ_GOLDEN_X)"; \
 	  echo "coarse_cells: true"; \
-	  echo "clock: ['clk']"; \
-	  echo "reset: {$(EQ_RESET): 0}"; \
+	  echo "clock: [$(subst $(space),$(comma) ,$(foreach clock,$(call pnr_clocks,$(1)),'$(clock)'))]"; \
+	  $(if $(word 2,$(call pnr_clocks,$(1))),echo "control_rule: off";) \
+	  echo "reset: {$(subst |, ,$(subst $(space),$(comma) ,$(foreach reset,$(or $(EQ_RESET),$(call pnr_resets,$(1))),$(reset):|0)))}"; \
 	  echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
 	  echo "hints: ['in/st']"; \
 	  echo "budget_wall_s: $(EQ_BUDGET_SECONDS)"; \

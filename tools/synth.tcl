@@ -1,5 +1,6 @@
 # ARGUMENTS
-set settings [dict create top "" list "" out "" sdc "" threads 1 reset rst_n stages "" in2out report]
+set settings [dict create top "" list "" out "" sdc "" threads 1 clocks clk reset rst_n stages "" \
+  in2out report]
 set repeated {lib param dont_use keep path engine}
 foreach name $repeated {
   dict set settings $name {}
@@ -108,7 +109,7 @@ foreach parameter [dict get $settings param] {
 }
 read_rtl {*}$read_options {*}$sources
 
-set_reset_inputs [dict get $settings reset]
+set_reset_inputs {*}[dict get $settings reset]
 set_design_rules -same_polarity
 if {[llength [dict get $settings keep]] > 0} {
   set_keep_hierarchy -in_place {*}[dict get $settings keep]
@@ -137,7 +138,7 @@ report_check_types > $out/design_rules.rpt
 set registers [all_registers -cells]
 set macros [get_cells -quiet -filter "is_macro == true" *]
 set flops [delete_from_list $registers $macros]
-set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set inputs [delete_from_list [all_inputs] [get_ports [dict get $settings clocks]]]
 set outputs [all_outputs]
 
 set groups [list \
