@@ -51,7 +51,7 @@ module hsr_cdc_fifo #(
       .rst_n_out(rd_half_rst_n)
   );
 
-  // The peer level is reset with the half that reads it, so it also stands for the own half.
+  // Each peer level is reset with the half that reads it and is low while either half is in reset.
   hsr_cdc_sync #(
       .WIDTH      (1),
       .STAGES     (SYNC_STAGES),
