@@ -220,3 +220,112 @@ README.
 
 Rejected fix: basing ``QP(n)`` on the fullness after group ``n - 3`` would ease
 R12, but the requirements fix the lag at ``n - 2``.
+
+Link clock domain
+-----------------
+
+The link clock domain of release 2.0 was reviewed once, before any design
+work, against the released specification, and gave L1 to L5. Writing its
+specification then found L6 to L8, each by working a case through the plan.
+The tops of this release do not yet have the link clock domain, so none of the
+covering tests below exists yet. They are written with the RTL of the feature,
+and the README lists the feature as not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - Small build, two slices, 18 bpp, ``link_clk`` at the beat rate
+       (56 MHz): each engine moves 480 mux words a line, but a crossing of one
+       entry of at most two words per link cycle carries at most 364. The
+       engine stalls, input ready falls and the link underflows.
+     - serious
+     - Mux words are gathered into 256-bit beats on ``clk`` and cross a beat
+       per entry. ``link_clk`` is at least half of ``clk``, so a beat per
+       link cycle exceeds an engine's peak production.
+     - Both builds at the slowest allowed link clock, 18 bpp, noise and flat:
+       input ready 1.0 through active lines, no link underflow.
+   * - L2
+     - One slice, 8 bpp, ``link_clk`` at the beat rate: chunks leave back to
+       back, so a one-port rate buffer is read in every link cycle and the
+       next line's writes never get the port. A receive buffer written in
+       every cycle of its chunk fails the same way.
+     - serious
+     - Both buffers have two single-port banks by beat parity, with one write
+       and one read in every link cycle.
+     - One and eight slices at the slowest allowed link clock with chunks
+       back to back: no gap on the link, no engine stall.
+   * - L3
+     - The decoder's head start stays in link-side RAM. At 83 MHz forwarding
+       brings 44 bits per core cycle while the front takes 52 on noise, so by
+       group 15 the front waits and ``UNDERRUN`` is set.
+     - serious
+     - ``link_clk`` is at least half of ``clk``, so forwarding (128 bits per
+       core cycle or more) exceeds the front's peak demand (72). The start
+       rule's bound includes the forwarding and the crossing delay.
+     - 12-bit RGB noise at 18 bpp at the slowest allowed link clock on both
+       builds: a started front never waits, gapless output.
+   * - L4
+     - Encoder core reset alone while a crossing holds two entries: the write
+       pointer returns to 0, the link half still at read pointer 9 sees seven
+       entries and sends five stale ones, possibly a stale frame start. A
+       decoder link reset alone leaves the front parsing stale beats.
+     - serious
+     - Either reset resets both halves of every crossing, each half is
+       released by its own synchronizer, and neither side uses a crossing
+       until it sees its peer out of reset. A peer reset ends the frame
+       (encoder) or aborts it (decoder).
+     - Each domain's reset alone in mid-traffic on both blocks, then a clean
+       frame; the proof ``cdc_fifo.prove`` with a reset of either side.
+   * - L5
+     - Two slices, eight-line frame: the packer, given only per-chunk fields,
+       cannot tell a late chunk of slice 2 from one that does not exist, nor
+       see the frame's end, so it hangs or never releases the bank. The
+       decoder's link side lacks the start need, and one copy of the fields
+       held until the bank's release blocks frame F+1 for up to a line.
+     - serious
+     - Each chunk's record carries the last slice of the line and the last
+       line of the frame. The decoder's grant returns the start need, and the
+       link side keeps its fields per bank parity.
+     - Frames of one to eight slices and two to eight lines back to back with
+       a configuration change on every frame, both builds, two clock ratios.
+   * - L6
+     - Large build, zero blanking, ``W = 960``, 8 bpp, flat image: a chunk is
+       30 beats, about 22 of them padding. With one in-order lane per engine
+       the front pops 8 padding beats at every line end and waits for 14 more
+       to be forwarded, while it has no spare cycle, so ``UNDERRUN`` is set
+       and the line period grows.
+     - serious
+     - Two lanes per engine, used by chunks in turn. A chunk's close record
+       goes on the other lane ahead of the next chunk's first beat, and the
+       beats behind the one holding the last one bit are dropped on the link
+       side and read as zeros.
+     - Flat content at 8 bpp with zero blanking at the slowest allowed link
+       clock: gapless output, no ``UNDERRUN``.
+   * - L7
+     - A chunk arrives whole with a CRC mismatch and waits in the link side
+       while its engine finishes the previous line, then an early frame start
+       aborts the frame. Its close record never crosses, so ``CRC_ERR`` is
+       never set.
+     - moderate
+     - All link status crosses on one events handshake, merged while a
+       transfer is open. Only the damaged flag, which the front needs, stays
+       in the close record.
+     - A CRC flip in a chunk held behind the previous line, followed by an
+       early frame start: ``CRC_ERR`` set for its slice.
+   * - L8
+     - The lanes already hold the next line's beats when an early frame start
+       arrives. The fronts decode that line before they reach the abort
+       record, and the raster output sends pixels of an aborted frame.
+     - moderate
+     - ``SHORT_FRAME`` on the events handshake starts the abort on ``clk`` at
+       once. The abort record still marks where the old frame ends in each
+       lane, and no FIFO is flushed from one side.
+     - An early frame start with full lanes: no pixel of the aborted frame
+       after the line in progress.
