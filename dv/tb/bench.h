@@ -48,6 +48,8 @@ inline FrameTiming frame_timing(const hsr::Build& build, const hsr::Config& conf
   if (timing == LineTiming::kProduct) {
     const ProductTiming product = product_timing(build);
     result.line_cycles = (line * product.line_cycles + product.active_cycles - 1) / product.active_cycles;
+  } else if (timing == LineTiming::kEngineRate) {
+    result.line_cycles = std::max(result.active_beats * build.pixels_per_beat, 3 * groups);
   } else {
     result.line_cycles = line;
   }
@@ -124,6 +126,13 @@ struct Measurements {
   long bank_wait_cycles = 0;  // frame start offered while its bank still held frame f - 2
 };
 
+// Cycles from the move of a slice line's last input beat to the move of its chunk's first beat
+struct FlushWatch {
+  std::map<long, long> last_beat;  // by frame, line and slice
+  long max = -1, sum = 0, chunks = 0;
+  int max_frame = 0, max_line = 0, max_slice = 0;
+};
+
 struct UnderrunWatch {
   long gap_cycles = 0, first_gap = -1, first_irq = -1;
 };
@@ -184,6 +193,9 @@ class Bench : public BenchCore<Enc, Dec> {
   // A stand-in encoder sends a whole frame at once, which no link buffer holds.
   void skip_link_bound() { check_link_bound_ = false; }
 
+  // The flush of a stand-in encoder is a whole frame, so only the RTL encoder is held to the bound.
+  void skip_flush_bound() { check_flush_bound_ = false; }
+
  private:
   // PLANNING
   void plan() {
@@ -241,6 +253,7 @@ class Bench : public BenchCore<Enc, Dec> {
         fail("update hold: frame " + std::to_string(hold) +
              " must repeat the previous configuration and be followed by a different one");
     }
+    if (test_.flush_bound > 0 && test_.backpressure) fail("the flush is measured only with the encoder output ready");
     check_budgets();
     check_cover_points();
   }
@@ -849,7 +862,7 @@ class Bench : public BenchCore<Enc, Dec> {
     enc_.s_axis_tuser = 0;
     enc_.s_axis_tlast = 0;
     if (source_frame_ >= int(frames_.size())) return;
-    if (cycle_ < source_line_start_) return;
+    if (cycle_ < source_line_start_ || cycle_ < source_next_beat_) return;
     if (source_line_ == 0 && source_beat_ == 0 && !source_may_start_frame()) {
       source_line_start_ = cycle_ + 1;
       return;
@@ -875,6 +888,12 @@ class Bench : public BenchCore<Enc, Dec> {
     if (trace_ && source_beat_ == 0)
       printf("trace cycle %ld source line start: frame %d line %d\n", cycle_, source_frame_, source_line_);
     if (source_beat_ == 0 && source_line_ == 0) enc_frame_started_ = source_frame_ + 1;
+    if (test_.timing == LineTiming::kEngineRate) source_next_beat_ = cycle_ + build_.pixels_per_beat;
+    if (test_.flush_bound > 0) {
+      const long slice_beats = frame.config.slice_width / build_.pixels_per_beat;
+      if ((source_beat_ + 1) % slice_beats == 0)
+        flush_.last_beat[slice_key(source_frame_, source_line_, int(source_beat_ / slice_beats))] = cycle_;
+    }
     // The frame-start beat may wait inside the encoder, so its bank must be free once the
     // frame's second beat has moved.
     if (source_beat_ == 1 && source_line_ == 0 && !any_refused_ && source_frame_ >= 2 &&
@@ -893,6 +912,7 @@ class Bench : public BenchCore<Enc, Dec> {
   }
 
   static long key(int frame, int line) { return long(frame) << 20 | line; }
+  static long slice_key(int frame, int line, int slice) { return key(frame, line) << 4 | slice; }
 
   // ENCODER OUTPUT
   void take_chunk_beat() {
@@ -904,6 +924,8 @@ class Bench : public BenchCore<Enc, Dec> {
     FramePlan& frame = frames_[enc_frame_];
     const ChunkBeat& want = frame.beats[enc_beat_];
     compare_chunk_beat(frame, want, got);
+    const bool chunk_start = enc_beat_ == 0 || frame.beat_chunk[enc_beat_ - 1] != frame.beat_chunk[enc_beat_];
+    if (test_.flush_bound > 0 && chunk_start) measure_flush(frame.expected.chunks[frame.beat_chunk[enc_beat_]]);
     const std::string budget_error = budgets_.take(enc_frame_, frame.config, got);
     if (!budget_error.empty()) data_error(budget_error);
 
@@ -925,6 +947,26 @@ class Bench : public BenchCore<Enc, Dec> {
     if (++enc_beat_ == int(frame.beats.size())) {
       enc_beat_ = 0;
       ++enc_frame_;
+    }
+  }
+
+  // The encoder output is always ready in these tests, so the first beat moves in the cycle it is offered.
+  void measure_flush(const hsr::Chunk& chunk) {
+    const auto found = flush_.last_beat.find(slice_key(enc_frame_, chunk.line, chunk.slice));
+    if (found == flush_.last_beat.end()) {
+      fail("chunk of frame " + std::to_string(enc_frame_) + " line " + std::to_string(chunk.line) + " slice " +
+           std::to_string(chunk.slice) + " started at cycle " + std::to_string(cycle_) +
+           " before the last input beat of its slice line moved");
+      return;
+    }
+    const long flush = cycle_ - found->second;
+    flush_.sum += flush;
+    ++flush_.chunks;
+    if (flush > flush_.max) {
+      flush_.max = flush;
+      flush_.max_frame = enc_frame_;
+      flush_.max_line = chunk.line;
+      flush_.max_slice = chunk.slice;
     }
   }
 
@@ -1451,6 +1493,7 @@ class Bench : public BenchCore<Enc, Dec> {
            std::to_string(frames_[0].timing.line_cycles) + " cycles from encoder input to decoder output, "
            "target below 2");
     if (test_.check_link_drift) check_link_drift();
+    if (test_.flush_bound > 0) check_flush();
     if (test_.check_gapless && errors_.empty() &&
         (measurements_.output_lines == 0 || measurements_.output_rate_min < build_.pixels_per_beat))
       fail("decoder output below " + std::to_string(build_.pixels_per_beat) + " pixels per clock within a line");
@@ -1471,6 +1514,23 @@ class Bench : public BenchCore<Enc, Dec> {
     if (test_.cut_under_hold) check_held_cut();
     if (test_.cover_top_clamp) cover_top_clamp();
     return errors_.empty();
+  }
+
+  // Every chunk of every frame is measured, and none may take longer than the bound.
+  void check_flush() {
+    long chunks = 0;
+    for (const FramePlan& frame : frames_) chunks += long(frame.expected.chunks.size());
+    const double mean = flush_.chunks ? double(flush_.sum) / double(flush_.chunks) : 0.0;
+    printf("measure flush_cycles max %ld mean %.1f (%ld chunks, largest at frame %d line %d slice %d, bound %d%s)\n",
+           flush_.max, mean, flush_.chunks, flush_.max_frame, flush_.max_line, flush_.max_slice, test_.flush_bound,
+           check_flush_bound_ ? "" : ", not checked against the stand-in encoder");
+    if (!errors_.empty()) return;
+    if (flush_.chunks != chunks)
+      fail("flush: " + std::to_string(flush_.chunks) + " of " + std::to_string(chunks) + " chunks measured");
+    else if (check_flush_bound_ && flush_.max > test_.flush_bound)
+      fail("flush: chunk of frame " + std::to_string(flush_.max_frame) + " line " + std::to_string(flush_.max_line) +
+           " slice " + std::to_string(flush_.max_slice) + " started " + std::to_string(flush_.max) +
+           " cycles after the last input beat of its slice line, bound " + std::to_string(test_.flush_bound));
   }
 
   // Ready may fall inside a chunk only behind a full receive buffer.
@@ -1741,6 +1801,7 @@ class Bench : public BenchCore<Enc, Dec> {
 
   int source_frame_ = 0, source_line_ = 0;
   long source_beat_ = 0, source_line_start_ = 0, line_slot_ = 0;
+  long source_next_beat_ = 0;  // first cycle of the next beat at the engine rate
   int enc_frame_started_ = 0, dec_frame_started_ = 0;
   std::map<long, long> line_input_cycle_;
 
@@ -1755,6 +1816,8 @@ class Bench : public BenchCore<Enc, Dec> {
   ChunkBudgetCheck budgets_;
   std::vector<uint64_t> produced_, accepted_;
   bool check_link_bound_ = true;
+  bool check_flush_bound_ = true;
+  FlushWatch flush_;
   bool trace_ = false;
   bool underflow_reported_ = false, overflow_reported_ = false, overrun_reported_ = false;
 

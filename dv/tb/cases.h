@@ -10,7 +10,9 @@
 
 namespace tb {
 
-enum class LineTiming { kZeroBlanking, kProduct };
+// kEngineRate offers one beat every PIXELS_PER_BEAT cycles, so the slice that takes the beat gets its
+// pixels at the engine's rate and no slice line waits in its input FIFO
+enum class LineTiming { kZeroBlanking, kProduct, kEngineRate };
 
 // kFirstCycle offers traffic across the release of rst_n, the others reset one block half way through frame 0
 enum class ResetCase { kNone, kFirstCycle, kDecoderMidFrame, kEncoderMidFrame };
@@ -71,6 +73,7 @@ struct TestCase {
   bool check_gapless = false;      // full decoder output rate within every line
   bool check_throughput = false;   // input ready on every active cycle, gapless output, link at the exact rate
   bool check_link_drift = false;   // the chunks of a frame add up to its bits at the exact link rate
+  int flush_bound = 0;             // cycles from a slice line's last input beat to its chunk's first beat, at most
 
   // cover points on the model's groups
   int max_free_qp = -1;               // every free group at or below this QP

@@ -88,7 +88,9 @@ void describe(const tb::TestCase& test) {
            f, c.ycbcr ? "YCbCr" : "RGB", c.bit_depth, c.bpp_x16, c.slices, c.slice_width, c.slice_height,
            c.frame_height, c.pq_en, c.bp_en, c.ich_en, c.crc_en, test.images[f].kind.c_str(), test.images[f].seed,
            test.backpressure ? ", backpressure" : "",
-           test.timing == tb::LineTiming::kProduct ? ", product line timing" : ", zero blanking");
+           test.timing == tb::LineTiming::kProduct      ? ", product line timing"
+           : test.timing == tb::LineTiming::kEngineRate ? ", input at the engine rate"
+                                                        : ", zero blanking");
     if (test.draw.on)
       printf("frame %zu drawn from seed %u%s: %s\n", f, test.seed,
              c.refusal(kBuild) ? ", refused by the build" : "", tb::describe_tables(c).c_str());
@@ -177,6 +179,7 @@ int main(int argc, char** argv) {
       if (arguments.stop_at_error) bench.stop_at_first_error();
 #ifdef HSR_STANDIN_ENC
       bench.skip_link_bound();
+      bench.skip_flush_bound();
 #endif
       pass = bench.run();
       if (!bench.errors().empty()) first_error = bench.errors().front();
