@@ -3,6 +3,7 @@
 #include "backpressure_cases.h"
 #include "case_helpers.h"
 #include "crc_cases.h"
+#include "flush_cases.h"
 #include "hole_cases.h"
 #include "stream_errors.h"
 
@@ -667,6 +668,7 @@ std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
     add_crc_off_copies(tests);
     for (TestCase& test : backpressure_cases(build)) tests.push_back(test);
     for (TestCase& test : hole_cases(build)) tests.push_back(test);
+    for (TestCase& test : flush_cases(build)) tests.push_back(test);
   }
   return tests;
 }
