@@ -71,7 +71,7 @@ Line timing
 
 An engine codes one pixel per clock, so a line of a slice needs at least
 ``3 x G`` cycles. The line time ``T`` of a test starts from
-``max(S x W / PIXELS_PER_BEAT, 3 x G)`` cycles, and two line timings are used:
+``max(S x W / PIXELS_PER_BEAT, 3 x G)`` cycles, and three line timings are used:
 
 * Zero blanking. ``T`` is that time, so with as many slices as pixels per beat
   the source sends its lines back to back. With fewer slices the source waits
@@ -79,6 +79,10 @@ An engine codes one pixel per clock, so a line of a slice needs at least
 * Product timing. ``T`` is that time scaled by 1389/960 on the large build and
   by 1562/1280 on the small build. The product geometry (eight slices of 960
   pixels, or two of 1280) gives exactly 1389 and 1562 cycles.
+* Engine rate. The source offers each beat ``PIXELS_PER_BEAT`` cycles after
+  the previous one moved, so the slice that takes it receives one pixel per
+  clock, the rate at which its engine codes them. ``T`` is
+  ``max(S x W, 3 x G)``. Only the flush tests use it.
 
 The source starts a line every ``T`` cycles, or as soon as the previous line
 has been taken if that is later, and the link runs at the rate of one line of
@@ -795,6 +799,99 @@ at product timing on both builds (``rate_129_3840_product``), 64 lines of the
 product geometry with no blanking, 64 lines with backpressure, sixteen larger
 random runs and every mode on wide frames. CI does not run it.
 
+Line-end flush
+~~~~~~~~~~~~~~
+
+The flush tests measure how long the encoder takes from a slice line's last
+pixels to its chunk. For every line and slice the testbench counts the cycles
+from the rising edge at which the last input beat of slice ``s`` in line ``L``
+moves to the edge at which the first beat of chunk ``(L, s)`` moves on
+``m_axis``. The encoder's ``m_axis_tready`` is held high and the link model
+takes every beat, so that beat moves in the first cycle it is offered. Each
+test prints the largest and the mean figure as ``measure flush_cycles`` and
+compares every chunk and pixel with the model as every test does.
+
+The source runs at the engine rate (Line timing). At product timing a slice
+receives ``PIXELS_PER_BEAT`` pixels a clock, so its engine still has up to
+``W - W / PIXELS_PER_BEAT`` pixels to code when the last beat moves, and the
+figure would be mostly that backlog. At the engine rate the figure contains:
+
+* the input skid buffer, which costs no cycle for a beat that goes straight
+  on, the splitter and the input FIFO;
+* the engine's coding of the last beat's pixels at one group every three
+  cycles, and the colour transform, lookahead, decision and prediction loop of
+  the line's last groups;
+* the substream coders and balance FIFOs;
+* the mux-word model's line-end run through the groups it still lags behind
+  the coders, up to ``SSM_DELAY = 120`` groups at one group a cycle;
+* the rate buffer's last writes, and the chunk packer's start, rate buffer
+  read with the CRC step, field stage and output register, which drives
+  ``m_axis``.
+
+The figure contains neither the link nor the decoder. A frame's first beat
+waits in the input skid buffer while its bank is prepared, which delays the
+following beats but not the flush, because the source offers each beat only
+after the previous one moved.
+
+The architecture notes give no bound for the flush, only a trace figure for
+``P_enc`` (Budgets). The tests therefore assert the bound that follows from the
+mux-word model's run and the stages that the architecture notes list, at the
+depth stated there. A unit without a stated depth counts one cycle, or two for
+a RAM, which is written in one cycle and read in the next. The last beat's
+pixels fall into at most ``ceil((PIXELS_PER_BEAT + 2) / 3)`` groups.
+
+====================================================================  =====  =====
+part                                                                  large  small
+====================================================================  =====  =====
+mux-word model's run, ``SSM_DELAY`` groups at one a cycle             120    120
+groups of the last beat (at most 4 or 2), three cycles each           12     6
+prediction loop of the last group                                     3      3
+packer: rate buffer read and CRC step, field stage, output register   3      3
+splitter, colour transform, lookahead and substream coders            4      4
+input FIFO, balance FIFO and rate buffer, two cycles each             6      6
+bound                                                                 148    142
+====================================================================  =====  =====
+
+A chunk whose first beat moves before the last input beat of its slice line
+fails the test, as does a chunk left unmeasured. With the stand-in encoder
+(``BLOCKS=dec``) the figure is printed and the bound is not checked, because
+the stand-in sends a frame's chunks only after its last beat.
+
+=======================  ======================================================
+test                     checks
+=======================  ======================================================
+``flush_text_8``,        8-bit RGB text at 8 or 18 bpp, every slice at
+``flush_text_18``        ``MAX_SLICE_WIDTH``, BP and ICH on, 32 slice lines
+                         (4 lines on the large build, 16 on the small), input
+                         at the engine rate; every chunk's flush within the
+                         bound
+``flush_gradient_8``,    the same on the gradient
+``flush_gradient_18``
+``flush_noise_8``,       the same on noise
+``flush_noise_18``
+=======================  ======================================================
+
+Every flush test misses the bound on both builds and is listed as a known
+failure. The largest flush is 13 to 31 cycles above the bound, so the path
+holds more cycles than the listed stages and the mux-word model's run account
+for. A listed test still compares every chunk and pixel, and its ``KNOWN``
+line gives the first error, so a data difference shows there ahead of the
+flush.
+
+=======================  ===============  ===============
+test                     large            small
+=======================  ===============  ===============
+``flush_text_8``         165 (158.2)      160 (154.5)
+``flush_text_18``        177 (172.5)      173 (161.8)
+``flush_gradient_8``     164 (158.1)      155 (153.2)
+``flush_gradient_18``    169 (163.4)      162 (159.2)
+``flush_noise_8``        173 (159.0)      155 (152.6)
+``flush_noise_18``       175 (163.4)      163 (158.6)
+=======================  ===============  ===============
+
+The figures are the largest flush and, in parentheses, the mean over the 32
+chunks, in cycles, as ``make test`` measured them.
+
 Decoder input backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1193,6 +1290,8 @@ latency                   first input beat of a line to its first   ``test``
                           output beat, in line times
 link buffer peak          largest number of bits sent by the        ``test``
                           encoder and not yet by the link
+flush                     last input beat of a slice line to the    ``test``
+                          first beat of its chunk, in cycles
 link drift                bits and cycles by which a frame's        ``test``
                           chunks and the link model depart from
                           the exact rate (``rate_129_3840``)
