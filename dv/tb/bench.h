@@ -960,6 +960,9 @@ class Bench : public BenchCore<Enc, Dec> {
       return;
     }
     const long flush = cycle_ - found->second;
+    if (trace_)
+      printf("trace cycle %ld flush %ld cycles: frame %d line %d slice %d\n", cycle_, flush, enc_frame_, chunk.line,
+             chunk.slice);
     flush_.sum += flush;
     ++flush_.chunks;
     if (flush > flush_.max) {
