@@ -829,9 +829,10 @@ figure would be mostly that backlog. At the engine rate the figure contains:
   ``m_axis``.
 
 The figure contains neither the link nor the decoder. A frame's first beat
-waits in the input skid buffer while its bank is prepared, which delays the
-following beats but not the flush, because the source offers each beat only
-after the previous one moved.
+waits in the input skid buffer while its bank is prepared, and the second beat,
+which the source already offers, moves as soon as the block takes the first.
+Slice 0 of a frame's first line therefore reaches its engine a few pixels
+behind the engine rate, and its flush is longer by that backlog.
 
 The architecture notes give no bound for the flush, only a trace figure for
 ``P_enc`` (Budgets). The tests therefore assert the bound that follows from the
@@ -1371,11 +1372,12 @@ command                                   does
 ========================================  ====================================
 
 For triage, ``hsr_tb --trace`` prints the cycle of every line start, chunk
-completion and link event, ``--first-frame N`` drops the frames of a test
-before frame ``N``, and ``--seed N`` runs a test with case seed ``N`` in place
-of its own (the image seeds move by the same amount, and a random test draws
-its configurations from ``N``). ``--stop-at-error`` ends a test at its first
-error instead of running on to show what follows.
+completion and link event, and in the flush tests every chunk's flush.
+``--first-frame N`` drops the frames of a test before frame ``N``, and
+``--seed N`` runs a test with case seed ``N`` in place of its own (the image
+seeds move by the same amount, and a random test draws its configurations from
+``N``). ``--stop-at-error`` ends a test at its first error instead of running
+on to show what follows.
 
 Builds go to ``build/tb``. ``JOBS`` sets how many tests run at once (2 by
 default), ``SEED`` the random-reset seed and ``CONFIGS`` the builds. A test
