@@ -830,7 +830,8 @@ figure would be mostly that backlog. At the engine rate the figure contains:
 
 The figure contains neither the link nor the decoder. A frame's first beat
 waits in the input skid buffer while its bank is prepared, and the second beat,
-which the source already offers, moves as soon as the block takes the first.
+which the source offers meanwhile, moves in the cycle after the block takes the
+first.
 Slice 0 of a frame's first line therefore reaches its engine a few pixels
 behind the engine rate, and its flush is longer by that backlog.
 
