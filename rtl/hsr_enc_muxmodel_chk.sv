@@ -2,7 +2,8 @@
 module hsr_enc_muxmodel_chk
   import hsr_pkg::*;
 #(
-    parameter int unsigned LEN_DEPTH = 128
+    parameter int unsigned LEN_DEPTH   = 128,
+    parameter int unsigned STALL_LEVEL = SSM_DELAY + 3
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -30,6 +31,11 @@ module hsr_enc_muxmodel_chk
 
   groups_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) group_count <= LEN_DEPTH + 1);
+
+  // The stall holds the queue within one group of its level, the one in the substream coders
+  // when the stall is raised. The balance FIFO proof takes this bound as its environment.
+  groups_within_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) group_count <= STALL_LEVEL + 1);
 
   step_on_valid_group :
   assert property (@(posedge clk) disable iff (!rst_n) advance |-> cur_valid);
@@ -130,7 +136,8 @@ module hsr_enc_muxmodel_chk
 endmodule
 
 bind hsr_enc_muxmodel hsr_enc_muxmodel_chk #(
-    .LEN_DEPTH(LEN_DEPTH)
+    .LEN_DEPTH  (LEN_DEPTH),
+    .STALL_LEVEL(STALL_LEVEL)
 ) u_chk (
     .clk           (clk),
     .rst_n         (rst_n),
