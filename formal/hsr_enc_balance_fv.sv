@@ -5,6 +5,7 @@ module hsr_enc_balance_fv
     parameter int unsigned ELEM_W = 80,
     parameter int unsigned DEPTH  = 4,   // words
     parameter int unsigned LEN_MAX = 73,  // longest element
+    parameter int unsigned QUEUE_MAX = SSM_DELAY + 4,  // elements queued for the model
     parameter bit ORDER = 1'b1  // prove the bit order, or else the occupancy by induction
 ) (
     input logic                  clk,
@@ -14,7 +15,9 @@ module hsr_enc_balance_fv
     input logic [ELEM_LEN_W-1:0] elem_len,
     input logic                  elem_line_last,
     input logic [           1:0] word_pop,
-    input logic                  line_done
+    input logic                  line_done,
+    input logic                  group_step,  // the model finishes its oldest group
+    input logic [ELEM_LEN_W-1:0] step_len
 );
 
   localparam int unsigned WORD_W = MUX_WORD_W;
@@ -83,16 +86,69 @@ module hsr_enc_balance_fv
   end
 
   // ENVIRONMENT
-  // The coder sends one element per group, groups are at least three cycles apart, and it keeps
-  // its bits within the capacity. The model pops only ready words and ends a line after its
-  // last word.
+  // The coder sends one element per group and groups are at least three cycles apart. The model
+  // pops only ready words and ends a line after its last word. Any pop timing is allowed, so
+  // the mux-word model's step rule needs no assumption of its own here.
   always_comb begin
     if (!fv_first) begin
       assume (!elem_valid || (elem_len >= 1 && elem_len <= ELEM_LEN_W'(LEN_MAX)));
       assume (!elem_valid || elem_recent == '0);
-      assume (!elem_valid || 32'(held_bits) + 32'(elem_len) + 32'(push_fill) <= DEPTH * WORD_W);
       assume (word_pop <= word_ready);
       assume (!line_done || u_dut.zero_mode || u_dut.popped_last);
+    end
+  end
+
+  // The bit order runs on a FIFO of two words, whose capacity the environment keeps.
+  if (ORDER) begin : g_capacity
+    always_comb begin
+      if (!fv_first)
+        assume (!elem_valid || 32'(held_bits) + 32'(elem_len) + 32'(push_fill) <= DEPTH * WORD_W);
+    end
+  end
+
+  // MUX-WORD MODEL
+  // For the occupancy the capacity is not assumed but follows from the model. The coders stall
+  // with at most QUEUE_MAX elements queued behind the model (the stall level and one group in
+  // the coders). The model pops every word of a group before it steps the group, so after a
+  // step the FIFO holds only bits of queued elements and the zero fill of their line ends. A
+  // line holds at least 96 groups, so at most two line ends are queued.
+  logic [BITS_W-1:0] queued;
+  logic [BITS_W-1:0] queued_bits;
+  logic [       1:0] ends_queued;
+  logic [BITS_W-1:0] queued_next;
+  logic [BITS_W-1:0] queued_bits_next;
+  logic [       1:0] ends_next;
+
+  assign queued_next = queued + BITS_W'(elem_valid) - BITS_W'(group_step);
+  assign queued_bits_next = queued_bits + (elem_valid ? BITS_W'(elem_len) : '0)
+                          - (group_step ? BITS_W'(step_len) : '0);
+  assign ends_next = ends_queued + 2'(elem_valid && elem_line_last) - 2'(line_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued      <= '0;
+      queued_bits <= '0;
+      ends_queued <= '0;
+    end else begin
+      queued      <= queued_next;
+      queued_bits <= queued_bits_next;
+      ends_queued <= ends_next;
+    end
+  end
+
+  if (!ORDER) begin : g_model
+    always_comb begin
+      if (!fv_first) begin
+        assume (!elem_valid || queued < BITS_W'(QUEUE_MAX) || group_step);
+        assume (!group_step || queued != '0);
+        assume (!group_step || (step_len >= 1 && step_len <= ELEM_LEN_W'(LEN_MAX)));
+        assume (!group_step || 32'(queued_bits) >= 32'(step_len) + 32'(queued) - 1);
+        assume (!group_step || 32'(queued_bits) <= 32'(step_len) + (32'(queued) - 1) * LEN_MAX);
+        assume (!line_done || (group_step && ends_queued != '0));
+        assume (!(elem_valid && elem_line_last) || ends_queued < 2'd2 || line_done);
+        assume (!group_step
+                || 32'(held_next) <= 32'(queued_bits_next) + (WORD_W - 1) * 32'(ends_next));
+      end
     end
   end
 
@@ -154,6 +210,15 @@ module hsr_enc_balance_fv
 
     a_prefetch_count :
     assert property (@(posedge clk) !rst_n || 32'(u_dut.prefetch_count) + 32'(u_dut.landing) <= PREFETCH);
+
+    a_queue :
+    assert property (@(posedge clk)
+        !rst_n || (32'(queued) <= QUEUE_MAX && 32'(queued) <= 32'(queued_bits)
+                   && 32'(queued_bits) <= 32'(queued) * LEN_MAX && ends_queued <= 2'd2));
+
+    a_held_queued :
+    assert property (@(posedge clk)
+        !rst_n || 32'(held_bits) <= 32'(queued_bits) + (WORD_W - 1) * 32'(ends_queued));
 
     a_accumulator_drain :
     assert property (@(posedge clk)
