@@ -1,4 +1,4 @@
-// Mux-word model: the decoder's word requests, each taken once its words are whole.
+// Mux-word model: the decoder's word requests, run SSM_DELAY groups behind the coders.
 module hsr_enc_muxmodel
   import hsr_pkg::*;
 #(
@@ -85,9 +85,12 @@ module hsr_enc_muxmodel
   len_entry_t               cur;
   logic                     cur_valid;
   logic       [COUNT_W-1:0] group_count;  // FIFO and current group
+  logic       [COUNT_W-1:0] last_count;  // line ends among them
+  logic                     step_allowed;
   logic                     step_done;
 
   assign fifo_pop = !fifo_empty && (!cur_valid || step_done);
+  assign step_allowed = cur_valid && ((group_count > COUNT_W'(SSM_DELAY)) || (last_count != '0));
 
   // The core registers its own copy of the stall from core_stall_next, beside its loads. Both
   // compares start at flops, so only the element strobe selects late.
@@ -98,12 +101,15 @@ module hsr_enc_muxmodel
     if (!rst_n) begin
       cur_valid   <= 1'b0;
       group_count <= '0;
+      last_count  <= '0;
       core_stall  <= 1'b0;
     end else begin
       if (fifo_pop) cur_valid <= 1'b1;
       else if (step_done) cur_valid <= 1'b0;
       group_count <= group_count + COUNT_W'(elem_valid) - COUNT_W'(step_done);
-      core_stall  <= core_stall_next;
+      last_count  <= last_count + COUNT_W'(elem_valid && elem_line_last)
+                   - COUNT_W'(step_done && cur.line_last);
+      core_stall <= core_stall_next;
     end
   end
 
@@ -182,9 +188,7 @@ module hsr_enc_muxmodel
   // EMISSION
   // A phase emits items 2p and 2p+1 of the request list. The second of two
   // words of one substream is word 1 of its balance FIFO, since the first has
-  // not been popped yet. A phase waits only for its own words. A word is ready once it is
-  // whole, and past the tagged last word of a line every word reads as ready zero, so no
-  // delay behind the coders is needed.
+  // not been popped yet.
   logic [1:0] phase;
   logic [ITEM_W-1:0] item_a;
   logic [ITEM_W-1:0] item_b;
@@ -215,7 +219,7 @@ module hsr_enc_muxmodel
     end
   end
 
-  assign advance = cur_valid && pops_ready && word_ready;
+  assign advance = step_allowed && pops_ready && word_ready;
   assign step_done = advance && last_phase;
   assign bal_pop = advance ? pops : '0;
   assign bal_line_done = step_done && cur.line_last;

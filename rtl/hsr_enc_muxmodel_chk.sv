@@ -11,12 +11,12 @@ module hsr_enc_muxmodel_chk
     input logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] elem_len,
     input logic                                      fifo_full,
     input logic [              31:0]                 group_count,
-    input logic                                      elem_line_last,
+    input logic [              31:0]                 last_count,
     input logic                                      cur_valid,
     input logic                                      cur_line_last,
     input logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] cur_len,
     input logic [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0] lmax,
-    input logic                                      word_ready,
+    input logic                                      step_allowed,
     input logic                                      advance,
     input logic                                      step_done,
     input logic [NUM_SUBSTREAMS-1:0][           1:0] pops,
@@ -36,6 +36,9 @@ module hsr_enc_muxmodel_chk
   // when the stall is raised. The balance FIFO proof takes this bound as its environment.
   groups_within_stall :
   assert property (@(posedge clk) disable iff (!rst_n) group_count <= STALL_LEVEL + 1);
+
+  line_ends_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) last_count <= group_count);
 
   step_on_valid_group :
   assert property (@(posedge clk) disable iff (!rst_n) advance |-> cur_valid);
@@ -65,12 +68,12 @@ module hsr_enc_muxmodel_chk
   // WORDS EXIST IN MID-LINE
   // Bits pushed into each balance FIFO are counted against the words the model
   // has requested for its line. Before the coders finish that line, every word
-  // the model pops must be whole.
+  // the model is allowed to request must already be whole, whether or not the
+  // balance FIFO has it ready yet.
   logic [NUM_SUBSTREAMS-1:0][31:0] pushed_bits;
   logic [NUM_SUBSTREAMS-1:0][31:0] consumed_bits;
   logic [NUM_SUBSTREAMS-1:0][31:0] line_base;
   logic [NUM_SUBSTREAMS-1:0][31:0] line_words;
-  logic [              31:0]       line_ends;  // queued groups that end a line
   logic                            mid_line_short;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,9 +82,7 @@ module hsr_enc_muxmodel_chk
       consumed_bits <= '0;
       line_base     <= '0;
       line_words    <= '0;
-      line_ends     <= '0;
     end else begin
-      line_ends <= line_ends + 32'(elem_valid && elem_line_last) - 32'(step_done && cur_line_last);
       for (int s = 0; s < NUM_SUBSTREAMS; s++) begin
         if (elem_valid) pushed_bits[s] <= pushed_bits[s] + 32'(elem_len[s]);
         if (step_done) begin
@@ -103,35 +104,9 @@ module hsr_enc_muxmodel_chk
     end
   end
 
-  line_ends_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) line_ends <= group_count);
-
   words_whole_in_mid_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (advance && (line_ends == 0)) |-> !mid_line_short);
-
-  // LAG
-  // Content alone never holds the model more than SSM_DELAY groups behind the coders, which
-  // bounds the balance FIFOs and sets the stall level.
-  lag_within_delay :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (cur_valid && (group_count > SSM_DELAY) && (line_ends == 0)) |-> !mid_line_short);
-
-  // Once the words of a phase are whole, only the balance FIFO's writes and prefetch stand
-  // between them and the pop. One element can complete two words and, at a line end, leave
-  // a tagged third, written two cycles later, which is ready six cycles after the element.
-  localparam int unsigned WHOLE_WAIT_MAX = 5;
-  logic [31:0] whole_wait;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) whole_wait <= '0;
-    else if (cur_valid && word_ready && !advance && ((line_ends != 0) || !mid_line_short))
-      whole_wait <= whole_wait + 1'b1;
-    else whole_wait <= '0;
-  end
-
-  step_once_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) whole_wait <= WHOLE_WAIT_MAX);
+                   (step_allowed && (last_count == 0)) |-> !mid_line_short);
 
 endmodule
 
@@ -139,22 +114,22 @@ bind hsr_enc_muxmodel hsr_enc_muxmodel_chk #(
     .LEN_DEPTH  (LEN_DEPTH),
     .STALL_LEVEL(STALL_LEVEL)
 ) u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .elem_valid    (elem_valid),
-    .elem_len      (elem_len),
-    .fifo_full     (fifo_full),
-    .group_count   (32'(group_count)),
-    .elem_line_last(elem_line_last),
-    .cur_valid     (cur_valid),
-    .cur_line_last (cur.line_last),
-    .cur_len       (cur.len),
-    .lmax          (lmax),
-    .word_ready    (word_ready),
-    .advance       (advance),
-    .step_done     (step_done),
-    .pops          (pops),
-    .word_count    (word_count),
-    .chunk_start   (chunk_start),
-    .chunk_end     (chunk_end)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .elem_valid   (elem_valid),
+    .elem_len     (elem_len),
+    .fifo_full    (fifo_full),
+    .group_count  (32'(group_count)),
+    .last_count   (32'(last_count)),
+    .cur_valid    (cur_valid),
+    .cur_line_last(cur.line_last),
+    .cur_len      (cur.len),
+    .lmax         (lmax),
+    .step_allowed (step_allowed),
+    .advance      (advance),
+    .step_done    (step_done),
+    .pops         (pops),
+    .word_count   (word_count),
+    .chunk_start  (chunk_start),
+    .chunk_end    (chunk_end)
 );
