@@ -544,3 +544,15 @@ Budgets
   the large build ``START_BITS`` is 562 bits (three beats), which the link
   brings in 5 to 12 cycles, against 10 beats for the release rule. The target
   at zero blanking needs a shorter ``P_enc``.
+* A model that steps each group as soon as its words are whole was tried and
+  not kept. Its flush follows the content's lag, which still reaches
+  ``SSM_DELAY`` groups on smooth or flat lines and changes from line to line.
+  The latency tests start the link at the exact rate with the frame's first
+  complete chunk, so the latency fell only by what the first chunk gained. In
+  a trace of ``zero_blanking_latency`` on the small build that was 13 cycles,
+  although later chunks completed 30 to 88 cycles sooner. A later chunk whose
+  flush was longer than the first one's then missed its slot on the link, and
+  four of the small build's zero-blanking throughput tests underflowed in
+  ``make test``. With the fixed lag every line has the same flush. A shorter ``P_enc`` needs a
+  shorter longest flush, for example a line-end run of more than one group a
+  cycle.

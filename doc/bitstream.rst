@@ -344,8 +344,12 @@ the end of the substream. At the line end the model runs on through the
 remaining groups without waiting for the coders.
 
 Each substream's coded bits wait in a balance FIFO between the coder and the
-model. Its occupancy is at most the bits of ``SSM_DELAY + 1`` elements plus a
-word, ``121 x Lmax_s + 48`` bits, which is 8,881 bits for ``Lmax = 73``.
+model. The coders stall once ``SSM_DELAY + 3`` groups are queued behind the
+model, so at most ``SSM_DELAY + 4`` elements are queued, counting the one
+already in the coders when the stall is raised. The model pops every word of a
+group before it steps the group, so the FIFO holds only bits of queued
+elements and the zero fill of at most two line ends, ``124 x Lmax_s + 94``
+bits, which is 9,146 bits for ``Lmax = 73`` against the FIFO's 9,216.
 
 Chunks
 ------

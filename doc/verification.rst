@@ -730,6 +730,35 @@ set at the edge after the one at which the beat moves and ``irq`` to rise one
 edge later. The access that meets the event is in its setup cycle while the
 beat moves.
 
+Mux-word model
+~~~~~~~~~~~~~~
+
+The mux-word model and its three balance FIFOs are also tested alone by
+``make -C dv/unit/enc_mux run``, which ``make test-unit`` runs. Each of eight
+seeds sends 300 lines of random elements through a three-cycle coder
+pipeline, with lines of 1 to 427 groups, element lengths from one bit to
+``Lmax_s`` in runs of short, long and mixed lengths, frame and slice-row
+marks, a random format in each bank and random rate-buffer backpressure.
+Every line's words must equal those of a C++ request model written from
+``bitstream.rst``, and the bench fails if the coders are stalled after the
+rate buffer has been ready for 3,000 cycles.
+
+The model's checker asserts in every simulation of the model:
+
+* every word that the model may request before the coders have pushed the
+  line's last element is whole, counted as bits pushed against words
+  requested in the line;
+* the queue stays within one group of the stall level, at most
+  ``SSM_DELAY + 4`` groups.
+
+The proof ``enc_balance.occupancy`` of ``make formal`` takes the last bound
+as its environment. It allows any timing of the pops of ready words, lets the
+model step its oldest queued element only when the FIFO holds no bit of it,
+and queues at most ``SSM_DELAY + 4`` elements and two line ends. The FIFO's
+capacity then follows from these rules instead of being assumed.
+``enc_balance.order`` runs on a FIFO of two words and keeps the capacity as an
+assumption.
+
 Throughput
 ~~~~~~~~~~
 
