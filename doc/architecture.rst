@@ -545,14 +545,16 @@ Budgets
   brings in 5 to 12 cycles, against 10 beats for the release rule. The target
   at zero blanking needs a shorter ``P_enc``.
 * A model that steps each group as soon as its words are whole was tried and
-  not kept. Its flush follows the content's lag, which still reaches
-  ``SSM_DELAY`` groups on smooth or flat lines and changes from line to line.
-  The latency tests start the link at the exact rate with the frame's first
-  complete chunk, so the latency fell only by what the first chunk gained. In
-  a trace of ``zero_blanking_latency`` on the small build that was 13 cycles,
-  although later chunks completed 30 to 88 cycles sooner. A later chunk whose
-  flush was longer than the first one's then missed its slot on the link, and
-  four of the small build's zero-blanking throughput tests underflowed in
-  ``make test``. With the fixed lag every line has the same flush. A shorter ``P_enc`` needs a
-  shorter longest flush, for example a line-end run of more than one group a
-  cycle.
+  not kept. Its flush follows the content's lag, which changes from line to
+  line and still reaches ``SSM_DELAY`` groups on smooth or flat lines. The
+  latency tests start the link at the exact rate with the frame's first
+  complete chunk, so a line's latency fell by what that first chunk gained,
+  13 to 124 cycles in ``make test``. The large build's product-timing
+  throughput tests went from 1.836 to 1.862 line times down to 1.761 to
+  1.822, and its zero-blanking points from 2.129 to 2.180 down to 2.024 to
+  2.110. A later chunk whose flush was longer than the first one's then
+  missed its slot on the link, and four of the small build's zero-blanking
+  throughput tests and two of the large build's underflowed. With the fixed
+  lag every line has the same flush. A shorter ``P_enc`` needs a shorter
+  longest flush, for example a line-end run of more than one group a cycle,
+  or a link start that waits for the longest flush.
