@@ -549,7 +549,7 @@ Budgets
   line and still reaches ``SSM_DELAY`` groups on smooth or flat lines. The
   latency tests start the link at the exact rate with the frame's first
   complete chunk, so a line's latency fell by what that first chunk gained,
-  13 to 124 cycles in ``make test``. The large build's product-timing
+  up to 124 cycles in ``make test``. The large build's product-timing
   throughput tests went from 1.836 to 1.862 line times down to 1.761 to
   1.822, and its zero-blanking points from 2.129 to 2.180 down to 2.024 to
   2.110. A later chunk whose flush was longer than the first one's then
