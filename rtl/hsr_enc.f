@@ -27,8 +27,8 @@ hsr_linebuf.sv
 hsr_linebuf_chk.sv
 hsr_rate_ctrl.sv
 hsr_rate_ctrl_chk.sv
-hsr_ich.sv
-hsr_ich_chk.sv
+hsr_enc_ich.sv
+hsr_enc_ich_chk.sv
 hsr_enc_lookahead.sv
 hsr_enc_ich_match.sv
 hsr_enc_ich_match_chk.sv

@@ -35,9 +35,7 @@ module hsr_enc_core
   logic           head_valid;
   enc_src_group_t head;
   logic           next_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  enc_src_group_t next;  // its flatness only
-  /* verilator lint_on UNUSEDSIGNAL */
+  enc_src_group_t next;
   logic           head_pop;
   logic           lb_rd_line_start;
   logic           lb_rd_next;
@@ -70,7 +68,6 @@ module hsr_enc_core
   logic                                          decide_row_start;
   logic                                          ich_push_en;
   hsr_cpix_t                                     ich_push_pix;
-  logic                                          ich_loop_last;
   logic      [        QP_W-1:0]                  rc_decide_qp;
   logic                                          rc_decide_en;
 
@@ -78,9 +75,10 @@ module hsr_enc_core
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_bank        (cfg_bank),
-      .stall           (stall),
       .head_valid      (head_valid),
       .head            (head),
+      .next_valid      (next_valid),
+      .next            (next),
       .decide_fire     (rc_decide_en),
       .decide_row_start(decide_row_start),
       .decide_qp       (rc_decide_qp),
@@ -89,8 +87,7 @@ module hsr_enc_core
       .pick_index      (ich_pick_index),
       .pick_pix        (ich_pick_pix),
       .push_en         (ich_push_en),
-      .push_pix        (ich_push_pix),
-      .loop_last       (ich_loop_last)
+      .push_pix        (ich_push_pix)
   );
 
   // DECISION AND RATE MODEL
@@ -175,7 +172,6 @@ module hsr_enc_core
       .lb_wr_pix       (lb_wr_pix),
       .ich_push_en     (ich_push_en),
       .ich_push_pix    (ich_push_pix),
-      .ich_loop_last   (ich_loop_last),
       .out_valid       (loop_valid),
       .out_slot        (loop_slot),
       .out_error       (loop_error),

@@ -257,7 +257,7 @@ bind hsr_rate_ctrl hsr_rate_ctrl_cov u_hsr_rate_ctrl_cov (
     .region_index(region_index)
 );
 
-module hsr_ich_cov
+module hsr_enc_ich_cov
   import hsr_pkg::*;
 (
     input logic                   clk,
@@ -354,7 +354,7 @@ bind hsr_chunk_packer hsr_chunk_packer_cov u_hsr_chunk_packer_cov (
 `undef HSR_COVER_BP_LEFT
 `undef HSR_COVER_REGION
 
-bind hsr_ich hsr_ich_cov u_hsr_ich_cov (
+bind hsr_enc_ich hsr_enc_ich_cov u_hsr_enc_ich_cov (
     .clk        (clk),
     .rst_n      (rst_n),
     .push_en    (push_en),

@@ -1,4 +1,4 @@
-// Colour history of the encoder and the match of each group against it, ready for the decision.
+// Colour history of the encoder and the match of each group, one pixel a cycle, ready for the decision.
 module hsr_enc_ich_match
   import hsr_pkg::*;
   import hsr_enc_core_pkg::*;
@@ -6,10 +6,11 @@ module hsr_enc_ich_match
     input logic clk,
     input logic rst_n,
     input hsr_cfg_t cfg_bank[2],
-    input logic stall,
     // groups waiting for the decision
     input logic head_valid,
     input enc_src_group_t head,
+    input logic next_valid,
+    input enc_src_group_t next,
     // decision
     input logic decide_fire,
     input logic decide_row_start,  // decided group opens a slice row
@@ -21,8 +22,7 @@ module hsr_enc_ich_match
     output hsr_cpix_t [GROUP_PIXELS-1:0] pick_pix,
     // reconstructed pixels from the loop, in order
     input logic push_en,
-    input hsr_cpix_t push_pix,
-    input logic loop_last  // third pixel of a group leaves the loop
+    input hsr_cpix_t push_pix
 );
 
   localparam int unsigned DIFF_W = CHROMA_W;
@@ -45,6 +45,12 @@ module hsr_enc_ich_match
     logic [KEY_W-1:0]       key;    // not qualified, then the distortion
     logic [ICH_INDEX_W-1:0] index;
   } pick_t;
+
+  typedef struct packed {
+    logic [KEY_W-1:0]       key;
+    logic [ICH_INDEX_W-1:0] index;
+    hsr_cpix_t              pix;
+  } pick_pix_t;
 
   // Thermometer of a difference x = |a - b| against the powers of two, bit p set when x > 2^p,
   // from w = x - 1 when a > b and w = x otherwise.
@@ -97,172 +103,173 @@ module hsr_enc_ich_match
     return (low.key <= high.key) ? low : high;
   endfunction
 
+  function automatic pick_pix_t pick_pix_better(input pick_pix_t low, input pick_pix_t high);
+    return (low.key <= high.key) ? low : high;
+  endfunction
+
   // HISTORY
   logic                        ich_clear;
-  logic                        ich_start;
+  logic                        ich_copy;
+  logic                        ich_settled;
   hsr_cpix_t [ICH_ENTRIES-1:0] entry_pix;
   logic      [ICH_ENTRIES-1:0] entry_valid;
 
   assign ich_clear = decide_fire & decide_row_start;
 
-  hsr_ich u_ich (
+  hsr_enc_ich u_ich (
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (ich_clear),
-      .group_start(ich_start),
+      .copy       (ich_copy),
       .push_en    (push_en),
       .push_pix   (push_pix),
+      .settled    (ich_settled),
       .entry_pix  (entry_pix),
       .entry_valid(entry_valid)
   );
 
-  // GROUP START
-  // A group starts once the group before it is decided and group n-2 has left the loop. The
-  // first groups of a slice row cannot use the history, so they are decided without waiting
-  // for their start, which may then lag behind. No group starts in a decision cycle, because
-  // the pick of the decided group reads the entries of stage 0 in the next cycle.
-  lag_t                       start_lag;  // groups started minus groups decided
-  lag_t                       start_lag_after;
-  logic           [LAG_W-1:0] start_unpushed;  // decided groups still in the loop
-  logic           [      1:0] start_seen;  // groups started in the slice row, saturating
-  logic           [      1:0] start_busy;  // history updates still running
-  logic                       start_release;
-  logic                       start_source_ok;
-  logic                       start_release_ok;
+  // COPY
+  // Group n copies the history after group n-3 once group n-2 is decided, the copy of group n-1
+  // is read for the last time and every released pixel has been applied. The copy releases the
+  // pixels of group n-2. Group n is the next group while n-1 waits for its decision, and the head
+  // after it. The first group of a slice row copies only once decided, so that every copy of the
+  // row follows the clear. The first three groups of a row and any group already decided are not
+  // matched.
+  lag_t                 copy_lag;  // groups copied minus groups decided
+  logic                 copy_source_ok;
+  logic                 copy_calc;
+  logic           [1:0] calc_left;  // pixels of the copied group not yet matched
   /* verilator lint_off UNUSEDSIGNAL */
-  enc_src_group_t             start_source;  // pixels, markers and bank only
-  hsr_cfg_t                   start_cfg;
+  enc_src_group_t       copy_source;  // pixels, markers and bank only
+  hsr_cfg_t             copy_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign start_source = head;
-  assign start_cfg = cfg_bank[start_source.parity];
-
-  assign start_lag_after = start_lag - lag_t'(decide_fire);
-  assign start_release = (start_seen == 2'd2);
+  assign copy_source = (copy_lag == lag_t'(1)) ? next : head;
+  assign copy_cfg = cfg_bank[copy_source.parity];
 
   always_comb begin
-    start_source_ok = 1'b0;
-    if (start_lag < 0) begin
-      start_source_ok = 1'b1;
-    end else if (start_lag == '0) begin
-      start_source_ok = head_valid & ~(start_source.line_first & start_source.row_first);
-    end
-    start_release_ok = ~start_release | ((start_busy == '0) &
-        ((start_lag + lag_t'(start_unpushed)) <= lag_t'(1)));
-  end
-
-  assign ich_start = ~stall & ~decide_fire & start_source_ok & start_release_ok;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_lag      <= '0;
-      start_unpushed <= '0;
-      start_seen     <= '0;
-      start_busy     <= '0;
-    end else begin
-      start_lag      <= start_lag_after + lag_t'(ich_start);
-      start_unpushed <= start_unpushed + LAG_W'(decide_fire) - LAG_W'(loop_last);
-      if (ich_clear) start_seen <= '0;
-      else if (ich_start && !start_release) start_seen <= start_seen + 1'b1;
-      if (ich_clear) start_busy <= '0;
-      else if (ich_start && start_release) start_busy <= 2'd2;
-      else if (start_busy != '0) start_busy <= start_busy - 1'b1;
+    copy_source_ok = 1'b0;
+    if (copy_lag < 0) begin
+      copy_source_ok = 1'b1;
+    end else if (copy_lag == '0) begin
+      copy_source_ok = head_valid & ~(head.line_first & head.row_first);
+    end else if (copy_lag == lag_t'(1)) begin
+      copy_source_ok = next_valid & ~(next.line_first & next.row_first);
     end
   end
 
-  // MATCH STAGE 0
-  // The history is read in the start cycle only, because the updates of group n-2 begin right
-  // after. The start cycle only registers the pixels, so that its late enable reaches few flops,
-  // and the differences follow in the next cycle.
+  assign ich_copy  = copy_source_ok & (calc_left <= 2'd1) & ich_settled;
+  assign copy_calc = ~copy_lag[LAG_W-1] & ~copy_source.row_early;
+
+  hsr_cpix_t [ICH_ENTRIES-1:0] copy_entry;
+  logic      [ICH_ENTRIES-1:0] copy_entry_valid;
+  hsr_cpix_t [ICH_ENTRIES-1:0] held_entry;  // the copy before, for the pick
+
+  always_ff @(posedge clk) begin
+    if (ich_copy) begin
+      copy_entry       <= entry_pix;
+      copy_entry_valid <= entry_valid;
+      held_entry       <= copy_entry;
+    end
+  end
+
+  // MATCH
+  // One pixel a cycle against the copy, from flops. The results of the first pixel replace those
+  // of the group before, so they wait for its decision, which may fall in the same cycle.
   //
   // The shifts stop at the width less one. Holding QP(n) at a cap has the same effect on the
   // lowest QPs, because a luma need is even and a chroma need odd. The cap is 2b - 1 for YCoCg
   // and 2b - 2 for YCbCr, b being the luma width.
-  logic                         match_age_1;
-  logic                         match_age_2;
-  logic      [             1:0] match_ich_shift;
-  logic      [    MIN_QP_W-1:0] match_qp_cap;
-  hsr_cpix_t [GROUP_PIXELS-1:0] match_source;
-  hsr_cpix_t [ ICH_ENTRIES-1:0] match_entry;
-  logic      [ ICH_ENTRIES-1:0] match_entry_valid;
-  always_ff @(posedge clk) begin
-    if (ich_start) begin
-      match_ich_shift <= start_cfg.ich_shift;
-      match_qp_cap <= (MIN_QP_W'(comp_bits(
-          start_cfg.depth, start_cfg.ycbcr, 0
-      )) << 1) - (start_cfg.ycbcr ? MIN_QP_W'(2) : MIN_QP_W'(1));
-      match_source <= start_source.pix;
-      match_entry <= entry_pix;
-      match_entry_valid <= entry_valid;
-    end
-  end
+  logic                                          calc_write;
+  hsr_cpix_t [GROUP_PIXELS-1:0]                  calc_source;
+  logic      [             1:0]                  calc_ich_shift;
+  logic      [    MIN_QP_W-1:0]                  calc_qp_cap;
+  logic      [ ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] calc_sad;
+  logic      [ ICH_ENTRIES-1:0][   MIN_QP_W-1:0] calc_min_qp;
+  need_t                                         calc_need_even;
+  need_t                                         calc_need_odd;
 
-  // MATCH STAGE 1
-  // Per pixel and entry the L1 distortion and the lowest QP at which the entry qualifies. The
-  // absolute difference is a + ~b, which is one short when a > b, so the carries go into the sum
-  // as the missing ones. Stage 0 holds until the next start, so these registers load in every
-  // cycle and keep the values of the matched group until then.
-  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad;
-  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MIN_QP_W-1:0] match_min_qp;
-  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad_next;
-  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MIN_QP_W-1:0] match_min_qp_next;
-  need_t match_need_even;
-  need_t match_need_odd;
+  assign calc_write = (calc_left != '0) &
+      ((calc_left != 2'(GROUP_PIXELS)) | (copy_lag != lag_t'(2)) | decide_fire);
 
-  always_comb begin
-    for (int t = 0; t <= DIFF_W; t++) begin
-      logic [MIN_QP_W-1:0] shift;
-      shift = MIN_QP_W'(t) + MIN_QP_W'(match_ich_shift);
-      match_need_even[t] = shift << 1;
-      match_need_odd[t] = (shift == '0) ? '0 : (shift << 1) - 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < GROUP_PIXELS; i++) begin
-      for (int j = 0; j < ICH_ENTRIES; j++) begin
-        logic    [NUM_COMP-1:0][DIFF_W-1:0] short_diff;  // |a - b| less the carry
-        logic    [NUM_COMP-1:0]             greater;
-        ladder_t [NUM_COMP-1:0]             ladder;
-        for (int k = 0; k < NUM_COMP; k++) begin
-          logic [DIFF_W:0] sum;
-          sum = {1'b0, cpix_comp(match_source[i], k)} + {1'b0, ~cpix_comp(match_entry[j], k)};
-          greater[k] = sum[DIFF_W];
-          short_diff[k] = greater[k] ? sum[DIFF_W-1:0] : ~sum[DIFF_W-1:0];
-          ladder[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};
-        end
-        match_sad_next[i][j] = MATCH_SAD_W'(short_diff[0]) + MATCH_SAD_W'(short_diff[1]) +
-            MATCH_SAD_W'(short_diff[2]) + MATCH_SAD_W'(greater[0]) + MATCH_SAD_W'(greater[1]) +
-            MATCH_SAD_W'(greater[2]);
-        match_min_qp_next[i][j] = entry_min_qp(ladder[0], ladder[1] | ladder[2], match_need_even,
-                                               match_need_odd, match_entry_valid[j]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_lag    <= '0;
+      calc_left   <= '0;
+      match_ready <= 1'b0;
+    end else begin
+      copy_lag <= copy_lag + lag_t'(ich_copy) - lag_t'(decide_fire);
+      if (ich_copy && copy_calc) begin
+        calc_left <= 2'(GROUP_PIXELS);
+      end else if (calc_write) begin
+        calc_left <= calc_left - 1'b1;
+      end
+      if (decide_fire) begin
+        match_ready <= 1'b0;
+      end else if (calc_write && (calc_left == 2'd1)) begin
+        match_ready <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    match_sad    <= match_sad_next;
-    match_min_qp <= match_min_qp_next;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      match_age_1 <= 1'b0;
-      match_age_2 <= 1'b0;
-    end else if (ich_start) begin
-      match_age_1 <= 1'b1;
-      match_age_2 <= 1'b0;
-    end else if (decide_fire && start_lag == lag_t'(1)) begin
-      match_age_1 <= 1'b0;
-      match_age_2 <= 1'b0;
-    end else if (match_age_1) begin
-      match_age_1 <= 1'b0;
-      match_age_2 <= 1'b1;
+    if (ich_copy && copy_calc) begin
+      calc_source <= copy_source.pix;
+      calc_ich_shift <= copy_cfg.ich_shift;
+      calc_qp_cap <= (MIN_QP_W'(comp_bits(
+          copy_cfg.depth, copy_cfg.ycbcr, 0
+      )) << 1) - (copy_cfg.ycbcr ? MIN_QP_W'(2) : MIN_QP_W'(1));
+    end else if (calc_write) begin
+      calc_source <= {calc_source[GROUP_PIXELS-1], calc_source[GROUP_PIXELS-1:1]};
     end
   end
 
-  // Only the started group that is not yet decided can be the head.
-  assign match_ready = match_age_2 & (start_lag == lag_t'(1));
+  always_comb begin
+    for (int t = 0; t <= DIFF_W; t++) begin
+      logic [MIN_QP_W-1:0] shift;
+      shift = MIN_QP_W'(t) + MIN_QP_W'(calc_ich_shift);
+      calc_need_even[t] = shift << 1;
+      calc_need_odd[t] = (shift == '0) ? '0 : (shift << 1) - 1'b1;
+    end
+  end
+
+  // The absolute difference is a + ~b, which is one short when a > b, so the carries go into the
+  // sum as the missing ones.
+  always_comb begin
+    for (int j = 0; j < ICH_ENTRIES; j++) begin
+      logic    [NUM_COMP-1:0][DIFF_W-1:0] short_diff;  // |a - b| less the carry
+      logic    [NUM_COMP-1:0]             greater;
+      ladder_t [NUM_COMP-1:0]             ladder;
+      for (int k = 0; k < NUM_COMP; k++) begin
+        logic [DIFF_W:0] sum;
+        sum = {1'b0, cpix_comp(calc_source[0], k)} + {1'b0, ~cpix_comp(copy_entry[j], k)};
+        greater[k] = sum[DIFF_W];
+        short_diff[k] = greater[k] ? sum[DIFF_W-1:0] : ~sum[DIFF_W-1:0];
+        ladder[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};
+      end
+      calc_sad[j] = MATCH_SAD_W'(short_diff[0]) + MATCH_SAD_W'(short_diff[1]) +
+          MATCH_SAD_W'(short_diff[2]) + MATCH_SAD_W'(greater[0]) + MATCH_SAD_W'(greater[1]) +
+          MATCH_SAD_W'(greater[2]);
+      calc_min_qp[j] = entry_min_qp(ladder[0], ladder[1] | ladder[2], calc_need_even, calc_need_odd,
+                                    copy_entry_valid[j]);
+    end
+  end
+
+  // RESULTS
+  // Pixel 2 of the matched group enters last, so the results shift down from it.
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] match_sad;
+  logic [GROUP_PIXELS-1:0][ICH_ENTRIES-1:0][MIN_QP_W-1:0] match_min_qp;
+  logic [MIN_QP_W-1:0] match_qp_cap;
+
+  always_ff @(posedge clk) begin
+    if (calc_write) begin
+      match_sad    <= {calc_sad, match_sad[GROUP_PIXELS-1:1]};
+      match_min_qp <= {calc_min_qp, match_min_qp[GROUP_PIXELS-1:1]};
+      if (calc_left == 2'(GROUP_PIXELS)) begin
+        match_qp_cap <= calc_qp_cap;
+      end
+    end
+  end
 
   // FEASIBILITY IN THE DECISION CYCLE
   // An entry qualifies when QP(n), held at the cap, reaches its lowest QP, and a pixel has an
@@ -284,12 +291,12 @@ module hsr_enc_ich_match
     end
   end
 
-  // The first three rounds of the pick are settled here and registered with the decision. The
-  // order of the distortions inside each quad needs no QP, so all six compares run from the
+  // The first three rounds of the pick are settled here and their keys registered with the
+  // decision. The order of the distortions inside each quad needs no QP, so all six compares run from the
   // flops beside the qualify compares, and the winner of a quad is the entry that beats its
   // three neighbours. Two quad winners then meet in one compare of their keys.
   logic [GROUP_PIXELS-1:0][OCTETS-1:0][OCTET_INDEX_W-1:0] decide_octet_index;
-  logic [GROUP_PIXELS-1:0][OCTETS-1:0] decide_octet_qualify;
+  logic [GROUP_PIXELS-1:0][OCTETS-1:0][KEY_W-1:0] decide_octet_key;
 
   always_comb begin
     for (int i = 0; i < GROUP_PIXELS; i++) begin
@@ -328,24 +335,23 @@ module hsr_enc_ich_match
         pick_t octet_best;
         octet_best = pick_better(quad_best[2*o], quad_best[2*o+1]);
         decide_octet_index[i][o] = OCTET_INDEX_W'(octet_best.index);
-        decide_octet_qualify[i][o] = ~octet_best.key[KEY_W-1];
+        decide_octet_key[i][o] = octet_best.key;
       end
     end
   end
 
   // PICK AFTER THE DECISION
   // A 32-way minimum of (not qualified, distortion) with the lowest index on a tie picks each
-  // pixel's entry. Its last two rounds run in the cycle after the decision, on the stage 1
-  // registers, which still hold the decided group because no group starts in a decision cycle,
-  // and carry the key and the index only. The next group may start in the pick cycle and load
-  // stage 0, so the entries are copied with the pick, and the picked pixels are read from the
-  // copy by the registered indices until the next pick. The loop takes pixel 0's entry a cycle
-  // late (see hsr_enc_loop).
+  // pixel's entry. Its last two rounds run in the cycle after the decision on the registered keys
+  // and carry the entries with them, so the loop reads the picked pixels from registers until
+  // the next pick. The decided group's copy is still in copy_entry unless the next group has
+  // copied since, which moves it to held_entry. The loop takes pixel 0's entry a cycle late (see
+  // hsr_enc_loop).
   logic                                                        pick_load;
+  logic                                                        pick_from_copy;
   logic      [GROUP_PIXELS-1:0][OCTETS-1:0][OCTET_INDEX_W-1:0] pick_octet_index;
-  logic      [GROUP_PIXELS-1:0][OCTETS-1:0]                    pick_octet_qualify;
-  pick_t     [GROUP_PIXELS-1:0]                                pick_best;
-  hsr_cpix_t [ ICH_ENTRIES-1:0]                                pick_entry;
+  logic      [GROUP_PIXELS-1:0][OCTETS-1:0][        KEY_W-1:0] pick_octet_key;
+  pick_pix_t [GROUP_PIXELS-1:0]                                pick_best;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,22 +363,25 @@ module hsr_enc_ich_match
 
   always_ff @(posedge clk) begin
     if (decide_fire) begin
-      pick_octet_index   <= decide_octet_index;
-      pick_octet_qualify <= decide_octet_qualify;
+      pick_octet_index <= decide_octet_index;
+      pick_octet_key   <= decide_octet_key;
     end
   end
 
+  assign pick_from_copy = (copy_lag <= '0);
+
   always_comb begin
     for (int i = 0; i < GROUP_PIXELS; i++) begin
-      pick_t [OCTETS-1:0] round;
+      pick_pix_t [OCTETS-1:0] round;
       for (int o = 0; o < OCTETS; o++) begin
         logic [ICH_INDEX_W-1:0] index;
         index = {(ICH_INDEX_W - OCTET_INDEX_W)'(o), pick_octet_index[i][o]};
-        round[o].key = {~pick_octet_qualify[i][o], match_sad[i][index]};
+        round[o].key = pick_octet_key[i][o];
         round[o].index = index;
+        round[o].pix = pick_from_copy ? copy_entry[index] : held_entry[index];
       end
       for (int width = OCTETS / 2; width >= 1; width = width / 2) begin
-        for (int o = 0; o < width; o++) round[o] = pick_better(round[2*o], round[2*o+1]);
+        for (int o = 0; o < width; o++) round[o] = pick_pix_better(round[2*o], round[2*o+1]);
       end
       pick_best[i] = round[0];
     end
@@ -382,14 +391,8 @@ module hsr_enc_ich_match
     if (pick_load) begin
       for (int i = 0; i < GROUP_PIXELS; i++) begin
         pick_index[i] <= pick_best[i].index;
+        pick_pix[i]   <= pick_best[i].pix;
       end
-      pick_entry <= match_entry;
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < GROUP_PIXELS; i++) begin
-      pick_pix[i] = pick_entry[pick_index[i]];
     end
   end
 

@@ -20,7 +20,6 @@ module hsr_enc_loop
     // colour history, every pixel of every group, a cycle after it leaves the loop
     output logic ich_push_en,
     output hsr_cpix_t ich_push_pix,
-    output logic ich_loop_last,  // third pixel of a group leaves the loop
     // quantized residuals, one pixel a cycle
     output logic out_valid,
     output logic [PIXEL_CNT_W-1:0] out_slot,
@@ -551,9 +550,8 @@ module hsr_enc_loop
     end
   end
 
-  assign lb_wr_pix     = rec_left_final;
-  assign ich_push_pix  = rec_left_final;
-  assign ich_loop_last = ~stall & pix_valid_s0 & (pix_slot_s0 == PIXEL_CNT_W'(2));
+  assign lb_wr_pix    = rec_left_final;
+  assign ich_push_pix = rec_left_final;
 
   // Pixel 0 of a line leaves the history as it was, and pixel 1 fills every entry with rec(0).
   always_ff @(posedge clk) begin

@@ -15,8 +15,8 @@ CORE_SRCS := \
   $(RTL)/hsr_linebuf_chk.sv \
   $(RTL)/hsr_rate_ctrl.sv \
   $(RTL)/hsr_rate_ctrl_chk.sv \
-  $(RTL)/hsr_ich.sv \
-  $(RTL)/hsr_ich_chk.sv \
+  $(RTL)/hsr_enc_ich.sv \
+  $(RTL)/hsr_enc_ich_chk.sv \
   $(RTL)/hsr_enc_lookahead.sv \
   $(RTL)/hsr_enc_ich_match.sv \
   $(RTL)/hsr_enc_ich_match_chk.sv \
