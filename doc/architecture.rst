@@ -83,35 +83,46 @@ its distortion and the lowest QP at which the entry qualifies before ``QP(n)``
 arrives, so ICH feasibility costs the decision one compare per entry and an
 OR over the entries of each pixel.
 
-Group ``n`` starts its match in the cycle after the decision of group
-``n - 1``, and the match has one cycle before the decision of group ``n``, so
-each pixel has its own unit of 32 entries. The history after group ``n - 3``
-is complete only in that start cycle. The history releases the pixels of a
-group once all three are in its queue, and group ``n - 2`` leaves the loop in
-the decision cycle of group ``n - 1``, with its last push one cycle later. A
-match that shares one unit over the pixels of a group would need that history
-one or two cycles sooner, which takes a history that applies each pixel as it
-is pushed.
+One match unit of 32 entries serves the three pixels of a group, one pixel a
+cycle, in the three cycles before the decision. It reads a copy of the history
+(``hsr_enc_ich``), so that the history can take the pixels that leave the
+loop meanwhile. Group ``n`` copies the history after group ``n - 3`` once group
+``n - 2`` is decided, the copy of group ``n - 1`` is being read for the last
+time and every released pixel has been applied. The copy releases the pixels
+of group ``n - 2``, and the history applies a released pixel from its queue in
+the cycle after its push at the earliest. The copy takes the next state of the
+entries, so a pixel applied in the copy cycle is in it.
+
+When the decisions follow every three cycles, group ``n`` copies in the cycle
+before the decision of group ``n - 1`` and its pixels are matched in that
+decision cycle and the two after it. Group ``n`` is then the lookahead's next
+group, and its head once group ``n - 1`` is decided. The results of the first
+pixel replace those of group ``n - 1``, so they wait for its decision, which
+may fall in the same cycle. A group that arrives late, such as the first group
+of a line after blanking, holds back the next copy and with it the release of
+the group two places before, whose pixels wait in the history's queue of eight.
+The first group of a slice row copies only once it is decided, which clears the
+history, so every copy of the row follows the clear. The first three groups of
+a row address an empty history and are not matched.
 
 The ICH entries themselves are picked by a 32-way minimum of the distortion
 over the entries that qualify at ``QP(n)``, with the lowest index on a tie.
 The decision cycle settles the first three rounds: the order of the
 distortions inside each group of four entries needs no QP, so its six compares
 run beside the qualify compares, and two winners of four then meet in one
-compare. The cycle after the decision takes the four remaining candidates
-through two rounds that carry only the key and the index. No group starts its
-match in a decision cycle, so the match registers still hold the decided group
-then. The next group may start in that cycle, so the entries are copied with
-the pick, and the loop reads the picked pixels from the copy by the registered
-indices until the next pick. Pixels 1 and 2 reach the loop with the picked
-entries in time. Pixel 0 passes the loop in the pick cycle, so its
-reconstruction is a placeholder that only pixel 1 could read, and pixel 1 is
-an ICH pixel too. Every later reader of it (the previous line, the BP history
-and the colour history) takes the picked entry instead. For this the loop
-pushes to the colour history one cycle after a pixel leaves it, as it already
-writes the previous line, and a pixel that leaves the loop in the cycle of a
-slice row's clear is not pushed. The pushes of group ``n - 2`` still reach the
-history's queue before group ``n`` releases them.
+compare. The decision registers the key and index of each of the four
+remaining candidates, and the cycle after it takes them through two rounds
+that carry the candidate's entry with its key. The decided group's copy is
+then still in the match register, or in the register that keeps the copy
+before it when the next group has copied since. The picked pixels are
+registered, and the loop reads them there until the next pick. Pixels 1 and 2
+reach the loop with the picked entries in time. Pixel 0 passes the loop in the
+pick cycle, so its reconstruction is a placeholder that only pixel 1 could
+read, and pixel 1 is an ICH pixel too. Every later reader of it (the previous
+line, the BP history and the colour history) takes the picked entry instead.
+For this the loop pushes to the colour history one cycle after a pixel leaves
+it, as it already writes the previous line, and a pixel that leaves the loop
+in the cycle of a slice row's clear is not pushed.
 
 The prediction loop closes on the left neighbour in one cycle for 12-bit
 samples (13-bit chroma). The three median outcomes and their residuals are
@@ -350,9 +361,12 @@ is not reset, and ``SHORT_FRAME`` is set by the demux's pulse.
 Shared units
 ------------
 
-``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_ich``, ``hsr_crc_step``, the RAM
-wrappers, the register block, the configuration banks and the skid buffer
-``hsr_skid`` are the same modules on both sides.
+``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_crc_step``, the RAM wrappers, the
+register block, the configuration banks and the skid buffer ``hsr_skid`` are
+the same modules on both sides. The decoder's colour history ``hsr_ich``
+applies the pixels of group ``n - 2`` at the start of group ``n``, which its
+one-cycle lookup allows. The encoder's ``hsr_enc_ich`` holds the same entries
+under the release rule above.
 
 Every output port comes from a register. ``hsr_skid`` gives both blocks'
 ``s_axis_tready`` from its register and passes an accepted beat on in the same

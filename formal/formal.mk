@@ -9,7 +9,8 @@ FORMAL_DIR ?= $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 2700
 
 FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance.occupancy enc_balance.order ich.history \
-  ich.history_small ich.order ich.lag fifo.depth3 fifo.depth4 enc_ratebuf dec_rxbuf.head dec_rxbuf.bound \
+  ich.history_small ich.order ich.lag enc_ich.history enc_ich.history_small enc_ich.order enc_ich.lag \
+  fifo.depth3 fifo.depth4 enc_ratebuf dec_rxbuf.head dec_rxbuf.bound \
   dec_rxbuf.full crc_step
 
 formal_sby = formal/hsr_$(firstword $(subst ., ,$(1))).sby

@@ -8,6 +8,7 @@ module hsr_enc_ich_chk
     input logic                        copy,
     input logic                        settled,
     input logic                        push_en,
+    input hsr_cpix_t                   push_pix,
     input logic                        apply_en,
     input logic      [            3:0] queue_count,
     input hsr_cpix_t [            7:0] queue_pix,
@@ -83,6 +84,53 @@ module hsr_enc_ich_chk
   assert property (@(posedge clk) disable iff (!rst_n) copy && !clear |-> settled)
   else $error("hsr_enc_ich: copy taken before the group three places back is applied");
 
+  // ORDER AND LAG
+  // A model of the queue with pointers of its own gives the pixels in push order, and counts
+  // since the clear give the lag: copy c of a slice row must hold exactly the pixels of groups 0
+  // to c - 3, counting the pixel applied in the copy cycle.
+  localparam int unsigned MODEL_DEPTH = 16;
+
+  hsr_cpix_t   [MODEL_DEPTH-1:0] order_pix;
+  int unsigned                   order_pushed;
+  int unsigned                   order_applied;
+  int unsigned                   copies_since_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_pushed       <= 0;
+      order_applied      <= 0;
+      copies_since_clear <= 0;
+    end else if (clear) begin
+      order_pushed       <= 0;
+      order_applied      <= 0;
+      copies_since_clear <= 0;
+    end else begin
+      if (push_en) order_pushed <= order_pushed + 1;
+      if (apply_en) order_applied <= order_applied + 1;
+      if (copy) copies_since_clear <= copies_since_clear + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_en && !clear) order_pix[order_pushed%MODEL_DEPTH] <= push_pix;
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear && apply_en |->
+                   order_applied < order_pushed &&
+                   queue_head == order_pix[order_applied%MODEL_DEPTH])
+  else $error("hsr_enc_ich: applied pixel out of push order");
+
+  a_copy_lag :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear && copy |->
+                   order_applied + 32'(apply_en) == ((copies_since_clear >= 2) ?
+                   GROUP_PIXELS * (copies_since_clear - 2) : 0))
+  else
+    $error(
+        "hsr_enc_ich: copy %0d does not hold exactly the groups three places back",
+        copies_since_clear
+    );
+
   // MOVE TO FRONT
   // An applied pixel is entry 0 in the next cycle, and a clear empties the history.
   a_applied_front :
@@ -105,6 +153,7 @@ bind hsr_enc_ich hsr_enc_ich_chk u_hsr_enc_ich_chk (
     .copy        (copy),
     .settled     (settled),
     .push_en     (push_en),
+    .push_pix    (push_pix),
     .apply_en    (apply_en),
     .queue_count (queue_count),
     .queue_pix   (queue_pix),
