@@ -52,23 +52,21 @@ module hsr_enc_ich_match
     hsr_cpix_t              pix;
   } pick_pix_t;
 
-  // Thermometer of a difference x = |a - b| against the powers of two, bit p set when x > 2^p,
-  // from w = x - 1 when a > b and w = x otherwise.
-  function automatic logic [DIFF_W-1:0] above_powers(input logic [DIFF_W-1:0] w,
-                                                     input logic greater);
-    logic [DIFF_W-1:0] upper_any;  // w[DIFF_W-1:p] not zero
-    logic [DIFF_W-1:0] lower_any;  // w[p:0] not zero
+  // Thermometer of a difference x against the powers of two, bit p set when x > 2^p.
+  function automatic logic [DIFF_W-1:0] above_powers(input logic [DIFF_W-1:0] x);
+    logic [DIFF_W-1:0] upper_any;  // x[DIFF_W-1:p] not zero
+    logic [DIFF_W-1:0] lower_any;  // x[p:0] not zero
     logic [DIFF_W-1:0] above;
-    upper_any[DIFF_W-1] = w[DIFF_W-1];
-    for (int p = DIFF_W - 2; p >= 0; p--) upper_any[p] = upper_any[p+1] | w[p];
-    lower_any[0] = w[0];
-    for (int p = 1; p < DIFF_W; p++) lower_any[p] = lower_any[p-1] | w[p];
+    upper_any[DIFF_W-1] = x[DIFF_W-1];
+    for (int p = DIFF_W - 2; p >= 0; p--) upper_any[p] = upper_any[p+1] | x[p];
+    lower_any[0] = x[0];
+    for (int p = 1; p < DIFF_W; p++) lower_any[p] = lower_any[p-1] | x[p];
     for (int p = 0; p < DIFF_W; p++) begin
       logic higher;  // x >= 2^(p+1)
       logic between;  // 2^p < x < 2^(p+1)
       higher   = (p + 1 < DIFF_W) ? upper_any[p+1] : 1'b0;
-      between  = (p > 0) ? w[p] & lower_any[p-1] : 1'b0;
-      above[p] = greater ? upper_any[p] : higher | between;
+      between  = (p > 0) ? x[p] & lower_any[p-1] : 1'b0;
+      above[p] = higher | between;
     end
     return above;
   endfunction
@@ -233,23 +231,22 @@ module hsr_enc_ich_match
     end
   end
 
-  // The absolute difference is a + ~b, which is one short when a > b, so the carries go into the
-  // sum as the missing ones.
+  // Each distance is a difference and a choice by the compare, so that synthesis builds both
+  // differences and the compare on one carry network.
   always_comb begin
     for (int j = 0; j < ICH_ENTRIES; j++) begin
-      logic    [NUM_COMP-1:0][DIFF_W-1:0] short_diff;  // |a - b| less the carry
-      logic    [NUM_COMP-1:0]             greater;
+      logic    [NUM_COMP-1:0][DIFF_W-1:0] distance;
       ladder_t [NUM_COMP-1:0]             ladder;
       for (int k = 0; k < NUM_COMP; k++) begin
-        logic [DIFF_W:0] sum;
-        sum = {1'b0, cpix_comp(calc_source[0], k)} + {1'b0, ~cpix_comp(copy_entry[j], k)};
-        greater[k] = sum[DIFF_W];
-        short_diff[k] = greater[k] ? sum[DIFF_W-1:0] : ~sum[DIFF_W-1:0];
-        ladder[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};
+        logic [DIFF_W-1:0] source;
+        logic [DIFF_W-1:0] entry;
+        source = DIFF_W'(cpix_comp(calc_source[0], k));
+        entry = DIFF_W'(cpix_comp(copy_entry[j], k));
+        distance[k] = (source > entry) ? source - entry : entry - source;
+        ladder[k] = {above_powers(distance[k]), distance[k] != '0};
       end
-      calc_sad[j] = MATCH_SAD_W'(short_diff[0]) + MATCH_SAD_W'(short_diff[1]) +
-          MATCH_SAD_W'(short_diff[2]) + MATCH_SAD_W'(greater[0]) + MATCH_SAD_W'(greater[1]) +
-          MATCH_SAD_W'(greater[2]);
+      calc_sad[j] = MATCH_SAD_W'(distance[0]) + MATCH_SAD_W'(distance[1]) +
+          MATCH_SAD_W'(distance[2]);
       calc_min_qp[j] = entry_min_qp(ladder[0], ladder[1] | ladder[2], calc_need_even, calc_need_odd,
                                     copy_entry_valid[j]);
     end
@@ -265,9 +262,7 @@ module hsr_enc_ich_match
     if (calc_write) begin
       match_sad    <= {calc_sad, match_sad[GROUP_PIXELS-1:1]};
       match_min_qp <= {calc_min_qp, match_min_qp[GROUP_PIXELS-1:1]};
-      if (calc_left == 2'(GROUP_PIXELS)) begin
-        match_qp_cap <= calc_qp_cap;
-      end
+      match_qp_cap <= calc_qp_cap;
     end
   end
 
