@@ -1051,10 +1051,11 @@ exceeded 900 s in the coverage build.
 Exclusions are listed with their reasons in ``dv/coverage_exclusions.tsv``.
 Each row excludes a whole file outside the design: the two cover modules, the
 two macro models that every ``fakeram7`` and ``fakeregfile`` model
-instantiates (``hsr_sim_ram_sp.sv`` and ``hsr_sim_regfile.sv``) and eight of
+instantiates (``hsr_sim_ram_sp.sv`` and ``hsr_sim_regfile.sv``) and nine of
 the assertion checkers (``hsr_chunk_packer_chk.sv``, ``hsr_dec_front_chk.sv``,
-``hsr_enc_chk.sv``, ``hsr_enc_muxmodel_chk.sv``, ``hsr_enc_splitter_chk.sv``,
-``hsr_enc_ssenc_chk.sv``, ``hsr_ich_chk.sv`` and ``hsr_rate_ctrl_chk.sv``).
+``hsr_enc_chk.sv``, ``hsr_enc_ich_chk.sv``, ``hsr_enc_muxmodel_chk.sv``,
+``hsr_enc_splitter_chk.sv``, ``hsr_enc_ssenc_chk.sv``, ``hsr_ich_chk.sv`` and
+``hsr_rate_ctrl_chk.sv``).
 ``dv/coverage_report.py`` excludes nothing else. The other checkers sit in
 the blocks' hierarchy, so the lines and branches of their procedural code
 (the beat count of ``hsr_skid_chk.sv`` and the reset guard of
@@ -1284,6 +1285,44 @@ that fails prints its first difference as a case: build, configuration, seed,
 and the first differing chunk word (frame, line, slice, beat, byte lane,
 expected, got) or sample (frame, line, slice, position, expected, got). Its
 full log is in ``build/tb/<front end>/results/<suite>/<build>/<test>/log``.
+
+Colour-history proofs
+---------------------
+
+The two colour histories are proved alone by ``make formal``, with free
+pushes, clears and group starts or copies. The decoder's ``hsr_ich`` keeps its
+runs ``ich.history``, ``ich.history_small``, ``ich.order`` and ``ich.lag``.
+The encoder's ``hsr_enc_ich`` runs the same four properties under its release
+rule, in ``formal/hsr_enc_ich.sby``:
+
+=========================  ================================================  ==================  =========
+run                        property                                          engine              depth
+=========================  ================================================  ==================  =========
+``enc_ich.history``        valid entries distinct and filled from entry 0,   smtbmc (bitwuzla)   12
+                           an applied pixel is entry 0, a clear empties the
+                           history, with the registered matches and queue
+                           head as invariants
+``enc_ich.history_small``  the same at 8 entries of 6-bit pixels             k-induction         3
+                                                                             (bitwuzla)
+``enc_ich.order``          pushed pixels are applied in push order           k-induction         4
+                                                                             (boolector)
+``enc_ich.lag``            copy ``c`` after a clear holds exactly the        smtbmc (bitwuzla)   12
+                           pixels of groups 0 to ``c - 3``, and its entries
+                           equal those of a reference with its own queue
+                           and a direct move to front
+=========================  ================================================  ==================  =========
+
+The harness assumes what the match guarantees: a copy waits until every
+released pixel has been applied, and the queue of eight pixels is never
+overrun. In simulation ``hsr_enc_ich_chk`` asserts both, and states the four
+properties again as concurrent assertions (``a_distinct``,
+``a_valid_prefix``, ``a_applied_front``, ``a_cleared_empty``, ``a_order``
+against a queue model with pointers of its own, and ``a_copy_lag`` on counts
+since the clear). ``hsr_enc_ich_match_chk`` asserts the order of copies,
+results and decisions, and checks each decision and pick against the
+threshold and selection rules on the group's own pixels and copy. We checked
+that ``enc_ich.lag`` fails at its fourth step when the second copy of a row
+already releases a group.
 
 Mutants
 -------
