@@ -1298,8 +1298,8 @@ rule, in ``formal/hsr_enc_ich.sby``:
 =========================  ================================================  ==================  =========
 run                        property                                          engine              depth
 =========================  ================================================  ==================  =========
-``enc_ich.history``        valid entries distinct and filled from entry 0,   smtbmc (bitwuzla)   12
-                           an applied pixel is entry 0, a clear empties the
+``enc_ich.history``        valid entries distinct and filled from entry 0,   k-induction         3
+                           an applied pixel is entry 0, a clear empties the  (bitwuzla)
                            history, with the registered matches and queue
                            head as invariants
 ``enc_ich.history_small``  the same at 8 entries of 6-bit pixels             k-induction         3
@@ -1312,8 +1312,9 @@ run                        property                                          eng
                            and a direct move to front
 =========================  ================================================  ==================  =========
 
-The harness assumes what the match guarantees: a copy waits until every
-released pixel has been applied, and the queue of eight pixels is never
+Unlike ``ich.history``, the full-size run of the encoder's history closes by
+induction. The harness assumes what the match guarantees: a copy waits until
+every released pixel has been applied, and the queue of eight pixels is never
 overrun. In simulation ``hsr_enc_ich_chk`` asserts both, and states the four
 properties again as concurrent assertions (``a_distinct``,
 ``a_valid_prefix``, ``a_applied_front``, ``a_cleared_empty``, ``a_order``

@@ -1,7 +1,7 @@
 # hsr_enc_ich takes its sizes from hsr_pkg, so the reduced run reads a package of its own below:
-# 8 entries of 6-bit pixels instead of 32 of 38 bits, with the unit's own 8-pixel queue. The
-# full-size history is bounded, as is that of the decoder's history, whose induction step did not
-# finish at full size. The reduced history is proved by k-induction at depth 3.
+# 8 entries of 6-bit pixels instead of 32 of 38 bits, with the unit's own 8-pixel queue. Both
+# sizes of the history are proved by k-induction at depth 3; the full size takes about ten
+# minutes.
 [tasks]
 history
 history_small
@@ -9,8 +9,8 @@ order
 lag
 
 [options]
-history: mode bmc
-history: depth 12
+history: mode prove
+history: depth 3
 history_small: mode prove
 history_small: depth 3
 order: mode prove
