@@ -36,9 +36,6 @@ module hsr_enc_ich_match
   localparam int unsigned OCTETS = QUADS / 2;
   localparam int unsigned OCTET_INDEX_W = $clog2(2 * QUAD);
   localparam int unsigned LAG_W = 3;
-  localparam int unsigned SELECT_W = 5;
-  localparam int unsigned SELECT_BLOCKS = 3;
-  localparam int unsigned SELECT_SUM_W = SELECT_W * SELECT_BLOCKS;  // past the carry of DIFF_W
 
   typedef logic signed [LAG_W-1:0] lag_t;
   typedef logic [DIFF_W:0] ladder_t;  // bit 0 for x > 0, bit p + 1 for x > 2^p
@@ -74,24 +71,6 @@ module hsr_enc_ich_match
       above[p] = greater ? upper_any[p] : higher | between;
     end
     return above;
-  endfunction
-
-  // Sum of two words as a carry select over blocks of SELECT_W bits. Each block is a short ripple
-  // for either carry in, so the high bits wait for a select per block rather than for every bit.
-  function automatic logic [SELECT_SUM_W-1:0] select_add(
-      input logic [SELECT_SUM_W-1:0] a, input logic [SELECT_SUM_W-1:0] b, input logic carry_in);
-    logic [SELECT_SUM_W-1:0] sum;
-    logic carry;
-    carry = carry_in;
-    for (int block = 0; block < SELECT_BLOCKS; block++) begin
-      logic [SELECT_W:0] with_zero;
-      logic [SELECT_W:0] with_one;
-      with_zero = {1'b0, a[SELECT_W*block+:SELECT_W]} + {1'b0, b[SELECT_W*block+:SELECT_W]};
-      with_one = {1'b0, a[SELECT_W*block+:SELECT_W]} + {1'b0, b[SELECT_W*block+:SELECT_W]} + 1'b1;
-      sum[SELECT_W*block+:SELECT_W] = carry ? with_one[SELECT_W-1:0] : with_zero[SELECT_W-1:0];
-      carry = carry ? with_one[SELECT_W] : with_zero[SELECT_W];
-    end
-    return sum;
   endfunction
 
   // Lowest QP at which an entry qualifies, before the clamp of the shifts. With the top bit of
@@ -255,40 +234,22 @@ module hsr_enc_ich_match
   end
 
   // The absolute difference is a + ~b, which is one short when a > b, so the carries go into the
-  // distortion as the missing ones. The sums are carry selects and the three distances meet in
-  // two rows of full adders, because synthesis otherwise ripples them.
+  // sum as the missing ones.
   always_comb begin
     for (int j = 0; j < ICH_ENTRIES; j++) begin
-      logic    [    NUM_COMP-1:0][      DIFF_W-1:0] short_diff;  // |a - b| less the carry
-      logic    [    NUM_COMP-1:0]                   greater;
-      ladder_t [    NUM_COMP-1:0]                   ladder;
-      logic    [    NUM_COMP-1:0][SELECT_SUM_W-1:0] term;
-      logic    [SELECT_SUM_W-1:0]                   row_sum;
-      logic    [SELECT_SUM_W-1:0]                   row_carry;
-      logic    [SELECT_SUM_W-1:0]                   last_sum;
-      logic    [SELECT_SUM_W-1:0]                   last_carry;
-      logic    [SELECT_SUM_W-2:0]                   row_major;
-      logic    [SELECT_SUM_W-2:0]                   last_major;
+      logic    [NUM_COMP-1:0][DIFF_W-1:0] short_diff;  // |a - b| less the carry
+      logic    [NUM_COMP-1:0]             greater;
+      ladder_t [NUM_COMP-1:0]             ladder;
       for (int k = 0; k < NUM_COMP; k++) begin
-        logic [SELECT_SUM_W-1:0] source;
-        logic [SELECT_SUM_W-1:0] entry_inverted;
-        logic [SELECT_SUM_W-1:0] sum;
-        source = SELECT_SUM_W'(cpix_comp(calc_source[0], k));
-        entry_inverted = SELECT_SUM_W'(DIFF_W'(~cpix_comp(copy_entry[j], k)));
-        sum = select_add(source, entry_inverted, 1'b0);
+        logic [DIFF_W:0] sum;
+        sum = {1'b0, cpix_comp(calc_source[0], k)} + {1'b0, ~cpix_comp(copy_entry[j], k)};
         greater[k] = sum[DIFF_W];
         short_diff[k] = greater[k] ? sum[DIFF_W-1:0] : ~sum[DIFF_W-1:0];
         ladder[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};
-        term[k] = SELECT_SUM_W'(short_diff[k]);
       end
-      row_sum = term[0] ^ term[1] ^ term[2];
-      row_major = (SELECT_SUM_W - 1)'((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2]));
-      row_carry = {row_major, greater[1]};
-      last_sum = row_sum ^ row_carry ^ SELECT_SUM_W'(greater[2]);
-      last_major = (SELECT_SUM_W - 1)'((row_sum & row_carry) |
-          (row_sum & SELECT_SUM_W'(greater[2])) | (row_carry & SELECT_SUM_W'(greater[2])));
-      last_carry = {last_major, 1'b0};
-      calc_sad[j] = MATCH_SAD_W'(select_add(last_sum, last_carry, greater[0]));
+      calc_sad[j] = MATCH_SAD_W'(short_diff[0]) + MATCH_SAD_W'(short_diff[1]) +
+          MATCH_SAD_W'(short_diff[2]) + MATCH_SAD_W'(greater[0]) + MATCH_SAD_W'(greater[1]) +
+          MATCH_SAD_W'(greater[2]);
       calc_min_qp[j] = entry_min_qp(ladder[0], ladder[1] | ladder[2], calc_need_even, calc_need_odd,
                                     copy_entry_valid[j]);
     end
