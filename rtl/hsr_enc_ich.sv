@@ -111,12 +111,11 @@ module hsr_enc_ich
   logic [ICH_ENTRIES-1:0] entry_match;  // entry_valid_q[j] and entry_pix_q[j] equal to the head
   logic [ICH_ENTRIES-1:0] entry_match_next;
   logic [ICH_ENTRIES-1:0] next_match;  // against head_next
-  logic [ICH_ENTRIES-1:0] entry_shift;
+  logic [ICH_ENTRIES-1:1] entry_shift;  // entry j takes the place of entry j - 1
   logic match_any;
 
   always_comb begin
     match_any = |entry_match;
-    entry_shift[0] = 1'b1;
     for (int unsigned j = 1; j < ICH_ENTRIES; j++) begin
       entry_shift[j] = !match_any || (|(entry_match >> j));
     end
