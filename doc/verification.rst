@@ -1328,9 +1328,10 @@ already releases a group.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, ``M01``
-to ``M51`` less the nine rows retired because their lines are gone. ``M39``
-to ``M50`` were drawn on the chunk CRC's lines.
+The mutant table ``dv/mutants/mutants.tsv`` holds 52 deliberate test bugs, ``M01``
+to ``M62`` less the ten rows retired because their lines are gone. ``M39``
+to ``M50`` were drawn on the chunk CRC's lines, and ``M52`` to ``M62`` on the
+encoder's colour history and its match.
 Each row is a one-line fault that is applied only to a copy of ``rtl/`` and run
 against the test that the row names. A row is done when that test fails on the
 copy, when the mutant is proved equivalent to the original, or when it is
@@ -1367,7 +1368,12 @@ front rows are in the word queue and the substream decoder, not in the receive
 buffer or the error paths, and the encoder core rows are in the lookahead and
 the loop, not in the colour-history match or the decision. In this landing
 M03 left the same way, when the registered APB responses removed the
-completer's reset guard, and M51 replaced it.
+completer's reset guard, and M51 replaced it. M21 left when the colour-history
+match became one unit, and M52 replaced it. M53 to M62 were drawn on the new
+lines of ``hsr_enc_ich`` and ``hsr_enc_ich_match``, about one row for 30 lines.
+The skip pattern of both draws leaves out the loop headers, whose mutant only
+runs a loop one place past its array, and the lines kept from the match
+before.
 
 ``make mutants`` runs an anchor check, then ``dv/mutants/run.py`` and the proofs:
 

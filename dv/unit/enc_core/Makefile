@@ -3,6 +3,9 @@ RTL       := $(ROOT)/rtl
 BUILD     := $(ROOT)/build/enccore/unit
 VERILATOR ?= verilator
 SEEDS     ?= 1 2 3 4 5 6 7 8
+# Seeds of the core bench run again with stalls in half the cycles, which hold the decisions back
+# while the colour history's copies and pushes go on.
+STALL_SEEDS ?= 1 2
 
 CORE_SRCS := \
   $(RTL)/hsr_pkg.sv \
@@ -69,6 +72,7 @@ run: $(BUILD)/linebuf/Vtb_linebuf $(BUILD)/Vtb_enc_core $(BUILD)/large/Vtb_enc_c
 	@set -e; for seed in $(SEEDS); do $(BUILD)/linebuf/Vtb_linebuf +seed=$$seed +max_width=960; done
 	@set -e; for seed in $(SEEDS); do $(BUILD)/rate/Vtb_rate_ctrl +seed=$$seed; done
 	@set -e; for seed in $(SEEDS); do $(BUILD)/Vtb_enc_core +seed=$$seed +max_width=1280; done
+	@set -e; for seed in $(STALL_SEEDS); do $(BUILD)/Vtb_enc_core +seed=$$seed +max_width=1280 +stall_pct=50; done
 	@set -e; for seed in $(SEEDS); do $(BUILD)/large/Vtb_enc_core +seed=$$seed +max_width=960; done
 
 # Each bench alone, for a run that needs only one of them
@@ -81,6 +85,7 @@ run-rate: $(BUILD)/rate/Vtb_rate_ctrl
 
 run-core: $(BUILD)/Vtb_enc_core
 	@set -e; for seed in $(SEEDS); do $(BUILD)/Vtb_enc_core +seed=$$seed +max_width=1280; done
+	@set -e; for seed in $(STALL_SEEDS); do $(BUILD)/Vtb_enc_core +seed=$$seed +max_width=1280 +stall_pct=50; done
 
 # One seed of the core test with a waveform, written into the build folder.
 SEED ?= 1

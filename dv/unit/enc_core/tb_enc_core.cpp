@@ -468,10 +468,12 @@ int main(int argc, char** argv) {
     ctx.commandArgs(argc, argv);
     unsigned seed = 1;
     int max_width = 0;
+    int stall_given = -1;  // stall percentage of every case, in place of the drawn one
     for (int i = 1; i < argc; i++) {
         std::string arg(argv[i]);
         if (arg.rfind("+seed=", 0) == 0) seed = unsigned(std::stoul(arg.substr(6)));
         if (arg.rfind("+max_width=", 0) == 0) max_width = std::stoi(arg.substr(11));
+        if (arg.rfind("+stall_pct=", 0) == 0) stall_given = std::stoi(arg.substr(11));
     }
     if (max_width == 0) {
         std::printf("FAIL: +max_width= must give the MAX_SLICE_WIDTH of the build\n");
@@ -560,6 +562,7 @@ int main(int argc, char** argv) {
         std::uniform_int_distribution<int> pct(0, 99);
         int valid_pct = pct(rng) < 50 ? 100 : 85;
         int stall_pct = pct(rng) < 50 ? 0 : 10;
+        if (stall_given >= 0) stall_pct = stall_given;
         uint64_t idle = 0;
         uint64_t start = bench.cycles;
         size_t case_groups = expected.size();
