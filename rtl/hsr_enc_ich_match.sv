@@ -234,22 +234,44 @@ module hsr_enc_ich_match
   end
 
   // The absolute difference is a + ~b, which is one short when a > b, so the carries go into the
-  // sum as the missing ones.
+  // sum as the missing ones. The three distances meet in two rows of full adders and the prefix
+  // adder in plain gates, because synthesis otherwise builds the whole sum as one ripple behind
+  // the differences.
   always_comb begin
     for (int j = 0; j < ICH_ENTRIES; j++) begin
       logic    [NUM_COMP-1:0][DIFF_W-1:0] short_diff;  // |a - b| less the carry
       logic    [NUM_COMP-1:0]             greater;
       ladder_t [NUM_COMP-1:0]             ladder;
+      logic    [NUM_COMP-1:0][FAST_W-1:0] term;
+      logic    [  FAST_W-1:0]             row_sum;
+      logic    [  FAST_W-1:0]             row_carry;
+      logic    [  FAST_W-1:0]             last_sum;
+      logic    [  FAST_W-1:0]             last_carry;
+      logic    [  FAST_W-1:0]             extra;
       for (int k = 0; k < NUM_COMP; k++) begin
         logic [DIFF_W:0] sum;
         sum = {1'b0, cpix_comp(calc_source[0], k)} + {1'b0, ~cpix_comp(copy_entry[j], k)};
         greater[k] = sum[DIFF_W];
         short_diff[k] = greater[k] ? sum[DIFF_W-1:0] : ~sum[DIFF_W-1:0];
         ladder[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};
+        term[k] = FAST_W'(short_diff[k]);
       end
-      calc_sad[j] = MATCH_SAD_W'(short_diff[0]) + MATCH_SAD_W'(short_diff[1]) +
-          MATCH_SAD_W'(short_diff[2]) + MATCH_SAD_W'(greater[0]) + MATCH_SAD_W'(greater[1]) +
-          MATCH_SAD_W'(greater[2]);
+      extra = FAST_W'(greater[2]);
+      row_sum = term[0] ^ term[1] ^ term[2];
+      row_carry = {
+        (term[0][FAST_W-2:0] & term[1][FAST_W-2:0]) |
+                   (term[0][FAST_W-2:0] & term[2][FAST_W-2:0]) |
+                   (term[1][FAST_W-2:0] & term[2][FAST_W-2:0]),
+        greater[1]
+      };
+      last_sum = row_sum ^ row_carry ^ extra;
+      last_carry = {
+        (row_sum[FAST_W-2:0] & row_carry[FAST_W-2:0]) |
+                    (row_sum[FAST_W-2:0] & extra[FAST_W-2:0]) |
+                    (row_carry[FAST_W-2:0] & extra[FAST_W-2:0]),
+        1'b0
+      };
+      calc_sad[j] = MATCH_SAD_W'(fast_add(last_sum, last_carry, greater[0]));
       calc_min_qp[j] = entry_min_qp(ladder[0], ladder[1] | ladder[2], calc_need_even, calc_need_odd,
                                     copy_entry_valid[j]);
     end
