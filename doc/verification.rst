@@ -1179,10 +1179,11 @@ exceeded 900 s in the coverage build.
 Exclusions are listed with their reasons in ``dv/coverage_exclusions.tsv``.
 Each row excludes a whole file outside the design: the two cover modules, the
 two macro models that every ``fakeram7`` and ``fakeregfile`` model
-instantiates (``hsr_sim_ram_sp.sv`` and ``hsr_sim_regfile.sv``) and eight of
+instantiates (``hsr_sim_ram_sp.sv`` and ``hsr_sim_regfile.sv``) and nine of
 the assertion checkers (``hsr_chunk_packer_chk.sv``, ``hsr_dec_front_chk.sv``,
-``hsr_enc_chk.sv``, ``hsr_enc_muxmodel_chk.sv``, ``hsr_enc_splitter_chk.sv``,
-``hsr_enc_ssenc_chk.sv``, ``hsr_ich_chk.sv`` and ``hsr_rate_ctrl_chk.sv``).
+``hsr_enc_chk.sv``, ``hsr_enc_ich_chk.sv``, ``hsr_enc_muxmodel_chk.sv``,
+``hsr_enc_splitter_chk.sv``, ``hsr_enc_ssenc_chk.sv``, ``hsr_ich_chk.sv`` and
+``hsr_rate_ctrl_chk.sv``).
 ``dv/coverage_report.py`` excludes nothing else. The other checkers sit in
 the blocks' hierarchy, so the lines and branches of their procedural code
 (the beat count of ``hsr_skid_chk.sv`` and the reset guard of
@@ -1416,6 +1417,45 @@ and the first differing chunk word (frame, line, slice, beat, byte lane,
 expected, got) or sample (frame, line, slice, position, expected, got). Its
 full log is in ``build/tb/<front end>/results/<suite>/<build>/<test>/log``.
 
+Colour-history proofs
+---------------------
+
+The two colour histories are proved alone by ``make formal``, with free
+pushes, clears and group starts or copies. The decoder's ``hsr_ich`` keeps its
+runs ``ich.history``, ``ich.history_small``, ``ich.order`` and ``ich.lag``.
+The encoder's ``hsr_enc_ich`` runs the same four properties under its release
+rule, in ``formal/hsr_enc_ich.sby``:
+
+=========================  ================================================  ==================  =========
+run                        property                                          engine              depth
+=========================  ================================================  ==================  =========
+``enc_ich.history``        valid entries distinct and filled from entry 0,   k-induction         3
+                           an applied pixel is entry 0, a clear empties the  (bitwuzla)
+                           history, with the registered matches and queue
+                           head as invariants
+``enc_ich.history_small``  the same at 8 entries of 6-bit pixels             k-induction         3
+                                                                             (bitwuzla)
+``enc_ich.order``          pushed pixels are applied in push order           k-induction         4
+                                                                             (boolector)
+``enc_ich.lag``            copy ``c`` after a clear holds exactly the        smtbmc (bitwuzla)   12
+                           pixels of groups 0 to ``c - 3``, and its entries
+                           equal those of a reference with its own queue
+                           and a direct move to front
+=========================  ================================================  ==================  =========
+
+Unlike ``ich.history``, the full-size run of the encoder's history closes by
+induction. The harness assumes what the match guarantees: a copy waits until
+every released pixel has been applied, and the queue of eight pixels is never
+overrun. In simulation ``hsr_enc_ich_chk`` asserts both, and states the four
+properties again as concurrent assertions (``a_distinct``,
+``a_valid_prefix``, ``a_applied_front``, ``a_cleared_empty``, ``a_order``
+against a queue model with pointers of its own, and ``a_copy_lag`` on counts
+since the clear). ``hsr_enc_ich_match_chk`` asserts the order of copies,
+results and decisions, and checks each decision and pick against the
+threshold and selection rules on the group's own pixels and copy. We checked
+that ``enc_ich.lag`` fails at its fourth step when the second copy of a row
+already releases a group.
+
 Clock-crossing proofs
 ---------------------
 
@@ -1472,9 +1512,11 @@ acknowledge set to the inverse of the request  ``cdc_handshake.prove``  fails ``
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, ``M01``
-to ``M51`` less the nine rows retired because their lines are gone. ``M39``
-to ``M50`` were drawn on the chunk CRC's lines.
+The mutant table ``dv/mutants/mutants.tsv`` holds 65 deliberate test bugs, ``M01``
+to ``M75`` less the ten rows retired because their lines are gone. ``M39``
+to ``M50`` were drawn on the chunk CRC's lines, ``M52`` to ``M64`` on the
+clock-crossing wrappers, and ``M65`` to ``M75`` on the encoder's colour
+history and its match.
 Each row is a one-line fault that is applied only to a copy of ``rtl/`` and run
 against the test that the row names. A row is done when that test fails on the
 copy, when the mutant is proved equivalent to the original, or when it is
@@ -1511,7 +1553,12 @@ front rows are in the word queue and the substream decoder, not in the receive
 buffer or the error paths, and the encoder core rows are in the lookahead and
 the loop, not in the colour-history match or the decision. In this landing
 M03 left the same way, when the registered APB responses removed the
-completer's reset guard, and M51 replaced it.
+completer's reset guard, and M51 replaced it. M21 left when the colour-history
+match became one unit, and M65 replaced it. M66 to M75 were drawn on the new
+lines of ``hsr_enc_ich`` and ``hsr_enc_ich_match``, about one row for 30 lines.
+The skip pattern of both draws leaves out the loop headers, whose mutant only
+runs a loop one place past its array, and the lines kept from the match
+before.
 
 ``make mutants`` runs an anchor check, then ``dv/mutants/run.py`` and the proofs:
 
