@@ -6,10 +6,15 @@
 `define HSR_GATE_PARAMS
 `endif
 
+// The output pixel bus of the netlist's build.
+`ifndef HSR_GATE_PIXELS_PER_BEAT
+`define HSR_GATE_PIXELS_PER_BEAT 2
+`endif
+
 module hsr_gate_reset_tb;
   import hsr_pkg::*;
 
-  localparam int unsigned PIXELS_PER_BEAT = 2;
+  localparam int unsigned PIXELS_PER_BEAT = `HSR_GATE_PIXELS_PER_BEAT;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned CHECK_CYCLES = 64;
 
