@@ -1,7 +1,6 @@
 # GATE-LEVEL SIMULATION
-# The synthesized netlists of the whole encoder and decoder, small configuration, with the ASAP7
-# cell models and the macro models. The large encoder holds eight engines of about 176,000 cells
-# each, too large to simulate at gate level here. Two checks:
+# The synthesized netlists of the whole encoder and decoder of GATE_CONFIG (small by default),
+# with the ASAP7 cell models and the macro models. Two checks:
 # - gate-reset: four-state simulation from unknown state, every control output known after reset
 # - gate-test: one top-level test of the testbench on the netlists, through SIM_VERILATE
 GATE_CONFIG ?= small
@@ -16,6 +15,8 @@ GATE_MACRO_MODELS = $(addprefix rtl/,$(shell grep -v -e '^[[:space:]]*$$' -e '^[
 GATE_BENCH = $(abspath $(GATE_DIR))/tb/simulator/$(GATE_CONFIG)/hsr_tb
 
 GATE_RTL_LIST = $(GATE_DIR)/reset-rtl/files.f
+GATE_PIXELS_small := 2
+GATE_PIXELS_large := 8
 GATE_RTL_PARAMS = '+define+HSR_GATE_PARAMS=\#(.NUM_SLICES(2),.PIXELS_PER_BEAT(2),.MAX_SLICE_WIDTH(1280))'
 
 .PHONY: gate gate-reset gate-reset-rtl gate-test gate-netlists
@@ -30,6 +31,7 @@ gate-reset: gate-netlists
 	@mkdir -p $(GATE_DIR)/reset
 	@start=$$(date +%s); \
 	$(POPPY) sim -nospecify --timescale 1ns/1ps --top hsr_gate_reset_tb --seed $(GATE_SEED) \
+	  +define+HSR_GATE_PIXELS_PER_BEAT=$(GATE_PIXELS_$(GATE_CONFIG)) \
 	  rtl/hsr_pkg.sv $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $(GATE_NETLIST_enc) $(GATE_NETLIST_dec) \
 	  dv/gate/hsr_gate_reset_tb.sv > $(GATE_DIR)/reset/sim.log 2>&1; \
 	status=$$?; \
