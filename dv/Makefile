@@ -59,6 +59,19 @@ RTL_PATHS ?= absolute
 VERILATE_DIR := $(if $(filter relative,$(RTL_PATHS)),$(abspath $(RTL)/..),$(ROOT))
 RTL_READ := $(if $(filter relative,$(RTL_PATHS)),$(notdir $(abspath $(RTL))),$(RTL))
 
+# HIERARCHICAL BLOCKS
+# In the configs of HIER_CONFIGS the units listed in HIER_BLOCKS are verilated once as blocks of
+# their own, shared by every instance with the same parameters, and the top sees each as a
+# wrapper. The large encoder's model otherwise holds eight inlined copies of the coding core.
+# The small config stays flat: with two engines it saves little compile time, and its tests ran
+# about 15% slower through the wrappers, rate_129_3840 among them.
+# Every listed unit has parameters. Without a parameter file the final verilation of Verilator
+# 5.052 ignores the libraries of parameterized blocks and inlines those units again, so an empty
+# one is given.
+HIER_BLOCKS := $(ROOT)/dv/hier_blocks.vlt
+HIER_CONFIGS ?= large
+hier_flags = $(if $(filter $(1),$(HIER_CONFIGS)),--hierarchical --hierarchical-params-file /dev/null $(HIER_BLOCKS))
+
 TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
 # SOURCES_enc and SOURCES_dec replace a block's file list and parameters, for a netlist with its
 # cell models
@@ -113,11 +126,12 @@ common: $(COMMON_OBJECTS)
 # $(1) config, $(2) block (enc or dec). WRAP_<block> names a wrapper with the block's ports
 # and TOP_<block> its module, for a unit bench that stands in for part of the block.
 define verilate_block
-$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(call block_depends,$(2)) $(WRAP_$(2))
+$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(call block_depends,$(2)) $(WRAP_$(2)) $(if $(call hier_flags,$(1)),$(HIER_BLOCKS))
 	@test -n "$(VERILATE)" || { echo "no front end command for FRONTEND=$(FRONTEND) (tools/tools.mk defines SIM_VERILATE)"; exit 1; }
 	@test -f $(RTL)/hsr_$(2).f || { echo "rtl/hsr_$(2).f is missing"; exit 1; }
 	@mkdir -p $$(@D)
-	cd $(VERILATE_DIR) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module $(or $(TOP_$(2)),hsr_$(2)) --Mdir $$(@D) \
+	cd $(VERILATE_DIR) && $(VERILATE) $(VFLAGS) $(call hier_flags,$(1)) --prefix Vhsr_$(2) \
+	  --top-module $(or $(TOP_$(2)),hsr_$(2)) --Mdir $$(@D) \
 	  $(if $(MACROS),-F $(RTL_READ)/macro_models.f) $(or $(SOURCES_$(2)),-GNUM_SLICES=$(word 1,$(PARAMS_$(1))) \
 	  -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
 	  -F $(RTL_READ)/hsr_$(2).f) $(WRAP_$(2)) \

@@ -24,7 +24,9 @@ fi
 # runs only short tests. The copy is read by relative paths, so the C++ that the mutated line does
 # not reach is the same for every row and comes from the compiler cache. A row's build folder
 # starts as a copy of its baseline's, with the file times kept, so make verilates again only the
-# blocks whose file lists name the mutated file.
+# blocks whose file lists name the mutated file. The models stay flat (HIER_CONFIGS=): the reuse
+# of the compiler cache between rows was measured on flat models, and the small build gains least
+# from hierarchical blocks.
 case $block in
   enc | dec) blocks=$block out=verilator-$block-only ;;
   both) blocks="enc dec" out=verilator ;;
@@ -34,7 +36,7 @@ mkdir -p "$build/tb"
 if [ -n "${HSR_MUTANT_COMMON:-}" ] && [ ! -d "$build/tb/common" ]; then
   cp -rp "$HSR_MUTANT_COMMON" "$build/tb/common"
 fi
-make -C "$(dirname "$0")/.." build CONFIGS=small BLOCKS="$blocks" RTL="$rtl" RTL_PATHS=relative BUILD="$build/tb" \
+make -C "$(dirname "$0")/.." build CONFIGS=small BLOCKS="$blocks" RTL="$rtl" RTL_PATHS=relative BUILD="$build/tb" HIER_CONFIGS= \
   MODEL_OPT="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" CXXFLAGS="-O0 -std=c++17 -Wall -Wno-unused-parameter" >> "$build/build.log" 2>&1 || {
   echo "MUTANT-BUILD-ERROR"
   grep -m3 '%Error\|error:' "$build/build.log"
