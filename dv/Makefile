@@ -249,7 +249,12 @@ coverage:
 # leaves out the tests it names, as test or config/test. A name in TESTS that matches no test
 # of a build in CONFIGS fails the run, because a renamed test would otherwise drop out of a
 # list unnoticed.
+# LONG_TESTS also get LONG_TEST_TIMEOUT when that is longer than TEST_TIMEOUT. Beside the other
+# CI lanes rate_129_3840 took 719 s, too close to the 900 s that suits every other test. The
+# bench's cycle watchdog still ends a run that stops making progress, so the time-out only
+# guards against a hung simulation.
 LONG_TESTS ?= rate_129_3840 rate_129_narrow
+LONG_TEST_TIMEOUT ?= 1800
 TESTS ?=
 SKIP_TESTS ?=
 RESULTS = $(OUT)/results/$(SUITE)
@@ -271,8 +276,12 @@ run-suite:
 	         if (unknown != "") { print "FAIL  TESTS names no test of SUITE=$(SUITE) in the builds:" unknown > "/dev/stderr"; exit 1 } }' \
 	  $(RESULTS)/list.bench > $(RESULTS)/list
 	@test -s $(RESULTS)/list || { echo "FAIL  no test of SUITE=$(SUITE) TESTS=$(TESTS) in the builds"; exit 1; }
-	@cut -d' ' -f1,2 $(RESULTS)/list | xargs -P $(JOBS) -n 2 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; start=$$(date +%s); \
-	  timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite $(SUITE) --test $$1 --workdir $(RESULTS)/$$0/$$1 \
+	@awk -v long="$(LONG_TESTS)" -v normal=$(TEST_TIMEOUT) -v extended=$(LONG_TEST_TIMEOUT) \
+	  'BEGIN { split(long, names, " "); for (i in names) first[names[i]] = 1; \
+	           if (extended < normal) extended = normal } \
+	   { print $$1, $$2, ($$2 in first) ? extended : normal }' $(RESULTS)/list | \
+	  xargs -P $(JOBS) -n 3 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; start=$$(date +%s); \
+	  timeout $$2 $(OUT)/$$0/hsr_tb --suite $(SUITE) --test $$1 --workdir $(RESULTS)/$$0/$$1 \
 	    $(PLUSARGS) > $(RESULTS)/$$0/$$1/log 2>&1; echo $$? > $(RESULTS)/$$0/$$1/rc; \
 	  echo $$(( $$(date +%s) - start )) > $(RESULTS)/$$0/$$1/seconds'
 	@pass=0; fail=0; known=0; \
