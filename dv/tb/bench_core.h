@@ -222,7 +222,9 @@ class BenchCore {
   }
 
   // Both rst_n are evaluated high and then low before the first clock edge.
-  // time_step moves the simulation time before each of the two evaluations.
+  // time_step moves the simulation time between the two evaluations. The first
+  // stays at time zero, because a hierarchical block of a model creates its own
+  // model at the first evaluation, and Verilator refuses that at a later time.
   void lower_resets(int time_step) {
     idle_inputs();
     enc_.clk = 0;
@@ -230,7 +232,7 @@ class BenchCore {
     for (int level : {1, 0}) {
       enc_.rst_n = level;
       dec_.rst_n = level;
-      if (context_ && time_step > 0) context_->timeInc(time_step);
+      if (context_ && time_step > 0 && level == 0) context_->timeInc(time_step);
       enc_.eval();
       dec_.eval();
     }
