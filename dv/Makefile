@@ -244,16 +244,17 @@ coverage:
 
 # Runs every test of SUITE on every config, JOBS at a time, then prints the
 # measurements and the closing count. Known failures are listed, not counted.
-# LONG_TESTS start first, so that the longest test does not run alone at the end. TESTS, when
-# set, narrows the suite to the tests it names, as test, config/test or config/*. SKIP_TESTS
-# leaves out the tests it names, as test or config/test. A name in TESTS that matches no test
-# of a build in CONFIGS fails the run, because a renamed test would otherwise drop out of a
-# list unnoticed.
+# LONG_TESTS start first, in their own order, so that the longest test does not run alone at the
+# end. TESTS, when set, narrows the suite to the tests it names, as test, config/test or
+# config/*. SKIP_TESTS leaves out the tests it names, as test or config/test. A name in TESTS
+# that matches no test of a build in CONFIGS fails the run, because a renamed test would
+# otherwise drop out of a list unnoticed.
 # LONG_TESTS also get LONG_TEST_TIMEOUT when that is longer than TEST_TIMEOUT. Beside the other
 # CI lanes rate_129_3840 took 719 s, too close to the 900 s that suits every other test. The
 # bench's cycle watchdog still ends a run that stops making progress, so the time-out only
 # guards against a hung simulation.
-LONG_TESTS ?= rate_129_3840 rate_129_narrow
+LONG_TESTS ?= rate_129_3840 rate_129_narrow dec_backpressure_random_ready crc_backpressure_last_beat \
+  dec_backpressure_random_holds dec_backpressure_long_holds
 LONG_TEST_TIMEOUT ?= 1800
 TESTS ?=
 SKIP_TESTS ?=
@@ -263,14 +264,15 @@ run-suite:
 	@for c in $(CONFIGS); do $(OUT)/$$c/hsr_tb --suite $(SUITE) --list | sed "s|^|$$c |" || exit 1; done > $(RESULTS)/list.bench
 	@awk -v long="$(LONG_TESTS)" -v only="$(TESTS)" \
 	  -v skip="$(SKIP_TESTS)" \
-	  'BEGIN { split(long, names, " "); for (i in names) first[names[i]] = 1; \
+	  'BEGIN { long_count = split(long, names, " "); for (i in names) first[names[i]] = i; \
 	           split(only, names, " "); for (i in names) chosen[names[i]] = 1; \
 	           split(skip, names, " "); for (i in names) skipped[names[i]] = 1 } \
 	   { configs[$$1] = 1; named[$$2] = named[$$1 "/" $$2] = named[$$1 "/*"] = 1 } \
 	   only != "" && !($$2 in chosen) && !(($$1 "/" $$2) in chosen) && !(($$1 "/*") in chosen) { next } \
 	   ($$2 in skipped) || (($$1 "/" $$2) in skipped) { next } \
-	   $$2 in first { print; next } { rest[++count] = $$0 } \
-	   END { for (i = 1; i <= count; i++) print rest[i]; \
+	   $$2 in first { held[first[$$2], ++held_count[first[$$2]]] = $$0; next } { rest[++count] = $$0 } \
+	   END { for (i = 1; i <= long_count; i++) for (j = 1; j <= held_count[i]; j++) print held[i, j]; \
+	         for (i = 1; i <= count; i++) print rest[i]; \
 	         for (name in chosen) { split(name, parts, "/"); \
 	           if (!(name in named) && (!(2 in parts) || parts[1] in configs)) unknown = unknown " " name } \
 	         if (unknown != "") { print "FAIL  TESTS names no test of SUITE=$(SUITE) in the builds:" unknown > "/dev/stderr"; exit 1 } }' \
