@@ -66,13 +66,14 @@ RTL_READ := $(if $(filter relative,$(RTL_PATHS)),$(notdir $(abspath $(RTL))),$(R
 # The small config stays flat: with two engines it saves little compile time, and its tests ran
 # about 15% slower through the wrappers, rate_129_3840 among them. The coverage build stays flat
 # as well: with Verilator 5.052 the counters inside the blocks read in the billions after a short
-# run, so every point there counts as hit, and each wrapper adds points of its own.
+# run, so every point there counts as hit, and each wrapper adds points of its own. The
+# simulator's front end was not tried with blocks and builds flat models.
 # Every listed unit has parameters. Without a parameter file the final verilation of Verilator
 # 5.052 ignores the libraries of parameterized blocks and inlines those units again, so an empty
 # one is given.
 HIER_BLOCKS := $(ROOT)/dv/hier_blocks.vlt
 HIER_CONFIGS ?= large
-hier_flags = $(if $(filter coverage,$(VARIANT)),,$(if $(filter $(1),$(HIER_CONFIGS)),--hierarchical \
+hier_flags = $(if $(filter verilator,$(VARIANT)),$(if $(filter $(1),$(HIER_CONFIGS)),--hierarchical \
   --hierarchical-params-file /dev/null $(HIER_BLOCKS)))
 
 TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
