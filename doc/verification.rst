@@ -1285,6 +1285,78 @@ and the first differing chunk word (frame, line, slice, beat, byte lane,
 expected, got) or sample (frame, line, slice, position, expected, got). Its
 full log is in ``build/tb/<front end>/results/<suite>/<build>/<test>/log``.
 
+A test that runs longer than 900 s (``TEST_TIMEOUT``) fails. The tests of
+``LONG_TESTS`` start first, in the order of that list, and have 1800 s
+(``LONG_TEST_TIMEOUT``). ``rate_129_3840`` took 719 s beside the other CI
+lanes, which left too little margin under 900 s. A time-out only guards
+against a hung simulation, because the bench's cycle watchdog ends a test that
+stops making progress.
+
+Models
+~~~~~~
+
+Each block is verilated into a C++ model of its own, and ``hsr_tb`` links the
+two models of its configuration. In the test models of the large build the
+largest units of the slice engines are verilated as hierarchical blocks,
+listed in ``dv/hier_blocks.vlt``:
+
+* ``hsr_enc_core``, the encoder's coding core;
+* ``hsr_dec_wordq``, ``hsr_dec_funnel`` and ``hsr_dec_parse`` in the decoder
+  front;
+* ``hsr_dec_back``, the decoder's back end.
+
+Verilator builds such a unit once for each set of its parameters, as a library
+that all its instances share, where a flat model holds an inlined copy for
+every instance. The top model reaches each instance through a wrapper with the
+unit's ports. The figures below were measured with each model built alone by
+its target in ``dv/Makefile`` (``make -C dv build``), two compile jobs and no
+compiler cache, on a machine shared with other work:
+
+=================  ==========  ==========  ==========  ============
+large build model  C++ flat    C++ blocks  CPU s flat  CPU s blocks
+=================  ==========  ==========  ==========  ============
+encoder            208 MB      32 MB       858         149
+decoder            44 MB       22 MB       222         140
+=================  ==========  ==========  ==========  ============
+
+The large build's tests also run faster through the blocks. Its part of
+``make -C dv test`` took 912 test seconds against 1,036 with flat models, in
+two runs one after the other, with the same results and ``measure`` lines.
+Run side by side, ``rate_129_narrow`` took 46 against 53 CPU s.
+
+The small build stays flat. With two engines its models gain less (flat
+against blocks: encoder 164 and 91 CPU s, decoder 62 and 65), and its tests
+ran about 15% slower through the wrappers (``rate_129_3840`` 126 and
+145 CPU s).
+
+The coverage models stay flat in both builds. With blocks, the large
+encoder's coverage model compiled in 113 CPU s against 405, but after a short
+run the counters inside the blocks read in the billions, so every point there
+counted as hit, and each wrapper added points of its own. The coverage
+figures would then no longer be those of the design.
+
+Note the following about these models:
+
+* Every unit in the list has parameters. Verilator 5.052 inlines a
+  parameterized block again in the final verilation of the top unless it is
+  given a file of hierarchical parameters, so ``dv/Makefile`` passes an empty
+  one (``/dev/null``). Without it the models come out flat, with no error.
+* A block creates its model at the first evaluation of the top, and Verilator
+  refuses that after time zero. The bench therefore evaluates both tops once
+  at time zero before it moves the time.
+* The libraries share the bench's ``VerilatedContext``. An assertion inside
+  a block counts as a simulator error of the test, and ``+verilator+seed``
+  sets the random start values inside the blocks as well. A seed gives other
+  start values than in a flat model, because each value is drawn from the
+  seed, the instance and the variable's name inside its model.
+* No signal inside a block can be reached from above it or traced. The bench
+  reads only the ports of the tops.
+* ``HIER_CONFIGS`` names the configurations whose test models are built this
+  way (``large`` by default), and ``HIER_CONFIGS=`` builds every model flat.
+  The simulator's front end (``FRONTEND=simulator``) always builds flat models.
+  A model is not rebuilt when only ``HIER_CONFIGS`` changes, so its folder
+  must be removed first.
+
 Mutants
 -------
 
@@ -1355,7 +1427,9 @@ completer's reset guard, and M51 replaced it.
   each). A top-level row runs ``dv/mutants/toplevel.sh``, which builds the
   small configuration of the top testbench with only the block that holds the
   mutated file, the model-based stand-in on the other side, and compiles the
-  verilated model without optimization. A test that needs both blocks in RTL
+  verilated model without optimization. The model is flat
+  (``HIER_CONFIGS=``), because the reuse of the compiler cache between rows
+  was measured on flat models. A test that needs both blocks in RTL
   (``reset_first_cycle``) builds both. The packer's CRC rows M39 and M40 also
   build both, because ``crc_field_positions`` fails against the stand-in
   decoder. The stand-in outputs a frame only after its last chunk has arrived,
