@@ -33,9 +33,50 @@ build one 2560 x 2560 panel at 120 Hz. The file lists ``rtl/hsr_enc.f`` and
 the large build, and the small build overrides the three parameters at the
 top.
 
-Each block has one clock ``clk`` and one active-low asynchronous reset
-``rst_n``, which is released through ``hsr_reset_sync``. The APB4 port runs on
-``clk``. There is no clock crossing inside either block.
+Clocks and resets
+-----------------
+
+In release 1.1 each block has one clock ``clk`` and one active-low
+asynchronous reset ``rst_n``, which is released through ``hsr_reset_sync``.
+The APB4 port runs on ``clk``, and there is no clock crossing inside either
+block.
+
+The tops of this release do not have the link clock domain yet, and the rest
+of this section specifies it for release 2.0. Each block then has a second
+clock ``link_clk`` with its own active-low asynchronous reset ``link_rst_n``,
+asynchronous to ``clk``. ``link_clk`` runs between half of ``clk`` and
+``clk`` (Interface, Link clock) and is timed at 480 MHz like ``clk``.
+The link domain holds only the units that keep pace with the chunk stream:
+
+* in the encoder, the rate buffers with their chunk descriptors, the chunk
+  packer with its CRC, and ``m_axis``;
+* in the decoder, ``s_axis`` with its skid buffer, the chunk demux with its
+  CRC and framing checks, and the receive buffers.
+
+Everything else stays on ``clk``, the APB4 port and all registers included.
+The bitstream and the meanings of the registers do not change.
+
+Each reset is asserted asynchronously and released through the
+``hsr_reset_sync`` of its own domain, and each domain keeps its ports closed
+for one more cycle of its clock, as release 1.1 does for ``rst_n``. Signals
+pass between the domains only through three wrappers:
+
+* ``hsr_cdc_sync``, a level synchronizer of two flops per bit, for single-bit
+  levels and Gray codes;
+* ``hsr_cdc_fifo``, an asynchronous FIFO with flop storage, Gray pointers
+  through ``hsr_cdc_sync`` and conservative full and empty flags;
+* ``hsr_cdc_handshake``, a request and acknowledge crossing for a multi-bit
+  value that its source register holds until the acknowledge.
+
+Either reset resets both halves of each FIFO and handshake, asserted
+asynchronously, and each half is released by the synchronizer of its
+domain. Each side sees a synchronized level that says its peer half is in
+reset, and neither side offers or accepts a transfer until both halves are out
+of reset. A crossing therefore holds no entry written before a reset of either
+side. The constraints bound each path from a Gray register or a
+handshake's source register to its first synchronizer flop by one period
+(2,083 ps), and no logic sits on these paths. The crossings themselves are
+listed under Link clock domain below.
 
 Encoder
 -------
@@ -83,35 +124,46 @@ its distortion and the lowest QP at which the entry qualifies before ``QP(n)``
 arrives, so ICH feasibility costs the decision one compare per entry and an
 OR over the entries of each pixel.
 
-Group ``n`` starts its match in the cycle after the decision of group
-``n - 1``, and the match has one cycle before the decision of group ``n``, so
-each pixel has its own unit of 32 entries. The history after group ``n - 3``
-is complete only in that start cycle. The history releases the pixels of a
-group once all three are in its queue, and group ``n - 2`` leaves the loop in
-the decision cycle of group ``n - 1``, with its last push one cycle later. A
-match that shares one unit over the pixels of a group would need that history
-one or two cycles sooner, which takes a history that applies each pixel as it
-is pushed.
+One match unit of 32 entries serves the three pixels of a group, one pixel a
+cycle, in the three cycles before the decision. It reads a copy of the history
+(``hsr_enc_ich``), so that the history can take the pixels that leave the
+loop meanwhile. Group ``n`` copies the history after group ``n - 3`` once group
+``n - 2`` is decided, the copy of group ``n - 1`` is being read for the last
+time and every released pixel has been applied. The copy releases the pixels
+of group ``n - 2``, and the history applies a released pixel from its queue in
+the cycle after its push at the earliest. The copy takes the next state of the
+entries, so a pixel applied in the copy cycle is in it.
+
+When the decisions follow every three cycles, group ``n`` copies in the cycle
+before the decision of group ``n - 1`` and its pixels are matched in that
+decision cycle and the two after it. Group ``n`` is then the lookahead's next
+group, and its head once group ``n - 1`` is decided. The results of the first
+pixel replace those of group ``n - 1``, so they wait for its decision, which
+may fall in the same cycle. A group that arrives late, such as the first group
+of a line after blanking, holds back the next copy and with it the release of
+the group two places before, whose pixels wait in the history's queue of eight.
+The first group of a slice row copies only once it is decided, which clears the
+history, so every copy of the row follows the clear. The first three groups of
+a row address an empty history and are not matched.
 
 The ICH entries themselves are picked by a 32-way minimum of the distortion
 over the entries that qualify at ``QP(n)``, with the lowest index on a tie.
 The decision cycle settles the first three rounds: the order of the
 distortions inside each group of four entries needs no QP, so its six compares
 run beside the qualify compares, and two winners of four then meet in one
-compare. The cycle after the decision takes the four remaining candidates
-through two rounds that carry only the key and the index. No group starts its
-match in a decision cycle, so the match registers still hold the decided group
-then. The next group may start in that cycle, so the entries are copied with
-the pick, and the loop reads the picked pixels from the copy by the registered
-indices until the next pick. Pixels 1 and 2 reach the loop with the picked
-entries in time. Pixel 0 passes the loop in the pick cycle, so its
-reconstruction is a placeholder that only pixel 1 could read, and pixel 1 is
-an ICH pixel too. Every later reader of it (the previous line, the BP history
-and the colour history) takes the picked entry instead. For this the loop
-pushes to the colour history one cycle after a pixel leaves it, as it already
-writes the previous line, and a pixel that leaves the loop in the cycle of a
-slice row's clear is not pushed. The pushes of group ``n - 2`` still reach the
-history's queue before group ``n`` releases them.
+compare. The decision registers the key and index of each of the four
+remaining candidates, and the cycle after it takes them through two rounds
+that carry the candidate's entry with its key. The decided group's copy is
+then still in the match register, or in the register that keeps the copy
+before it when the next group has copied since. The picked pixels are
+registered, and the loop reads them there until the next pick. Pixels 1 and 2
+reach the loop with the picked entries in time. Pixel 0 passes the loop in the
+pick cycle, so its reconstruction is a placeholder that only pixel 1 could
+read, and pixel 1 is an ICH pixel too. Every later reader of it (the previous
+line, the BP history and the colour history) takes the picked entry instead.
+For this the loop pushes to the colour history one cycle after a pixel leaves
+it, as it already writes the previous line, and a pixel that leaves the loop
+in the cycle of a slice row's clear is not pushed.
 
 The prediction loop closes on the left neighbour in one cycle for 12-bit
 samples (13-bit chroma). The three median outcomes and their residuals are
@@ -350,9 +402,12 @@ is not reset, and ``SHORT_FRAME`` is set by the demux's pulse.
 Shared units
 ------------
 
-``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_ich``, ``hsr_crc_step``, the RAM
-wrappers, the register block, the configuration banks and the skid buffer
-``hsr_skid`` are the same modules on both sides.
+``hsr_rate_ctrl``, ``hsr_linebuf``, ``hsr_crc_step``, the RAM wrappers, the
+register block, the configuration banks and the skid buffer ``hsr_skid`` are
+the same modules on both sides. The decoder's colour history ``hsr_ich``
+applies the pixels of group ``n - 2`` at the start of group ``n``, which its
+one-cycle lookup allows. The encoder's ``hsr_enc_ich`` holds the same entries
+under the release rule above.
 
 Every output port comes from a register. ``hsr_skid`` gives both blocks'
 ``s_axis_tready`` from its register and passes an accepted beat on in the same
@@ -440,7 +495,8 @@ small ones of the same capacity. The receive buffer sets its shape itself:
 each bank is four 128x64 macros side by side, which take 1,376 µm² in the
 macros' Liberty files against 3,035 µm² for the two 64x256 macros that the
 bit count would choose. The small build's FIFOs and buffers hold
-1280 pixels in 2-pixel words.
+1280 pixels in 2-pixel words. In release 2.0 the rate buffer is two banks of
+128 x 256 on ``link_clk``, shaped as the receive buffer's (Link clock domain).
 
 The line buffer needs a read and a write every cycle. It is built on a
 single-port macro with words of four pixels, read ahead and written behind
@@ -513,7 +569,10 @@ without a divide operator.
 Budgets
 -------
 
-* Clock: 480 MHz, 2,083 ps at the ASAP7 slow corner.
+* Clock: 480 MHz, 2,083 ps at the ASAP7 slow corner. In release 2.0
+  ``link_clk`` is timed at the same 480 MHz, and runs between half of ``clk``
+  and ``clk``, at least at the link's beat rate (Interface, Link
+  clock).
 * Line time: the product's 7680-pixel lines at 2.654 Gpx/s give ``T = 1389``
   cycles, of which 960 are active at eight pixels per beat. The small build's
   2560-pixel lines at 786 Mpx/s give ``T = 1562``.
@@ -544,3 +603,413 @@ Budgets
   the large build ``START_BITS`` is 562 bits (three beats), which the link
   brings in 5 to 12 cycles, against 10 beats for the release rule. The target
   at zero blanking needs a shorter ``P_enc``.
+* A model that steps each group as soon as its words are whole was tried and
+  not kept. Its flush follows the content's lag, which changes from line to
+  line and still reaches ``SSM_DELAY`` groups on smooth or flat lines. The
+  latency tests start the link at the exact rate with the frame's first
+  complete chunk, so a line's latency fell by what that first chunk gained,
+  up to 124 cycles in ``make test``. The large build's product-timing
+  throughput tests went from 1.836 to 1.862 line times down to 1.761 to
+  1.822, and its zero-blanking points from 2.129 to 2.180 down to 2.024 to
+  2.110. A later chunk whose flush was longer than the first one's then
+  missed its slot on the link, and four of the small build's zero-blanking
+  throughput tests and two of the large build's underflowed. With the fixed
+  lag every line has the same flush. A shorter ``P_enc`` needs a shorter
+  longest flush, for example a line-end run of more than one group a cycle,
+  or a link start that waits for the longest flush.
+* Latency in release 2.0: from the crossing delays and the packer and demux
+  stages counted in link cycles, we expect the link domain to add about 25
+  ``clk`` cycles to each line at half of ``clk`` (0.02 product line times),
+  and the frame-start request and grant about 15 more to a frame's first line.
+  This is computed from the stages above, not measured.
+
+Link clock domain
+-----------------
+
+The tops of this release do not have the link clock domain yet, and this
+section specifies it for release 2.0. The partition and the wrappers are under
+Clocks and resets above.
+
+Crossings
+~~~~~~~~~
+
+Every signal between the domains passes one of the crossings below. The widths
+follow from ``hsr_pkg``, where ``B(L)`` takes ``LINE_BITS_W`` (16) bits, a line
+index or height ``HEIGHT_W`` (13), ``SLICES`` ``SLICE_CNT_W`` (4),
+``W x bpp_x16`` ``WIDTH_W + BPP_W`` (20) and the start need ``FULL_W + 3``
+(19). ``S`` is ``NUM_SLICES``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 12 10 36
+
+   * - crossing
+     - wrapper
+     - bits
+     - direction
+     - instances
+     - carries
+   * - chunk beats
+     - ``hsr_cdc_fifo``, 8 deep
+     - 257
+     - clk to link
+     - per engine
+     - a 256-bit chunk beat, or the chunk record behind the chunk's last beat,
+       with one bit that tells them apart
+   * - rate buffer room
+     - ``hsr_cdc_sync``
+     - 9
+     - link to clk
+     - per engine
+     - rate buffer lines freed by the packer, modulo 512, Gray-coded
+   * - frame cut
+     - ``hsr_cdc_handshake``
+     - 14
+     - clk to link
+     - per block
+     - the line count (13) and bank (1) of a frame cut by an early frame start
+   * - bank release
+     - ``hsr_cdc_handshake``
+     - 2
+     - link to clk
+     - per block
+     - one bit per bank whose frame has ended at ``m_axis``, each with its
+       ``FRAME_DONE``
+   * - chunk lanes
+     - two ``hsr_cdc_fifo``, 8 deep
+     - 277
+     - link to clk
+     - per engine
+     - a kind (2), 256 data bits and the open fields (19): chunk beats, close
+       records and abort records
+   * - frame-start request
+     - ``hsr_cdc_handshake``
+     - 1
+     - link to clk
+     - per block
+     - a frame-start beat waits at the demux
+   * - frame grant
+     - ``hsr_cdc_handshake``
+     - 72
+     - clk to link
+     - per block
+     - the frame's bank parity, its refusal and the bank fields that the link
+       side uses
+   * - link events
+     - ``hsr_cdc_handshake``
+     - ``2 + 2S`` (18, 6)
+     - link to clk
+     - per block
+     - ``SHORT_FRAME`` with the frame abort, ``EXTRA_CHUNKS``, and per slice
+       the framing errors and CRC failures
+   * - input enable
+     - ``hsr_cdc_sync``
+     - 1
+     - clk to link
+     - per block
+     - ``CTRL.ENABLE`` for the decoder's ``s_axis_tready``
+
+The first four belong to the encoder and the others to the decoder. The
+peer-in-reset levels are part of each FIFO and handshake and are not counted
+here. The FIFOs hold 16,448 flops of entries in the large encoder
+(8 engines x 8 x 257) and 35,456 in the large decoder (8 x 2 x 8 x 277).
+
+The records carry these fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 10
+
+   * - record
+     - field
+     - bits
+   * - chunk record (encoder, in the data bits)
+     - ``B(L)``
+     - 16
+   * -
+     - ``CRC_EN``
+     - 1
+   * -
+     - slice index
+     - 4
+   * -
+     - line index within the frame
+     - 13
+   * -
+     - row first, frame first
+     - 2
+   * -
+     - last slice of the line, last line of the frame
+     - 2
+   * -
+     - bank parity
+     - 1
+   * - open fields (decoder, beside a chunk's first beat)
+     - ``B(L)``
+     - 16
+   * -
+     - row first, frame first
+     - 2
+   * -
+     - bank parity
+     - 1
+   * - close record (decoder, in the data bits)
+     - beats forwarded
+     - 8
+   * -
+     - a one bit found, and the position of the last one bit
+     - 17
+   * -
+     - damaged
+     - 1
+   * - frame grant
+     - bank parity, refused
+     - 2
+   * -
+     - ``SLICES``
+     - 4
+   * -
+     - ``SLICE_HEIGHT``, ``FRAME_HEIGHT``
+     - 26
+   * -
+     - ``W x bpp_x16``
+     - 20
+   * -
+     - ``CRC_EN``
+     - 1
+   * -
+     - start need
+     - 19
+
+The encoder's slice index is also given by the crossing that carries the
+record. It is kept because the packer takes the CRC seed ``16 x y + s`` from
+the record as one field.
+
+Encoder link side
+~~~~~~~~~~~~~~~~~
+
+Each engine gathers its mux words into 256-bit beats on ``clk`` as in release
+1.1, and forms the chunk's ``B(L)`` there. Each beat crosses whole as one
+entry of the engine's beat crossing, so a link cycle moves one beat and not
+two mux words. The gather's queue holds four beats and pushes one entry a
+``clk`` cycle. The chunk record follows the chunk's last beat, because the
+gather knows the last beat only at the chunk's end and the link side needs the
+fields only once the chunk is complete. The link side counts the beats between
+records.
+
+The mux-word model emits at most two words (96 bits) a ``clk`` cycle, that is
+0.375 beats. At half of ``clk`` the link side takes 0.5 entries a ``clk``
+cycle, so the crossing does not fill while the link side takes. Its write side
+sees entries as held for one pointer round trip after the link side has taken
+them, about 11 ``clk`` cycles at half of ``clk``, in which the gather pushes at
+most 4.1 beats, a record and the extra beat of a chunk end. Eight entries
+cover that.
+
+``word_ready`` is registered, as in release 1.1. It is high when the gather's
+queue has room for the two beats that the words already in flight can
+complete, and the core's view of the rate buffer has at least four free
+lines. The view is 256 less the lines that the gather has produced and the
+link side has not yet freed, which counts the beats in the queue, in the
+crossing and in the RAM. The freed count arrives through ``hsr_cdc_sync`` a
+few cycles late, so the view is never larger than the room. A crossing that is
+full holds the queue, which lowers ``word_ready`` as well. Either reset resets
+both counts, as it resets the halves of a wrapper, and the gather's queue with
+them (Resets of one domain below).
+
+The rate buffer is two single-port banks of 128 x 256, beat parity selecting
+the bank, shaped as the receive buffer's banks. In each link cycle it takes
+one read of the packer and one write:
+
+* The packer's read takes its bank first. The oldest queued beat is written
+  when its bank is free, and the beat behind it as well in a cycle without a
+  read.
+* The packer reads the RAM in address order (its zero padding beats come from
+  no RAM read), so two reads in a row never take the same bank. A queued beat
+  therefore waits at most one link cycle, and at most two beats are queued. The
+  queue has four entries, so that its ready comes from flops.
+
+The link side keeps the descriptors of up to four complete chunks. A record
+waits at the head of its crossing while all four are taken. The packer reads no
+configuration bank. It takes ``B(L)``, ``CRC_EN``, the seed and the frame end
+from the record, and keeps its strict order and CRC as in release 1.1. A frame
+ends with the chunk marked as the last slice of the last line of the frame, or
+at the count of the frame cut. A chunk marked frame first does not start while
+the packer's frame is still open, so a cut report that arrives late still
+closes the old frame before the next one begins. The frame cut is reported as
+in release 1.1 (Input repair), through its handshake. A second cut waits on
+``clk`` until the first is acknowledged, which costs nothing, because cuts are
+at least a line apart and a transfer takes a few cycles.
+
+When the packer ends a frame it sets that bank's bit in the release register,
+and the bank release crossing carries the register to ``clk``. ``clk`` releases
+each bank and sets ``FRAME_DONE`` once per bit, the older frame first when a
+transfer holds both.
+
+Decoder link side
+~~~~~~~~~~~~~~~~~
+
+A frame-start beat waits at the demux, which sends the frame-start request.
+On ``clk`` the request takes the place of the port's frame-start event of
+release 1.1. The register block copies the staging copy, loads the frame's
+bank, derives its values and checks it. The frame grant then returns the
+bank's parity, the refusal and the fields of the table above, which the link
+side keeps per parity. The demux counts slices and lines, forms ``B(L)`` and
+checks ``tlast``, ``tkeep`` and the CRC from that copy, as release 1.1 does
+from the bank, and the receive buffers take their start need and ``CRC_EN``
+from it. ``clk`` loads a parity only after the raster output has released the
+bank, and by then every chunk of the frame that used it has left the link
+side.
+
+The receive buffers keep the banks and the write queue of release 1.1. The
+front's reads are replaced by a forwarder per engine, which reads the buffer in
+address order and pushes into the engine's lanes. In each link cycle the
+buffer takes one write of the demux and one read of the forwarder. The read
+takes its bank first, and a queued beat waits at most two link cycles (one more
+than in the encoder, because the forwarder's read address jumps where it drops
+the rest of a chunk), so the four-entry queue does not fill. The read-ahead of
+release 1.1 is not kept, because the next chunk's first beat waits in its
+lane.
+
+The forwarder works through the chunks in order:
+
+#. Once the start rule of Rate control holds for a chunk, in the link
+   domain on the whole beats written, it pushes the chunk's first beat with the
+   open fields into the chunk's lane.
+#. It pushes each further beat as soon as it is written and its lane has
+   room.
+#. When the chunk is complete, it pushes the rest of the chunk up to the beat
+   that holds the last one bit below the end of the coded data, and then the
+   close record into the other lane. The beats behind that one are dropped,
+   and all beats not yet pushed when the chunk holds no one bit.
+
+Chunks use the two lanes in turn, starting with lane 0 after a reset or an
+abort. Ahead of a chunk's first beat, a lane therefore carries the close
+record of the chunk before it. The front takes the close record in a line's last
+commit, the next chunk's first beat in the parse cycle and its second in the
+report cycle, so the line boundary still takes no cycle of its own. A close
+record is copied into flops when it reaches the head of its lane, so the last
+commit reads flops. The front takes the words of a beat that was dropped as
+zeros, from the beat count of the close record. After its last commit the front
+pops its lane until the close record is visible, so a one bit in the
+padding, which keeps the forwarder on the chunk's tail, cannot hold it. The
+lane that the front has left is emptied on ``clk`` up to its next record, one
+entry a cycle.
+
+We use two lanes and drop the tail because a chunk usually ends in padding.
+The content ``P`` of a line is at least ``B(L) - I``, so up to ``I`` bits
+(24 beats at the reset value) follow the coded data, and on a link faster than
+the front the lane is full of them when the front reaches the line end.
+Release 1.1 skips them by moving a pointer, and a FIFO cannot skip. At zero
+blanking on the large build, with ``W = 960`` and 8 bpp on a flat image, popping
+them would cost a lane of eight beats and the forwarding of the other 14 at
+each line end, 22 cycles or more against a line of 960 cycles in which the
+front has no spare cycle (``3G = W``).
+
+Decoder start rule with the link clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``START_BITS`` and the release rule keep their definitions in Rate control
+(Decoder start rule), with the rate ``r`` counted in bits per ``clk`` cycle
+(Interface, Link clock). The argument of that note carries over for three
+reasons.
+
+*Every beat is delayed alike.* A beat counts as arrived when it is written to
+the receive buffer. The forwarder reads it in the next link cycle and pushes
+it in the one after, and the front can use it once the lane's write pointer has
+passed the synchronizer and the word queue has taken the beat, about 2 link
+cycles and 4 ``clk`` cycles later (8 ``clk`` cycles at half of ``clk``). The
+first beat takes the same path a link cycle later, because the start rule is
+registered. The front thus starts the line at least this delay after the rule
+holds and sees each later beat no later than this delay after it arrived,
+unless the forwarder is still busy with earlier beats. The release argument
+holds with the arrivals shifted by the delay, and ``START_BITS`` needs no term
+for it. It adds to the latency only.
+
+*The forwarder outruns the front.* The forwarder's read does not wait (port
+schedule above), so it moves a beat in each link cycle while beats are
+waiting. At half of ``clk`` that is 384 bits per three ``clk`` cycles. The front
+takes at most six words (288 bits) per group, and the words before the commit of
+group ``n`` are at most ``Fill + n x X`` (``Fill`` at most 359 and ``X`` at
+most 215 bits, for 12-bit RGB), that is about 72 bits per cycle over a line. Its
+first commit waits for the chunk's first two beats. By the commit of group ``n``
+the forwarder has then made at least ``2 + floor(3n / 2)`` beats usable, at
+least ``384 + 384 n`` bits, against at most ``min(288 (n + 1), Fill + n x X)``
+asked for. Beats that arrived before the line started therefore do not hold the
+front, and later beats arrive at most one a link cycle, as fast as the
+forwarder moves them.
+
+*The lanes are deep enough.* When the front pops entry ``k - 8`` of its lane,
+at most three beats wait in its word queue (16 words), so it consumes at least
+seven beats (1,792 bits) before it needs beat ``k``. At 288 bits per three
+cycles that takes at least 18 ``clk`` cycles. The pointer round trip is about
+12 ``clk`` cycles at half of ``clk``: a link cycle to push, the write pointer
+through two ``clk`` flops and a cycle to take the entry, the read pointer
+register and the read pointer through two link flops.
+
+Below half of ``clk`` the second and third reasons fail, and the front can
+wait inside a line although ``START_BITS`` holds for the rate. The raster
+output then leaves gaps and sets ``UNDERRUN`` (Interface, Link clock).
+
+Frame abort and status
+~~~~~~~~~~~~~~~~~~~~~~
+
+The demux decides a short frame as in release 1.1, once the beats ahead of
+the frame-start beat have entered their receive buffers. The receive buffers
+then drop all chunks of the old frame, and each forwarder pushes an abort
+record into both its lanes, behind which nothing of the old frame follows. The
+link events crossing carries ``SHORT_FRAME``, and its arrival starts the abort
+on ``clk`` at once:
+
+* the fronts stop and pop both lanes up to and including their abort records;
+* the backs, the output buffers and the raster output act as in release 1.1
+  (Frame abort above), and the raster output releases the old bank;
+* ``clk`` grants the held frame start only after all lanes have given up their
+  abort records and the old bank is free.
+
+No FIFO is flushed from one side. The record alone would let a front decode
+the old frame's beats still ahead of it in its lane, and the raster output
+could then send more of the old frame, so the abort also travels out of band.
+
+Framing errors, CRC failures, ``SHORT_FRAME`` and ``EXTRA_CHUNKS`` are
+registered on ``link_clk`` and sent through the link events crossing. Events
+that come while a transfer is open are collected and sent with the next one,
+which keeps all sticky bits. A chunk's ``damaged`` flag, which the front
+needs for decoding, travels in band in its close record. The status bits do not,
+because a complete chunk that an abort drops before its close record leaves
+would then lose its CRC failure, which Interface (Decoder input) requires
+to be reported.
+
+Resets of one domain
+~~~~~~~~~~~~~~~~~~~~
+
+Interface (Resets of one domain) gives what each reset alone does at the ports.
+Inside the blocks:
+
+* Encoder, ``link_rst_n`` alone. ``clk`` sees the peer-in-reset level of the
+  beat crossings and sets ``LINK_RESET``. Each bank carries a send flag, set at
+  its frame start while both halves of the crossings are out of reset and
+  cleared on a link reset. The gathers drop the chunks of a bank whose flag is
+  clear, so the engines keep coding and the input keeps its pace. A dropped
+  frame releases its bank on ``clk`` once the gather of each slice has dropped
+  its last chunk (the last line of the frame, or the cut frame's last line), or
+  at once if all its chunks had left the gathers before the reset. It sets no
+  ``FRAME_DONE``.
+* Encoder, ``rst_n`` alone. The packer finishes the chunk it is sending, whose
+  beats are all in the rate buffer, and sends no release for it. The link side
+  then drops its descriptors and empties the rate buffers, and takes nothing
+  from a beat crossing until they are empty. The freed count counts only lines
+  written after the reset of ``clk``, so the first frame after it finds the
+  whole buffer free.
+* Decoder, ``link_rst_n`` alone. ``clk`` sees the lanes' peer-in-reset level,
+  sets ``LINK_RESET`` and runs the abort above without the lane drain, since
+  the lanes are empty.
+* Decoder, ``rst_n`` alone. The link side drops the frame in progress, empties
+  the receive buffers, forgets its copies of the grant and starts again at
+  lane 0. It accepts and discards beats up to a frame-start beat, which waits for
+  the grant of the register block once ``clk`` is out of reset. Events of the
+  link side are lost while the crossing is closed, as the registers that hold
+  them are reset.
+
+``LINK_RESET`` is set when the synchronized level rises while ``clk`` is out of
+reset. At power-up the level starts high and only falls, so no event is
+raised whichever reset is released first.

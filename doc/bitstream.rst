@@ -271,14 +271,14 @@ Element lengths
 The content length of an element is its length without stuffing. With ``pl``
 the prefix length ``z + 1``:
 
-======  ==========================  ===============  ===============
-mode    substream 0                 substream 1      substream 2
-======  ==========================  ===============  ===============
+======  ==========================  ================  ================
+mode    substream 0                 substream 1       substream 2
+======  ==========================  ================  ================
 DPCM    ``2 + pl_0 + 3 s_0``        ``pl_1 + 3 s_1``  ``pl_2 + 3 s_2``
 BP      ``7 + pl_0 + 3 s_0``        ``pl_1 + 3 s_1``  ``pl_2 + 3 s_2``
-ICH     8                           5                5
-Coarse  6                           6                6
-======  ==========================  ===============  ===============
+ICH     8                           5                 5
+Coarse  6                           6                 6
+======  ==========================  ================  ================
 
 The shortest element is one bit (a zero prefix with ``s = 0`` in substream 1
 or 2). The longest content of component ``k`` is ``5 x (b_k + 1) + 1`` bits (a
@@ -344,8 +344,12 @@ the end of the substream. At the line end the model runs on through the
 remaining groups without waiting for the coders.
 
 Each substream's coded bits wait in a balance FIFO between the coder and the
-model. Its occupancy is at most the bits of ``SSM_DELAY + 1`` elements plus a
-word, ``121 x Lmax_s + 48`` bits, which is 8,881 bits for ``Lmax = 73``.
+model. The coders stall once ``SSM_DELAY + 3`` groups are queued behind the
+model, so at most ``SSM_DELAY + 4`` elements are queued, counting the one
+already in the coders when the stall is raised. The model pops every word of a
+group before it steps the group, so the FIFO holds only bits of queued
+elements and the zero fill of at most two line ends, ``124 x Lmax_s + 94``
+bits, which is 9,146 bits for ``Lmax = 73`` against the FIFO's 9,216.
 
 Chunks
 ------

@@ -71,7 +71,7 @@ Line timing
 
 An engine codes one pixel per clock, so a line of a slice needs at least
 ``3 x G`` cycles. The line time ``T`` of a test starts from
-``max(S x W / PIXELS_PER_BEAT, 3 x G)`` cycles, and two line timings are used:
+``max(S x W / PIXELS_PER_BEAT, 3 x G)`` cycles, and three line timings are used:
 
 * Zero blanking. ``T`` is that time, so with as many slices as pixels per beat
   the source sends its lines back to back. With fewer slices the source waits
@@ -79,6 +79,10 @@ An engine codes one pixel per clock, so a line of a slice needs at least
 * Product timing. ``T`` is that time scaled by 1389/960 on the large build and
   by 1562/1280 on the small build. The product geometry (eight slices of 960
   pixels, or two of 1280) gives exactly 1389 and 1562 cycles.
+* Engine rate. The source offers each beat ``PIXELS_PER_BEAT`` cycles after
+  the previous one moved, so the slice that takes it receives one pixel per
+  clock, the rate at which its engine codes them. ``T`` is
+  ``max(S x W, 3 x G)``. Only the flush tests use it.
 
 The source starts a line every ``T`` cycles, or as soon as the previous line
 has been taken if that is later, and the link runs at the rate of one line of
@@ -730,6 +734,35 @@ set at the edge after the one at which the beat moves and ``irq`` to rise one
 edge later. The access that meets the event is in its setup cycle while the
 beat moves.
 
+Mux-word model
+~~~~~~~~~~~~~~
+
+The mux-word model and its three balance FIFOs are also tested alone by
+``make -C dv/unit/enc_mux run``, which ``make test-unit`` runs. Each of eight
+seeds sends 300 lines of random elements through a three-cycle coder
+pipeline, with lines of 1 to 427 groups, element lengths from one bit to
+``Lmax_s`` in runs of short, long and mixed lengths, frame and slice-row
+marks, a random format in each bank and random rate-buffer backpressure.
+Every line's words must equal those of a C++ request model written from
+``bitstream.rst``, and the bench fails if the coders are stalled after the
+rate buffer has been ready for 3,000 cycles.
+
+The model's checker asserts in every simulation of the model:
+
+* every word that the model may request before the coders have pushed the
+  line's last element is whole, counted as bits pushed against words
+  requested in the line;
+* the queue stays within one group of the stall level, at most
+  ``SSM_DELAY + 4`` groups.
+
+The proof ``enc_balance.occupancy`` of ``make formal`` takes the last bound
+as its environment. It allows any timing of the pops of ready words, lets the
+model step its oldest queued element only when the FIFO holds no bit of it,
+and queues at most ``SSM_DELAY + 4`` elements and two line ends. The FIFO's
+capacity then follows from these rules instead of being assumed.
+``enc_balance.order`` runs on a FIFO of two words and keeps the capacity as an
+assumption.
+
 Throughput
 ~~~~~~~~~~
 
@@ -794,6 +827,101 @@ build, where it takes several times as long as on the small one, the same row
 at product timing on both builds (``rate_129_3840_product``), 64 lines of the
 product geometry with no blanking, 64 lines with backpressure, sixteen larger
 random runs and every mode on wide frames. CI does not run it.
+
+Line-end flush
+~~~~~~~~~~~~~~
+
+The flush tests measure how long the encoder takes from a slice line's last
+pixels to its chunk. For every line and slice the testbench counts the cycles
+from the rising edge at which the last input beat of slice ``s`` in line ``L``
+moves to the edge at which the first beat of chunk ``(L, s)`` moves on
+``m_axis``. The encoder's ``m_axis_tready`` is held high and the link model
+takes every beat, so that beat moves in the first cycle it is offered. Each
+test prints the largest and the mean figure as ``measure flush_cycles`` and
+compares every chunk and pixel with the model as every test does.
+
+The source runs at the engine rate (Line timing). At product timing a slice
+receives ``PIXELS_PER_BEAT`` pixels a clock, so its engine still has up to
+``W - W / PIXELS_PER_BEAT`` pixels to code when the last beat moves, and the
+figure would be mostly that backlog. At the engine rate the figure contains:
+
+* the input skid buffer, which costs no cycle for a beat that goes straight
+  on, the splitter and the input FIFO;
+* the engine's coding of the last beat's pixels at one group every three
+  cycles, and the colour transform, lookahead, decision and prediction loop of
+  the line's last groups;
+* the substream coders and balance FIFOs;
+* the mux-word model's line-end run through the groups it still lags behind
+  the coders, up to ``SSM_DELAY = 120`` groups at one group a cycle;
+* the rate buffer's last writes, and the chunk packer's start, rate buffer
+  read with the CRC step, field stage and output register, which drives
+  ``m_axis``.
+
+The figure contains neither the link nor the decoder. A frame's first beat
+waits in the input skid buffer while its bank is prepared, and the second beat,
+which the source offers meanwhile, moves in the cycle after the block takes the
+first.
+Slice 0 of a frame's first line therefore reaches its engine a few pixels
+behind the engine rate, and its flush is longer by that backlog.
+
+The architecture notes give no bound for the flush, only a trace figure for
+``P_enc`` (Budgets). The tests therefore assert the bound that follows from the
+mux-word model's run and the stages that the architecture notes list, at the
+depth stated there. A unit without a stated depth counts one cycle, or two for
+a RAM, which is written in one cycle and read in the next. The last beat's
+pixels fall into at most ``ceil((PIXELS_PER_BEAT + 2) / 3)`` groups.
+
+====================================================================  =====  =====
+part                                                                  large  small
+====================================================================  =====  =====
+mux-word model's run, ``SSM_DELAY`` groups at one a cycle             120    120
+groups of the last beat (at most 4 or 2), three cycles each           12     6
+prediction loop of the last group                                     3      3
+packer: rate buffer read and CRC step, field stage, output register   3      3
+splitter, colour transform, lookahead and substream coders            4      4
+input FIFO, balance FIFO and rate buffer, two cycles each             6      6
+bound                                                                 148    142
+====================================================================  =====  =====
+
+A chunk whose first beat moves before the last input beat of its slice line
+fails the test, as does a chunk left unmeasured. With the stand-in encoder
+(``BLOCKS=dec``) the figure is printed and the bound is not checked, because
+the stand-in sends a frame's chunks only after its last beat.
+
+=======================  ======================================================
+test                     checks
+=======================  ======================================================
+``flush_text_8``,        8-bit RGB text at 8 or 18 bpp, every slice at
+``flush_text_18``        ``MAX_SLICE_WIDTH``, BP and ICH on, 32 slice lines
+                         (4 lines on the large build, 16 on the small), input
+                         at the engine rate; every chunk's flush within the
+                         bound
+``flush_gradient_8``,    the same on the gradient
+``flush_gradient_18``
+``flush_noise_8``,       the same on noise
+``flush_noise_18``
+=======================  ======================================================
+
+Every flush test misses the bound on both builds and is listed as a known
+failure. The largest flush is 13 to 31 cycles above the bound, so the path
+holds more cycles than the listed stages and the mux-word model's run account
+for. A listed test still compares every chunk and pixel, and its ``KNOWN``
+line gives the first error, so a data difference shows there ahead of the
+flush.
+
+=======================  ===============  ===============
+test                     large            small
+=======================  ===============  ===============
+``flush_text_8``         165 (158.2)      160 (154.5)
+``flush_text_18``        177 (172.5)      173 (161.8)
+``flush_gradient_8``     164 (158.1)      155 (153.2)
+``flush_gradient_18``    169 (163.4)      162 (159.2)
+``flush_noise_8``        173 (159.0)      155 (152.6)
+``flush_noise_18``       175 (163.4)      163 (158.6)
+=======================  ===============  ===============
+
+The figures are the largest flush and, in parentheses, the mean over the 32
+chunks, in cycles, as ``make test`` measured them.
 
 Decoder input backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1051,10 +1179,11 @@ exceeded 900 s in the coverage build.
 Exclusions are listed with their reasons in ``dv/coverage_exclusions.tsv``.
 Each row excludes a whole file outside the design: the two cover modules, the
 two macro models that every ``fakeram7`` and ``fakeregfile`` model
-instantiates (``hsr_sim_ram_sp.sv`` and ``hsr_sim_regfile.sv``) and eight of
+instantiates (``hsr_sim_ram_sp.sv`` and ``hsr_sim_regfile.sv``) and nine of
 the assertion checkers (``hsr_chunk_packer_chk.sv``, ``hsr_dec_front_chk.sv``,
-``hsr_enc_chk.sv``, ``hsr_enc_muxmodel_chk.sv``, ``hsr_enc_splitter_chk.sv``,
-``hsr_enc_ssenc_chk.sv``, ``hsr_ich_chk.sv`` and ``hsr_rate_ctrl_chk.sv``).
+``hsr_enc_chk.sv``, ``hsr_enc_ich_chk.sv``, ``hsr_enc_muxmodel_chk.sv``,
+``hsr_enc_splitter_chk.sv``, ``hsr_enc_ssenc_chk.sv``, ``hsr_ich_chk.sv`` and
+``hsr_rate_ctrl_chk.sv``).
 ``dv/coverage_report.py`` excludes nothing else. The other checkers sit in
 the blocks' hierarchy, so the lines and branches of their procedural code
 (the beat count of ``hsr_skid_chk.sv`` and the reset guard of
@@ -1193,6 +1322,8 @@ latency                   first input beat of a line to its first   ``test``
                           output beat, in line times
 link buffer peak          largest number of bits sent by the        ``test``
                           encoder and not yet by the link
+flush                     last input beat of a slice line to the    ``test``
+                          first beat of its chunk, in cycles
 link drift                bits and cycles by which a frame's        ``test``
                           chunks and the link model depart from
                           the exact rate (``rate_129_3840``)
@@ -1272,11 +1403,12 @@ command                                   does
 ========================================  ====================================
 
 For triage, ``hsr_tb --trace`` prints the cycle of every line start, chunk
-completion and link event, ``--first-frame N`` drops the frames of a test
-before frame ``N``, and ``--seed N`` runs a test with case seed ``N`` in place
-of its own (the image seeds move by the same amount, and a random test draws
-its configurations from ``N``). ``--stop-at-error`` ends a test at its first
-error instead of running on to show what follows.
+completion and link event, and in the flush tests every chunk's flush.
+``--first-frame N`` drops the frames of a test before frame ``N``, and
+``--seed N`` runs a test with case seed ``N`` in place of its own (the image
+seeds move by the same amount, and a random test draws its configurations from
+``N``). ``--stop-at-error`` ends a test at its first error instead of running
+on to show what follows.
 
 Builds go to ``build/tb``. ``JOBS`` sets how many tests run at once (2 by
 default), ``SEED`` the random-reset seed and ``CONFIGS`` the builds. A test
@@ -1357,12 +1489,106 @@ Note the following about these models:
   A model is not rebuilt when only ``HIER_CONFIGS`` changes, so its folder
   must be removed first.
 
+Colour-history proofs
+---------------------
+
+The two colour histories are proved alone by ``make formal``, with free
+pushes, clears and group starts or copies. The decoder's ``hsr_ich`` keeps its
+runs ``ich.history``, ``ich.history_small``, ``ich.order`` and ``ich.lag``.
+The encoder's ``hsr_enc_ich`` runs the same four properties under its release
+rule, in ``formal/hsr_enc_ich.sby``:
+
+=========================  ================================================  ==================  =========
+run                        property                                          engine              depth
+=========================  ================================================  ==================  =========
+``enc_ich.history``        valid entries distinct and filled from entry 0,   k-induction         3
+                           an applied pixel is entry 0, a clear empties the  (bitwuzla)
+                           history, with the registered matches and queue
+                           head as invariants
+``enc_ich.history_small``  the same at 8 entries of 6-bit pixels             k-induction         3
+                                                                             (bitwuzla)
+``enc_ich.order``          pushed pixels are applied in push order           k-induction         4
+                                                                             (boolector)
+``enc_ich.lag``            copy ``c`` after a clear holds exactly the        smtbmc (bitwuzla)   12
+                           pixels of groups 0 to ``c - 3``, and its entries
+                           equal those of a reference with its own queue
+                           and a direct move to front
+=========================  ================================================  ==================  =========
+
+Unlike ``ich.history``, the full-size run of the encoder's history closes by
+induction. The harness assumes what the match guarantees: a copy waits until
+every released pixel has been applied, and the queue of eight pixels is never
+overrun. In simulation ``hsr_enc_ich_chk`` asserts both, and states the four
+properties again as concurrent assertions (``a_distinct``,
+``a_valid_prefix``, ``a_applied_front``, ``a_cleared_empty``, ``a_order``
+against a queue model with pointers of its own, and ``a_copy_lag`` on counts
+since the clear). ``hsr_enc_ich_match_chk`` asserts the order of copies,
+results and decisions, and checks each decision and pick against the
+threshold and selection rules on the group's own pixels and copy. We checked
+that ``enc_ich.lag`` fails at its fourth step when the second copy of a row
+already releases a group.
+
+Clock-crossing proofs
+---------------------
+
+The asynchronous FIFO and the handshake wrapper are proved with two clocks in
+``make formal``. SymbiYosys runs with ``multiclock on``, so both clocks and
+both resets are free inputs of the proof and may change at any step, at any
+rate and phase. Each harness starts with both halves in reset and then lets
+either reset rise or fall at any time. The harness counts the values taken and
+delivered since the last reset of either side, so a value written before a
+reset and read after it fails the proof.
+
+=======================  ====================================================  ============  ==========
+run                      property                                              engine        depth
+=======================  ====================================================  ============  ==========
+``cdc_fifo.prove``       ``hsr_cdc_fifo``, 4 entries of 2 bits: the entry      abc pdr       unbounded
+                         written at any position is read at that position
+                         and once, nothing is read before it is written, the
+                         storage never holds more than 4 entries, no write
+                         when full, no read when empty, and neither half
+                         offers a transfer until both halves are out of reset
+``cdc_fifo.cover``       the FIFO fills and its read pointer wraps             smtbmc        60
+                         (witness)
+``cdc_handshake.prove``  ``hsr_cdc_handshake``, 2 bits: at most one value      abc pdr       unbounded
+                         open, each value loaded at the destination once
+                         and unchanged, ``src_done`` only after delivery, the
+                         source register still from the request to its
+                         capture, and nothing taken or delivered until both
+                         halves are out of reset
+``cdc_handshake.cover``  a second value completes after the first (witness)    smtbmc        60
+=======================  ====================================================  ============  ==========
+
+Nothing lost is shown for what is delivered. A value that the source still
+holds when the other clock stops is not delivered, and no liveness property
+is proved. Delivery of every value written is checked by the unit bench
+``dv/unit/cdc``, which drains both FIFOs and both handshakes at its end.
+
+Each proof was shown to catch a planted fault. The fault was applied to a copy
+of the RTL and the proof run on it:
+
+=============================================  =======================  ==============================
+planted fault                                  run                      result
+=============================================  =======================  ==============================
+the read half released by ``rd_rst_n`` alone   ``cdc_fifo.prove``       fails ``a_read_in_reset``,
+                                                                        step 1
+full flag from the top bit alone, as for a     ``cdc_fifo.prove``       fails ``a_no_overflow``,
+binary pointer                                                          step 23
+entry written at ``wr_ptr_next``               ``cdc_fifo.prove``       fails ``a_order``, step 18
+source register loaded on every                ``cdc_handshake.prove``  fails ``a_source_still``,
+``src_valid``                                                           step 15
+acknowledge set to the inverse of the request  ``cdc_handshake.prove``  fails ``a_deliver_once``,
+                                                                        step 18
+=============================================  =======================  ==============================
+
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, ``M01``
-to ``M51`` less the nine rows retired because their lines are gone. ``M39``
-to ``M50`` were drawn on the chunk CRC's lines.
+The mutant table ``dv/mutants/mutants.tsv`` holds 65 deliberate test bugs, ``M01``
+to ``M75`` less the ten rows retired because their lines are gone. ``M39``
+to ``M50`` were drawn on the chunk CRC's lines, ``M52`` to ``M64`` on the
+clock-crossing wrappers, and ``M65`` to ``M75`` on the encoder's colour
+history and its match.
 Each row is a one-line fault that is applied only to a copy of ``rtl/`` and run
 against the test that the row names. A row is done when that test fails on the
 copy, when the mutant is proved equivalent to the original, or when it is
@@ -1399,7 +1625,12 @@ front rows are in the word queue and the substream decoder, not in the receive
 buffer or the error paths, and the encoder core rows are in the lookahead and
 the loop, not in the colour-history match or the decision. In this landing
 M03 left the same way, when the registered APB responses removed the
-completer's reset guard, and M51 replaced it.
+completer's reset guard, and M51 replaced it. M21 left when the colour-history
+match became one unit, and M65 replaced it. M66 to M75 were drawn on the new
+lines of ``hsr_enc_ich`` and ``hsr_enc_ich_match``, about one row for 30 lines.
+The skip pattern of both draws leaves out the loop headers, whose mutant only
+runs a loop one place past its array, and the lines kept from the match
+before.
 
 ``make mutants`` runs an anchor check, then ``dv/mutants/run.py`` and the proofs:
 
