@@ -59,6 +59,23 @@ RTL_PATHS ?= absolute
 VERILATE_DIR := $(if $(filter relative,$(RTL_PATHS)),$(abspath $(RTL)/..),$(ROOT))
 RTL_READ := $(if $(filter relative,$(RTL_PATHS)),$(notdir $(abspath $(RTL))),$(RTL))
 
+# HIERARCHICAL BLOCKS
+# In the configs of HIER_CONFIGS the units listed in HIER_BLOCKS are verilated once as blocks of
+# their own, shared by every instance with the same parameters, and the top sees each as a
+# wrapper. The large encoder's model otherwise holds eight inlined copies of the coding core.
+# The small config stays flat: with two engines it saves little compile time, and its tests ran
+# about 15% slower through the wrappers, rate_129_3840 among them. The coverage build stays flat
+# as well: with Verilator 5.052 the counters inside the blocks read in the billions after a short
+# run, so every point there counts as hit, and each wrapper adds points of its own. The
+# simulator's front end was not tried with blocks and builds flat models.
+# Every listed unit has parameters. Without a parameter file the final verilation of Verilator
+# 5.052 ignores the libraries of parameterized blocks and inlines those units again, so an empty
+# one is given.
+HIER_BLOCKS := $(ROOT)/dv/hier_blocks.vlt
+HIER_CONFIGS ?= large
+hier_flags = $(if $(filter verilator,$(VARIANT)),$(if $(filter $(1),$(HIER_CONFIGS)),--hierarchical \
+  --hierarchical-params-file /dev/null $(HIER_BLOCKS)))
+
 TB_HEADERS := $(wildcard $(TB)/*.h) $(MODEL)/hsr_model.h $(MODEL)/hsr_model_errors.h
 # SOURCES_enc and SOURCES_dec replace a block's file list and parameters, for a netlist with its
 # cell models
@@ -114,11 +131,12 @@ common: $(COMMON_OBJECTS)
 # $(1) config, $(2) block (enc or dec). WRAP_<block> names a wrapper with the block's ports
 # and TOP_<block> its module, for a unit bench that stands in for part of the block.
 define verilate_block
-$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(call block_depends,$(2)) $(WRAP_$(2))
+$(OUT)/$(1)/$(2)/Vhsr_$(2)__ALL.a: $(call block_depends,$(2)) $(WRAP_$(2)) $(if $(call hier_flags,$(1)),$(HIER_BLOCKS))
 	@test -n "$(VERILATE)" || { echo "no front end command for FRONTEND=$(FRONTEND) (tools/tools.mk defines SIM_VERILATE)"; exit 1; }
 	@test -f $(RTL)/hsr_$(2).f || { echo "rtl/hsr_$(2).f is missing"; exit 1; }
 	@mkdir -p $$(@D)
-	cd $(VERILATE_DIR) && $(VERILATE) $(VFLAGS) --prefix Vhsr_$(2) --top-module $(or $(TOP_$(2)),hsr_$(2)) --Mdir $$(@D) \
+	cd $(VERILATE_DIR) && $(VERILATE) $(VFLAGS) $(call hier_flags,$(1)) --prefix Vhsr_$(2) \
+	  --top-module $(or $(TOP_$(2)),hsr_$(2)) --Mdir $$(@D) \
 	  $(if $(MACROS),-F $(RTL_READ)/macro_models.f) $(or $(SOURCES_$(2)),-GNUM_SLICES=$(word 1,$(PARAMS_$(1))) \
 	  -GPIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) -GMAX_SLICE_WIDTH=$(word 3,$(PARAMS_$(1))) \
 	  -F $(RTL_READ)/hsr_$(2).f) $(WRAP_$(2)) \
@@ -231,12 +249,18 @@ coverage:
 
 # Runs every test of SUITE on every config, JOBS at a time, then prints the
 # measurements and the closing count. Known failures are listed, not counted.
-# LONG_TESTS start first, so that the longest test does not run alone at the end. TESTS, when
-# set, narrows the suite to the tests it names, as test, config/test or config/*. SKIP_TESTS
-# leaves out the tests it names, as test or config/test. A name in TESTS that matches no test
-# of a build in CONFIGS fails the run, because a renamed test would otherwise drop out of a
-# list unnoticed.
-LONG_TESTS ?= rate_129_3840 rate_129_narrow
+# LONG_TESTS start first, in their own order, so that the longest test does not run alone at the
+# end. TESTS, when set, narrows the suite to the tests it names, as test, config/test or
+# config/*. SKIP_TESTS leaves out the tests it names, as test or config/test. A name in TESTS
+# that matches no test of a build in CONFIGS fails the run, because a renamed test would
+# otherwise drop out of a list unnoticed.
+# LONG_TESTS also get LONG_TEST_TIMEOUT when that is longer than TEST_TIMEOUT. Beside the other
+# CI lanes rate_129_3840 took 719 s, too close to the 900 s that suits every other test. The
+# bench's cycle watchdog still ends a run that stops making progress, so the time-out only
+# guards against a hung simulation.
+LONG_TESTS ?= rate_129_3840 rate_129_narrow dec_backpressure_random_ready crc_backpressure_last_beat \
+  dec_backpressure_random_holds dec_backpressure_long_holds
+LONG_TEST_TIMEOUT ?= 1800
 TESTS ?=
 SKIP_TESTS ?=
 RESULTS = $(OUT)/results/$(SUITE)
@@ -245,21 +269,26 @@ run-suite:
 	@for c in $(CONFIGS); do $(OUT)/$$c/hsr_tb --suite $(SUITE) --list | sed "s|^|$$c |" || exit 1; done > $(RESULTS)/list.bench
 	@awk -v long="$(LONG_TESTS)" -v only="$(TESTS)" \
 	  -v skip="$(SKIP_TESTS)" \
-	  'BEGIN { split(long, names, " "); for (i in names) first[names[i]] = 1; \
+	  'BEGIN { long_count = split(long, names, " "); for (i in names) first[names[i]] = i; \
 	           split(only, names, " "); for (i in names) chosen[names[i]] = 1; \
 	           split(skip, names, " "); for (i in names) skipped[names[i]] = 1 } \
 	   { configs[$$1] = 1; named[$$2] = named[$$1 "/" $$2] = named[$$1 "/*"] = 1 } \
 	   only != "" && !($$2 in chosen) && !(($$1 "/" $$2) in chosen) && !(($$1 "/*") in chosen) { next } \
 	   ($$2 in skipped) || (($$1 "/" $$2) in skipped) { next } \
-	   $$2 in first { print; next } { rest[++count] = $$0 } \
-	   END { for (i = 1; i <= count; i++) print rest[i]; \
+	   $$2 in first { held[first[$$2], ++held_count[first[$$2]]] = $$0; next } { rest[++count] = $$0 } \
+	   END { for (i = 1; i <= long_count; i++) for (j = 1; j <= held_count[i]; j++) print held[i, j]; \
+	         for (i = 1; i <= count; i++) print rest[i]; \
 	         for (name in chosen) { split(name, parts, "/"); \
 	           if (!(name in named) && (!(2 in parts) || parts[1] in configs)) unknown = unknown " " name } \
 	         if (unknown != "") { print "FAIL  TESTS names no test of SUITE=$(SUITE) in the builds:" unknown > "/dev/stderr"; exit 1 } }' \
 	  $(RESULTS)/list.bench > $(RESULTS)/list
 	@test -s $(RESULTS)/list || { echo "FAIL  no test of SUITE=$(SUITE) TESTS=$(TESTS) in the builds"; exit 1; }
-	@cut -d' ' -f1,2 $(RESULTS)/list | xargs -P $(JOBS) -n 2 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; start=$$(date +%s); \
-	  timeout $(TEST_TIMEOUT) $(OUT)/$$0/hsr_tb --suite $(SUITE) --test $$1 --workdir $(RESULTS)/$$0/$$1 \
+	@awk -v long="$(LONG_TESTS)" -v normal=$(TEST_TIMEOUT) -v extended=$(LONG_TEST_TIMEOUT) \
+	  'BEGIN { split(long, names, " "); for (i in names) first[names[i]] = 1; \
+	           if (extended < normal) extended = normal } \
+	   { print $$1, $$2, ($$2 in first) ? extended : normal }' $(RESULTS)/list | \
+	  xargs -P $(JOBS) -n 3 sh -c 'mkdir -p $(RESULTS)/$$0/$$1; start=$$(date +%s); \
+	  timeout $$2 $(OUT)/$$0/hsr_tb --suite $(SUITE) --test $$1 --workdir $(RESULTS)/$$0/$$1 \
 	    $(PLUSARGS) > $(RESULTS)/$$0/$$1/log 2>&1; echo $$? > $(RESULTS)/$$0/$$1/rc; \
 	  echo $$(( $$(date +%s) - start )) > $(RESULTS)/$$0/$$1/seconds'
 	@pass=0; fail=0; known=0; \
