@@ -221,6 +221,64 @@ README.
 Rejected fix: basing ``QP(n)`` on the fullness after group ``n - 3`` would ease
 R12, but the requirements fix the lag at ``n - 2``.
 
+Review of release 1.1
+---------------------
+
+Release 1.1 was reviewed once more against its own RTL and results, and gave
+V1 to V4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - The encoder's colour-history match is three units of 32 entries, one
+       per pixel of the group, 65,299 cells per engine and about two fifths
+       of the encoder, because the history after group ``n - 3`` was complete
+       only in the start cycle of group ``n``.
+     - moderate
+     - The encoder has a history of its own, ``hsr_enc_ich``, which keeps the
+       state after group ``n - 3`` for the three cycles before the decision
+       of group ``n`` as a copy, and one unit matches the group's pixels one
+       per cycle. The indices and the decoder do not change.
+     - Every test of ``make test`` bit-exact on both builds; the proofs
+       ``enc_ich.history``, ``enc_ich.history_small``, ``enc_ich.order`` and
+       ``enc_ich.lag``; ``make synth.hsr_enc.large`` (45,319 cells);
+       ``make pnr.hsr_enc_core`` and ``make eq.hsr_enc_core``.
+   * - V2
+     - The mux-word model steps a group only with 120 groups queued behind
+       it, so every line ends with a run of up to 120 groups at one a cycle
+       before its chunk is complete.
+     - moderate
+     - Tried and not kept: a model that steps as soon as its words are whole
+       stays bit-exact, but its flush then follows the content, and a chunk
+       whose flush is longer than the frame's first misses its slot on a link
+       started by that chunk (four small-build zero-blanking throughput tests
+       underflowed). The fixed lag stays. The occupancy proof now derives the
+       balance FIFO's capacity from the model's rules.
+     - ``flush_*`` on both builds measure the flush;
+       ``enc_balance.occupancy``; the latency figures in the README.
+   * - V3
+     - The README's synthesis table listed report slacks before repair as
+       timing misses, although the estimate of the full blocks and every
+       layout met the clock.
+     - minor
+     - Timing is signed off by the estimate of ``make synth`` and the
+       post-route slacks of ``make pnr`` at both corners. The named paths are
+       kept as information.
+     - ``make synth`` on both large tops; ``make pnr`` of every changed unit.
+   * - V4
+     - ``bash .ci/run`` took 2,523 s on a clean clone against the half hour.
+     - minor
+     - The large build's test models verilate the slice engines as
+       hierarchical blocks. The long tests have a time-out of their own.
+     - The CI run of this landing (README).
+
 Link clock domain
 -----------------
 
