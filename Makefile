@@ -162,7 +162,7 @@ mutants:
 	echo "mutants: $$(( $$(date +%s) - start )) s with $(MUTANT_JOBS) jobs on $$(nproc) cores"; \
 	exit $$status
 
-# The five benches run side by side, each in its own build folder and log. Inside a bench the
+# The unit benches run side by side, each in its own build folder and log. Inside a bench the
 # models are still built one at a time, each with the simulator's own two compile jobs: under the
 # caller's -j, two models of one bench built side by side lost their precompiled headers.
 test-unit:
