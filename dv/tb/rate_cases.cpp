@@ -97,20 +97,20 @@ std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& bui
     cases.push_back(long_fraction_row(LineTiming::kProduct));
   }
   // Latencies above two line times of 960 cycles, measured on the large build's zero-blanking points
-  // with START_BITS from the link rate.
+  // with START_BITS from the link rate and the registered ports.
   const std::map<std::string, std::string> slow = {
-      {"throughput_128_gradient_zero_blanking", "2.108"},
-      {"throughput_128_noise_zero_blanking", "2.109"},
-      {"throughput_128_text_zero_blanking", "2.109"},
-      {"throughput_129_gradient_zero_blanking", "2.109"},
-      {"throughput_129_noise_zero_blanking", "2.110"},
-      {"throughput_129_text_zero_blanking", "2.110"},
-      {"throughput_200_gradient_zero_blanking", "2.128"},
-      {"throughput_200_noise_zero_blanking", "2.138"},
-      {"throughput_200_text_zero_blanking", "2.126"},
-      {"throughput_288_gradient_zero_blanking", "2.150"},
-      {"throughput_288_noise_zero_blanking", "2.150"},
-      {"throughput_288_text_zero_blanking", "2.159"},
+      {"throughput_128_gradient_zero_blanking", "2.130"},
+      {"throughput_128_noise_zero_blanking", "2.131"},
+      {"throughput_128_text_zero_blanking", "2.131"},
+      {"throughput_129_gradient_zero_blanking", "2.131"},
+      {"throughput_129_noise_zero_blanking", "2.132"},
+      {"throughput_129_text_zero_blanking", "2.132"},
+      {"throughput_200_gradient_zero_blanking", "2.150"},
+      {"throughput_200_noise_zero_blanking", "2.149"},
+      {"throughput_200_text_zero_blanking", "2.148"},
+      {"throughput_288_gradient_zero_blanking", "2.172"},
+      {"throughput_288_noise_zero_blanking", "2.172"},
+      {"throughput_288_text_zero_blanking", "2.181"},
   };
   if (!small && suite == "test")
     for (TestCase& test : cases) {
