@@ -159,7 +159,10 @@ sends such a frame in full and the encoder must take every beat. The
 testbench expects no chunk from it, and puts a chunk frame of the refused
 geometry with random data on the decoder's input where the encoder's chunks
 would have been. The decoder must take it and send no pixel. A chunk or pixel
-of a refused frame shows up as a mismatch against the next frame.
+of a refused frame shows up as a mismatch against the next frame. The
+stand-in chunks have no link time of their own: they move a beat a cycle as
+the decoder takes them, and the next frame's link starts once the last of them
+has moved, because they stand in the stream ahead of that frame.
 
 Random configurations
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1144,6 +1144,9 @@ class Bench : public BenchCore<Enc, Dec> {
     while (link_frame_ < int(frames_.size())) {
       const int f = link_frame_;
       if (frames_[f].refusal != 0) {
+        // The next frame's link starts once the refused frame's stand-in chunks have moved, as
+        // they stand in the stream ahead of it.
+        if (decoder_beats_[f] < long(frames_[f].refused_stream.size())) return;
         ++link_frame_;
         if (link_frame_ < int(frames_.size()) && link_start_[link_frame_] >= 0)
           link_start_[link_frame_] = std::max(link_start_[link_frame_], cycle_ + 1);
