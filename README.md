@@ -125,18 +125,17 @@ are listed as known failures, as is `zero_blanking_latency` on the small
 build. The other twelve are the `flush_*` tests (Known issues).
 
 Seeds beyond the suite's own: on this landing's final RTL and bench,
-`make -C dv soak SOAK_SEEDS="5201 5202 5203 5204"` passed 247 of 248 runs (its
-31 default tests on both builds). Each seed draws the random tests'
+`make -C dv soak` (its 31 default tests on both builds) passed 992 of 992 runs
+with `SOAK_SEEDS` 5201 to 5216. Each seed draws the random tests'
 configurations, tables included, and moves the images, stalls, flipped bits
-and start states. The failing run, `random_refused` on the large build with
-seed 5203, failed the same way on release 1.1's RTL. It was a fault of the
+and start states. A first run of seeds 5201 to 5204, before the bench's last
+change, failed one run, `random_refused` on the large build with seed 5203,
+and it failed the same way on release 1.1's RTL. It was a fault of the
 bench's link model: after a refused frame, the next frame's link started while
 the refused frame's stand-in chunks still stood ahead of it on the decoder's
 input, which the decoder was taking at a beat a cycle. The bench now starts
-that link once the stand-in chunks have moved. With that change, the bench
-built against this landing's models passed seeds 5203 and 5213 (the other
-failing seed of a sweep of 34) of `random_refused` on the large build, and no
-other seed of the sweep began to fail. The soak was not run again.
+that link once the stand-in chunks have moved (`doc/verification.rst`,
+Refused frames).
 `make -C dv reset-seeds` (`basic_rgb8` and `reset_first_cycle`, seeds 1 to
 16, both builds) passed 64 of 64 on this landing's RTL. On release 1.1's
 RTL, with a bench that predates the per-frame error-bit checks of the stream
