@@ -498,15 +498,17 @@ None is a known data corruption or hang.
 - The random tests of `make test` have at most 4 lines and those of the long
   suite at most 64. Their drawn tables keep each `RC_OFS` within 8 of its
   default and `RC_TH` ascending.
-- `make -C dv test-long` takes several hours and has not run to its end on
-  either build. On this landing's RTL it ran for 18 minutes at four jobs,
-  large build first, before it was stopped to leave the machine to the CI
-  run: 22 of the large build's 48 tests passed (`backpressure_long`, the three
-  `modes_*`, the sixteen `random_long_*`, `rate_129_3840` and
-  `zero_blanking_product`), four 3,840-line tests (`full_frame` and three
-  `throughput_128_*_product_full`) were stopped unfinished, and the other 22
-  large and all 47 small tests did not start. On release 1.0's RTL 26 of the
-  small build's 47 tests had passed.
+- `make -C dv test-long` has not run to its end on the large build. On this
+  landing's RTL, `make -C dv test-long CONFIGS=small` passed 47 of 47 on the
+  small build (eight jobs on an idle machine, longest test 473 s,
+  `full_frame` 2,560 lines with latency 1.841 line times, the `*_full`
+  throughput tests at most 1.841 at product timing and 1.756 to 1.795 at zero
+  blanking). The large build's part ran for 18 minutes at four jobs before it
+  was stopped to leave the machine to the CI run: 22 of its 48 tests passed
+  (`backpressure_long`, the three `modes_*`, the sixteen `random_long_*`,
+  `rate_129_3840` and `zero_blanking_product`), four 3,840-line tests
+  (`full_frame` and three `throughput_128_*_product_full`) were stopped
+  unfinished, and the other 22 did not start.
 - The link clock domain of release 2.0 is not built. Its specification
   (`doc/interface.rst` and `doc/architecture.rst`, each section marked as
   release 2.0), its review findings L1 to L8 (`doc/design_review.rst`) and the
