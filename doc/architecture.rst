@@ -36,7 +36,7 @@ top.
 Clocks and resets
 -----------------
 
-In release 1.1 each block has one clock ``clk`` and one active-low
+In releases 1.1 and 1.2 each block has one clock ``clk`` and one active-low
 asynchronous reset ``rst_n``, which is released through ``hsr_reset_sync``.
 The APB4 port runs on ``clk``, and there is no clock crossing inside either
 block.
@@ -58,7 +58,7 @@ The bitstream and the meanings of the registers do not change.
 
 Each reset is asserted asynchronously and released through the
 ``hsr_reset_sync`` of its own domain, and each domain keeps its ports closed
-for one more cycle of its clock, as release 1.1 does for ``rst_n``. Signals
+for one more cycle of its clock, as release 1.2 does for ``rst_n``. Signals
 pass between the domains only through three wrappers:
 
 * ``hsr_cdc_sync``, a level synchronizer of two flops per bit, for single-bit
@@ -805,7 +805,7 @@ them, about 11 ``clk`` cycles at half of ``clk``, in which the gather pushes at
 most 4.1 beats, a record and the extra beat of a chunk end. Eight entries
 cover that.
 
-``word_ready`` is registered, as in release 1.1. It is high when the gather's
+``word_ready`` is registered, as in release 1.2. It is high when the gather's
 queue has room for the two beats that the words already in flight can
 complete, and the core's view of the rate buffer has at least four free
 lines. The view is 256 less the lines that the gather has produced and the
@@ -831,12 +831,12 @@ one read of the packer and one write:
 The link side keeps the descriptors of up to four complete chunks. A record
 waits at the head of its crossing while all four are taken. The packer reads no
 configuration bank. It takes ``B(L)``, ``CRC_EN``, the seed and the frame end
-from the record, and keeps its strict order and CRC as in release 1.1. A frame
+from the record, and keeps its strict order and CRC as in release 1.2. A frame
 ends with the chunk marked as the last slice of the last line of the frame, or
 at the count of the frame cut. A chunk marked frame first does not start while
 the packer's frame is still open, so a cut report that arrives late still
 closes the old frame before the next one begins. The frame cut is reported as
-in release 1.1 (Input repair), through its handshake. A second cut waits on
+in release 1.2 (Input repair), through its handshake. A second cut waits on
 ``clk`` until the first is acknowledged, which costs nothing, because cuts are
 at least a line apart and a transfer takes a few cycles.
 
@@ -850,24 +850,24 @@ Decoder link side
 
 A frame-start beat waits at the demux, which sends the frame-start request.
 On ``clk`` the request takes the place of the port's frame-start event of
-release 1.1. The register block copies the staging copy, loads the frame's
+release 1.2. The register block copies the staging copy, loads the frame's
 bank, derives its values and checks it. The frame grant then returns the
 bank's parity, the refusal and the fields of the table above, which the link
 side keeps per parity. The demux counts slices and lines, forms ``B(L)`` and
-checks ``tlast``, ``tkeep`` and the CRC from that copy, as release 1.1 does
+checks ``tlast``, ``tkeep`` and the CRC from that copy, as release 1.2 does
 from the bank, and the receive buffers take their start need and ``CRC_EN``
 from it. ``clk`` loads a parity only after the raster output has released the
 bank, and by then every chunk of the frame that used it has left the link
 side.
 
-The receive buffers keep the banks and the write queue of release 1.1. The
+The receive buffers keep the banks and the write queue of release 1.2. The
 front's reads are replaced by a forwarder per engine, which reads the buffer in
 address order and pushes into the engine's lanes. In each link cycle the
 buffer takes one write of the demux and one read of the forwarder. The read
 takes its bank first, and a queued beat waits at most two link cycles (one more
 than in the encoder, because the forwarder's read address jumps where it drops
 the rest of a chunk), so the four-entry queue does not fill. The read-ahead of
-release 1.1 is not kept, because the next chunk's first beat waits in its
+release 1.2 is not kept, because the next chunk's first beat waits in its
 lane.
 
 The forwarder works through the chunks in order:
@@ -953,7 +953,7 @@ output then leaves gaps and sets ``UNDERRUN`` (Interface, Link clock).
 Frame abort and status
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The demux decides a short frame as in release 1.1, once the beats ahead of
+The demux decides a short frame as in release 1.2, once the beats ahead of
 the frame-start beat have entered their receive buffers. The receive buffers
 then drop all chunks of the old frame, and each forwarder pushes an abort
 record into both its lanes, behind which nothing of the old frame follows. The
@@ -961,7 +961,7 @@ link events crossing carries ``SHORT_FRAME``, and its arrival starts the abort
 on ``clk`` at once:
 
 * the fronts stop and pop both lanes up to and including their abort records;
-* the backs, the output buffers and the raster output act as in release 1.1
+* the backs, the output buffers and the raster output act as in release 1.2
   (Frame abort above), and the raster output releases the old bank;
 * ``clk`` grants the held frame start only after all lanes have given up their
   abort records and the old bank is free.

@@ -263,7 +263,7 @@ address     register         access  reset value
 ==========  ===============  ======  ==========================================
 0x000       ``ID``           RO      ``0x48534501`` (encoder),
                                      ``0x48534402`` (decoder)
-0x004       ``VERSION``      RO      ``0x00010001`` (release 1.1),
+0x004       ``VERSION``      RO      ``0x00010002`` (release 1.2),
                                      ``0x00020000`` (release 2.0)
 0x008       ``BUILD``        RO      ``0x03C00088`` (large),
                                      ``0x05000022`` (small)
@@ -320,7 +320,7 @@ Reset values are decimal unless they have a prefix.
 register         bits       field                access  reset       meaning
 ===============  =========  ===================  ======  ==========  ============================
 ``ID``           [31:0]     ``ID``               RO      see map
-``VERSION``      [15:0]     ``MINOR``            RO      1           release 1.1, 0 in
+``VERSION``      [15:0]     ``MINOR``            RO      2           release 1.2, 0 in
                                                                      release 2.0
 \                [31:16]    ``MAJOR``            RO      1           2 in release 2.0
 ``BUILD``        [3:0]      ``NUM_SLICES``       RO      parameter
@@ -438,10 +438,10 @@ bit    name                set when
                            ``clk`` domain was not
 =====  ==================  ====================================================
 
-Encoder bit 6 reads zero. Bit 7 reads zero in release 1.1 on both blocks,
-and ``IRQ_ENABLE[7]`` and ``IRQ_PENDING[7]`` do too. ``LINK_RESET`` takes a
-free bit of the registers that already hold the events, so that software
-clears and enables it like the others.
+Encoder bit 6 reads zero. Bit 7 reads zero in releases 1.1 and 1.2 on both
+blocks, and ``IRQ_ENABLE[7]`` and ``IRQ_PENDING[7]`` do too. ``LINK_RESET``
+takes a free bit of the registers that already hold the events, so that
+software clears and enables it like the others.
 
 ``SLICE_ERR`` is set per slice by the same events that set ``SLICE_ERROR``
 and is cleared per bit by software. Clearing ``SLICE_ERR`` does not clear
@@ -737,7 +737,7 @@ Encoder:
      - ``rst_n`` alone
      - ``link_rst_n`` alone
    * - ``s_axis_tready``
-     - low, as in release 1.1. After it, beats before a frame start are
+     - low, as in releases 1.1 and 1.2. After it, beats before a frame start are
        discarded and set ``EXTRA_LINES``
      - unchanged. Frames in flight and frames that start during the reset are
        taken and coded, and their chunks are dropped
@@ -750,7 +750,7 @@ Encoder:
      - taken for the chunk being finished
      - ignored
    * - APB4
-     - as in release 1.1, an access waits with ``pready`` low
+     - as in releases 1.1 and 1.2, an access waits with ``pready`` low
      - unchanged
    * - ``irq``
      - low, the registers are reset
@@ -779,7 +779,7 @@ Decoder:
      - low. Afterwards beats up to the next frame start are taken, discarded
        and set ``EXTRA_CHUNKS``
    * - ``m_axis_tvalid`` and payload
-     - low, as in release 1.1
+     - low, as in releases 1.1 and 1.2
      - the raster output completes the line it is sending with fill beats and
        ``tlast``, if it has sent any beat of it, and sends nothing more of the
        frame
@@ -787,7 +787,7 @@ Decoder:
      - ignored
      - taken
    * - APB4
-     - as in release 1.1
+     - as in releases 1.1 and 1.2
      - unchanged
    * - ``irq``
      - low, the registers are reset
@@ -831,7 +831,7 @@ frame start and its bank still busy    the frame-start beat is held in the
 write to ``IRQ_ENABLE`` and an event   both act, and ``irq`` follows the new
                                        ``IRQ_PENDING`` one cycle later
 release 2.0: APB write to a shadowed   as for the frame-start beat moving in
-register or ``UPDATE_HOLD`` and the    release 1.1
+register or ``UPDATE_HOLD`` and the    releases 1.1 and 1.2
 decoder's frame-start request
 reaching the register block
 release 2.0: decoder frame-start       the bank is prepared only after the

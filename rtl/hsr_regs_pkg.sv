@@ -6,7 +6,7 @@ package hsr_regs_pkg;
   // IDENTIFICATION
   localparam logic [31:0] ID_ENCODER = 32'h4853_4501;
   localparam logic [31:0] ID_DECODER = 32'h4853_4402;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // WORD ADDRESSES
   localparam int unsigned WORD_ADDR_W = APB_ADDR_W - 2;

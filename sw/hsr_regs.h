@@ -10,7 +10,7 @@
 /* Identification */
 #define HSR_ID_ENCODER 0x48534501u
 #define HSR_ID_DECODER 0x48534402u
-#define HSR_VERSION_VALUE 0x00010001u
+#define HSR_VERSION_VALUE 0x00010002u
 
 /* Register addresses */
 #define HSR_ID 0x000u

@@ -39,7 +39,7 @@ enum Register : uint32_t {
 
 constexpr uint32_t kEncoderId = 0x48534501;
 constexpr uint32_t kDecoderId = 0x48534402;
-constexpr uint32_t kVersionValue = 0x00010001;
+constexpr uint32_t kVersionValue = 0x00010002;
 
 enum StatusBit : uint32_t {
   kFrameDone = 1u << 0,
