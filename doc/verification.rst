@@ -162,7 +162,9 @@ would have been. The decoder must take it and send no pixel. A chunk or pixel
 of a refused frame shows up as a mismatch against the next frame. The
 stand-in chunks have no link time of their own: they move a beat a cycle as
 the decoder takes them, and the next frame's link starts once the last of them
-has moved, because they stand in the stream ahead of that frame.
+has moved, because they stand in the stream ahead of that frame. A link that
+started earlier made ``random_refused`` fail on the large build with soak
+seed 5203, while the decoder was still taking the stand-in chunks.
 
 Random configurations
 ~~~~~~~~~~~~~~~~~~~~~
@@ -723,7 +725,9 @@ in their cycle, and fails if any of these kinds of chunk did not occur.
 These tests do not show that the 256-bit step of ``hsr_crc_step`` equals 256
 serial steps for every input. The formal proof ``crc_step`` of ``make formal``
 does. It checks zero and every input with a single state or beat bit set,
-which is enough because both forms are linear over GF(2).
+which is enough because both forms are linear over GF(2). The proof over all
+``2^288`` inputs at once did not close in 5 to 10 minutes with three engines.
+The same property runs as a concurrent assertion in simulation.
 
 ``FRAME_COUNT`` wrapping is not tested. The counter is 32 bits wide, resets to
 zero and cannot be written, so a wrap needs ``2^32`` frames. The shortest
@@ -793,16 +797,13 @@ test                                  checks
 A test that fails on the RTL is marked as a known failure. Such a test runs
 and its result is listed, but it does not fail ``make test``. A known failure
 that passes is printed as such, so the mark can be removed.
-``zero_blanking_latency`` is marked on both builds. Its latency is 2.451 line
-times of 288 cycles on the small build and 2.510 on the large build, with the
-link started by the first complete chunk and ``START_BITS`` from the link
-rate. On the large build every ``throughput_*_zero_blanking`` test is marked,
-at 2.108 to 2.159 line times of 960 cycles. The small build's zero-blanking
-points stay below 1.79 line times of 1281 cycles (1.742 to 1.780).
+``zero_blanking_latency`` is marked on both builds, and every
+``throughput_*_zero_blanking`` test on the large build. Each mark carries the
+latency that was measured, and the README lists the figures.
 
-``make -C dv reset-seeds`` passes for all 16 seeds of both of its tests on
-both builds, now that the encoder's splitter checker checks its closed port
-only from the second edge of reset.
+The encoder's splitter checker checks its closed port only from the second
+edge of reset. Checked from the first edge, it failed on some random start
+states of ``make -C dv reset-seeds``.
 
 The back half's part of the frame abort is also tested alone by
 ``make -C dv/unit/dec_abort test``, which ``make test-unit`` runs. It drives
@@ -906,7 +907,7 @@ test                     checks
 =======================  ======================================================
 
 Every flush test misses the bound on both builds and is listed as a known
-failure. The largest flush is 13 to 31 cycles above the bound, so the path
+failure. The largest flush is 14 to 32 cycles above the bound, so the path
 holds more cycles than the listed stages and the mux-word model's run account
 for. A listed test still compares every chunk and pixel, and its ``KNOWN``
 line gives the first error, so a data difference shows there ahead of the
@@ -915,16 +916,17 @@ flush.
 =======================  ===============  ===============
 test                     large            small
 =======================  ===============  ===============
-``flush_text_8``         165 (158.2)      160 (154.5)
-``flush_text_18``        177 (172.5)      173 (161.8)
-``flush_gradient_8``     164 (158.1)      155 (153.2)
-``flush_gradient_18``    169 (163.4)      162 (159.2)
-``flush_noise_8``        173 (159.0)      155 (152.6)
-``flush_noise_18``       175 (163.4)      163 (158.6)
+``flush_text_8``         166 (159.2)      161 (155.5)
+``flush_text_18``        178 (173.5)      174 (162.8)
+``flush_gradient_8``     165 (159.1)      156 (154.2)
+``flush_gradient_18``    170 (164.4)      163 (160.2)
+``flush_noise_8``        174 (160.0)      156 (153.6)
+``flush_noise_18``       176 (164.4)      164 (159.6)
 =======================  ===============  ===============
 
 The figures are the largest flush and, in parentheses, the mean over the 32
-chunks, in cycles, as ``make test`` measured them.
+chunks, in cycles, as ``make test`` measured them in the CI run that the
+README reports.
 
 Decoder input backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1427,6 +1429,26 @@ lanes, which left too little margin under 900 s. A time-out only guards
 against a hung simulation, because the bench's cycle watchdog ends a test that
 stops making progress.
 
+CI time
+~~~~~~~
+
+On release 1.1's RTL ``bash .ci/run`` took 2,523 s on a clean clone, with the
+test lane at 2,506 s, against the half hour that CI aims at. That run already
+verilated the encoder once per build, let each mutant read its copy of
+``rtl/`` by relative paths so that the compiler cache serves the C++ that its
+line does not reach, and ran as many coverage tests at a time as there are
+cores. Three further changes brought the time down:
+
+* Seven proofs moved to faster solvers with the same properties, depths and
+  sizes, which took ``make formal`` from 519 to 195 CPU s.
+* Coverage runs the chosen lists (Coverage), 1,989 instead of 6,219 test
+  seconds, and the mutant rows share three baselines (Mutants), which took an
+  intermediate version of the table from 4,610 to 3,212 CPU s.
+* The large build's test models verilate the slice engines as hierarchical
+  blocks (Models below), which made its tests about 10% faster.
+
+The time of the current run is in the README.
+
 Models
 ~~~~~~
 
@@ -1492,6 +1514,27 @@ Note the following about these models:
   A model is not rebuilt when only ``HIER_CONFIGS`` changes, so its folder
   must be removed first.
 
+Rate model and buffer proofs
+----------------------------
+
+The two rate-model proofs (``rate_ctrl.coarse`` and ``rate_ctrl.free``) run
+on the registered drain stage. Their induction rests on invariants that tie
+each registered term to its direct form, each stage to the group it holds,
+and each decision to the coarse rule of ``rate_control.rst`` evaluated on the
+unit's own fullness. They run only at widths below the minimum slice width,
+where a line has four groups and the ramp never resets.
+
+The receive buffer's proofs assume that every chunk is one slice line of
+``B(L)`` bits in ``ceil(B(L) / 256)`` beats with ``1 <= B(L) <= 23040``, the
+rate model's line budget, which ties the buffer's bound to the rate model.
+Each bank's ``CRC_EN`` is free and may change at any cycle, and a chunk of a
+bank with ``CRC_EN`` set has ``B(L) > 32``, so its end ``B(L) - 32`` is
+positive. ``dec_rxbuf.full`` is a witness that the bound is reached under
+those assumptions, and passes only when it finds the full buffer.
+
+The rate buffer's proof (``enc_ratebuf``) assumes that a chunk stays open at
+least four cycles, which every slice line of the minimum width exceeds.
+
 Colour-history proofs
 ---------------------
 
@@ -1518,10 +1561,13 @@ run                        property                                          eng
                            and a direct move to front
 =========================  ================================================  ==================  =========
 
-Unlike ``ich.history``, the full-size run of the encoder's history closes by
-induction. The harness assumes what the match guarantees: a copy waits until
-every released pixel has been applied, and the queue of eight pixels is never
-overrun. In simulation ``hsr_enc_ich_chk`` asserts both, and states the four
+``ich.history`` is bounded at 12 cycles, because its induction step at full
+size did not finish in 6 minutes. ``ich.history_small`` proves the same
+property unbounded on a package with 8 entries of 6-bit pixels in place of
+the 32 entries of 38 bits. Unlike ``ich.history``, the full-size run of the
+encoder's history closes by induction. The harness assumes what the match
+guarantees: a copy waits until every released pixel has been applied, and the
+queue of eight pixels is never overrun. In simulation ``hsr_enc_ich_chk`` asserts both, and states the four
 properties again as concurrent assertions (``a_distinct``,
 ``a_valid_prefix``, ``a_applied_front``, ``a_cleared_empty``, ``a_order``
 against a queue model with pointers of its own, and ``a_copy_lag`` on counts
@@ -1621,14 +1667,14 @@ applies one operator from a fixed list, chosen by the line number. Each draw is
 kept as a ``# draw`` comment above the table. A row leaves the table only when
 its mutant does not build or its line is gone. It then stays as a ``# retired``
 comment that names the rows drawn in its place, in the same unit and of the
-same kind. The eight rows whose lines were rewritten in the last landing left
-this way (M07, M14 to M17 and M24 to M26) and M31 to M38 replaced them. The new
-rows keep off the lines that other work was changing at the time: the decoder
-front rows are in the word queue and the substream decoder, not in the receive
-buffer or the error paths, and the encoder core rows are in the lookahead and
-the loop, not in the colour-history match or the decision. In this landing
-M03 left the same way, when the registered APB responses removed the
-completer's reset guard, and M51 replaced it. M21 left when the colour-history
+same kind. M07, M14 to M17 and M24 to M26 left this way when their lines were
+rewritten, and M31 to M38 replaced them. These rows keep off the lines that
+other work was changing at the time: the decoder front rows are in the word
+queue and the substream decoder, not in the receive buffer or the error paths,
+and the encoder core rows are in the lookahead and the loop, not in the
+colour-history match or the decision. M03 left when the registered APB
+responses removed the completer's reset guard, and M51, killed by
+``reset_first_cycle``, replaced it. M21 left when the colour-history
 match became one unit, and M65 replaced it. M66 to M75 were drawn on the new
 lines of ``hsr_enc_ich`` and ``hsr_enc_ich_match``, about one row for 30 lines.
 The skip pattern of both draws leaves out the loop headers, whose mutant only
@@ -1756,12 +1802,5 @@ copy of the RTL, passes all 41 cases of the unit bench.
 
 Make's ``-j`` sets how many rows run at once, one for every job, and two run
 at once without ``-j`` (``MUTANT_JOBS`` in the top ``Makefile``).
-``MUTANT_FLAGS=--record`` writes the outcomes into the table.
-
-Each row's last outcome is in the table's ``result`` column. In the CI run
-that ``README.md`` reports, the mutant lane took 2,398 s with eight jobs on
-eight cores, beside the other lanes. An earlier ``make -j8 mutants``, when the
-table held 30 rows and none on the chunk CRC, took 2,376 s for 20 rows, their
-6 baselines and the two proofs, while other builds kept the machine at a load
-of about 23. A top-level row then took 12 to 17 minutes, most of it in the
-build, and a unit-bench row 3 to 8 minutes. A run at ``-j2`` was not measured.
+``MUTANT_FLAGS=--record`` writes the outcomes into the table, and each row's
+last outcome is in its ``result`` column.
