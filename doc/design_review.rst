@@ -126,8 +126,9 @@ README.
      - ``make synth.hsr_enc.large`` and ``make synth.hsr_dec.large`` at the
        slow corner. With the registered drain stage every stage of the rate
        model meets 2,083 ps in both blocks, from report to fullness to the
-       limit stage (``README.md``). The colour-history match still misses
-       (known issues).
+       limit stage (``README.md``). The estimate of both large blocks meets
+       the clock, and the colour-history match is one unit over the group's
+       three cycles (V1).
    * - R13
      - ICH indices at a line start: the encoder, with the next line waiting,
        addresses the history without the last two groups of the previous
