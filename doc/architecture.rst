@@ -596,8 +596,8 @@ Budgets
   fit in the remaining 120 cycles. They do not. In a trace of
   ``zero_blanking_latency`` on the small build (two 288-pixel slices, floor
   1.5 line times), ``P_enc`` was 136 cycles from the slice's last pixel to its
-  complete chunk, most of it the mux-word model's run through the line's last
-  ``SSM_DELAY = 120`` groups at one group a cycle. ``D_dec`` was 116 cycles,
+  complete chunk, most of it the mux-word model's line-end run (Line-end flush
+  below). ``D_dec`` was 116 cycles,
   because that link brings 20 bits a cycle against a worst group of 155 bits
   every three cycles, and ``P_dec`` with the raster start about 21 cycles. On
   the large build ``START_BITS`` is 562 bits (three beats), which the link
@@ -622,6 +622,96 @@ Budgets
   ``clk`` cycles to each line at half of ``clk`` (0.02 product line times),
   and the frame-start request and grant about 15 more to a frame's first line.
   This is computed from the stages above, not measured.
+
+Line-end flush
+~~~~~~~~~~~~~~
+
+The flush of a chunk runs from the edge at which the last beat of its slice
+line moves on ``s_axis`` to the edge at which the chunk's first beat moves on
+``m_axis``. The table follows the line's last group through the encoder with
+the input at the engine rate (one beat every ``PIXELS_PER_BEAT`` cycles) and
+``m_axis_tready`` high. A stage ends at the edge at which the next one
+registers the last group, or its last pixel. Where a row gives two figures,
+they are for 8 and 18 bpp. The sum is the bound that the flush tests check.
+
+========================================================  =========  =========
+stage                                                     large      small
+========================================================  =========  =========
+splitter register                                         1          1
+input FIFO read and shift register load                   2          2
+rest of the last beat, one pixel a cycle                  7          1
+colour transform                                          2          2
+lookahead (assembly, flatness, SAD sums, BP offset)       4          4
+decision (two estimate cycles and the decision)           3          3
+colour history match of the line's first matched group    2          2
+last group of ``p`` pixels, ``3 - p``                     0          1
+prediction loop                                           3          3
+sizes and record                                          2          2
+substream coders                                          3          3
+length FIFO and balance FIFO write                        1          1
+mux-word model line-end run, one group a cycle            121        121
+run, groups of more than two words (worst case)           74 / 105   74 / 105
+run, waits for words (worst case)                         16         16
+rate buffer (worst case)                                  4          4
+chunk packer (start, read, field stage, output register)  4          4
+transfer on ``m_axis``                                    1          1
+first line's backlog                                      7          1
+sum, the bound                                            257 / 288  246 / 277
+========================================================  =========  =========
+
+* The skid buffer hands the beat to the splitter in the cycle in which it
+  moves, and the splitter registers it at that edge. The input FIFO writes it
+  at the next edge, then reads it and loads the shift register, which passes
+  one pixel a cycle to the colour transform.
+* Decisions are at least three cycles apart, and the estimates of a group
+  start in the cycle after the decision before it. The line's first group that
+  is matched against the colour history (group 0, or group 3 on the first line
+  of a slice row) copies the history when it reaches the head and then matches
+  one pixel a cycle, so it is decided five cycles after it arrives instead of
+  three. The groups behind it arrive every three cycles and keep this lag of
+  two cycles to the line's end. A last group of ``p`` pixels arrives ``p``
+  cycles after the one before and waits ``3 - p`` more, one cycle at 1280
+  pixels and none at 960.
+* The last group's element enters the mux-word model's length FIFO behind
+  ``SSM_DELAY`` groups, and the line end lets the model step all
+  ``SSM_DELAY + 1`` of them without waiting. A group takes one cycle for up
+  to two word requests, two for three or four and three for five or six. The
+  run is therefore 121 cycles only while no group asks for more than two
+  words, and the extra cycles are at most ``2R / 5`` for the run's ``R``
+  words.
+* ``R`` follows from the line-end bound of ``rate_control.rst``. The fullness
+  is at most ``I - f'`` after the last group and never negative, so the run's
+  groups carry at most ``I - f' + D_run`` bits, where ``D_run`` is their
+  drain. A request leaves a substream's fill below ``Lmax_s + 48`` bits, so
+  ``R <= (I - f' + D_run + Fill) / 48``, with ``Fill`` as in the decoder start
+  rule. The flush tests (RGB 8, ``I = 6144``, ``f' = 335``, ``Fill = 306``)
+  give ``R`` = 187 at 8 bpp and 263 at 18 bpp on both builds.
+* A balance FIFO holds three words and refills one a cycle, two cycles from
+  read to use. The run's first ``g`` groups take at most
+  ``(g Lmax_s + Lmax_s + 48) / 48`` words of a substream, so with 8-bit
+  samples (``Lmax_s = 54``) the words can hold the run back by 16 cycles at
+  most.
+* The rate buffer gathers the last words in the cycle after the run, writes
+  the beat lines still queued to its RAM one a cycle and then pushes the
+  chunk's descriptor. Words that fill one beat and start the next leave two
+  lines and take four cycles, and one line takes three.
+* The packer starts the chunk in the cycle after its descriptor, reads the
+  first beat, steps the CRC over it into the field stage and loads the output
+  register. The beat moves at the next edge. At the engine rate the line's
+  previous chunk has long been sent, so the start does not wait.
+* The frame-start beat waits in the skid buffer for its bank, and the frame's
+  second beat moves one cycle after the splitter takes the first. The engine
+  needs ``PIXELS_PER_BEAT`` cycles for a beat and cannot catch up, so slice 0
+  stays ``PIXELS_PER_BEAT - 1`` cycles behind for the rest of the frame's
+  first line.
+
+We traced one flush test on each build. Every chunk spent the listed cycles
+in the fixed stages, three or four in the rate buffer and 121 to 141 in the
+run, where every extra cycle came from a group of three words. The longest
+flush in ``make test`` is 178 cycles on the large build and 174 on the small.
+
+In release 2.0 the table gains the crossing and the link-side stages, counted
+in link cycles (Link clock domain).
 
 Link clock domain
 -----------------
