@@ -1,6 +1,6 @@
 #include "flush_cases.h"
 
-#include <map>
+#include <algorithm>
 #include <stdexcept>
 #include <string>
 
@@ -11,25 +11,69 @@ namespace tb {
 namespace {
 
 // STAGE BUDGET
-// A unit on the path without a stated depth counts one cycle, and two where it is a RAM written in
-// one cycle and read in the next.
-constexpr int kSsmDelay = 120;     // groups, run at one a cycle after the line's last group
-constexpr int kGroupCycles = 3;    // one group decided every three cycles
-constexpr int kLoopCycles = 3;     // the last group's pixels through the prediction loop
-constexpr int kPackerCycles = 3;   // rate buffer read with the CRC step, field stage, output register
+// The flush table of the architecture notes (Budgets), one constant a stage
 constexpr int kSplitterCycles = 1;
-constexpr int kInputFifoCycles = 2;
-constexpr int kColorCycles = 1;
-constexpr int kLookaheadCycles = 1;
-constexpr int kCoderCycles = 1;
-constexpr int kBalanceCycles = 2;
-constexpr int kRateBufferCycles = 2;
+constexpr int kInputFifoCycles = 2;   // RAM read, shift register load
+constexpr int kColorCycles = 2;
+constexpr int kLookaheadCycles = 4;   // assembly, flatness, SAD sums, BP offset
+constexpr int kDecisionCycles = 3;    // two estimate cycles and the decision
+constexpr int kMatchLagCycles = 2;    // the line's first matched group
+constexpr int kLoopCycles = 3;
+constexpr int kSizesCycles = 2;
+constexpr int kCoderCycles = 3;
+constexpr int kLengthFifoCycles = 1;
+constexpr int kRateBufferCycles = 4;  // gather, two beat lines written, descriptor
+constexpr int kPackerCycles = 4;      // start, rate buffer read, field stage, output register
+constexpr int kTransferCycles = 1;
+
+// Mux-word model
+constexpr int kGroupCadence = 3;  // cycles between decisions
+constexpr int kSsmDelay = 120;    // groups
+constexpr int kRunGroups = kSsmDelay + 1;
+constexpr int kWordBits = 48;
+constexpr int kHeldWords = 3;     // balance FIFO prefetch
+constexpr int kRefillCycles = 2;  // prefetch read and landing
 
 constexpr int kRates[] = {128, 288};  // 8 and 18 bpp
 const char* const kContents[] = {"text", "gradient", "noise"};
 
 // Chunks measured per test, as lines of every slice
 constexpr int kChunks = 32;
+
+int last_group_pixels(const hsr::Config& config) { return config.slice_width - 3 * ((config.slice_width - 1) / 3); }
+
+int last_beat_cycles(const hsr::Build& build) { return build.pixels_per_beat - 1; }
+
+int last_group_wait(const hsr::Config& config) { return kGroupCadence - last_group_pixels(config); }
+
+int longest_element(const hsr::Config& config) {
+  int longest = 0;
+  for (int substream = 0; substream < 3; ++substream) longest = std::max(longest, hsr::elem_len_max(config, substream));
+  return longest;
+}
+
+// The run's groups carry at most I - f' bits beyond their drain, and each substream's fill stays
+// below Lmax_s + 48, which bounds the run's words. Every two words past a group's first two cost a
+// cycle, at most 2 / 5 of a cycle a word.
+int run_phase_cycles(const hsr::Config& config) {
+  const long pixels = long(kGroupCadence) * (kRunGroups - 1) + last_group_pixels(config);
+  const long drain = (pixels * config.bpp_x16 + 15) / 16;
+  long fill = 0;
+  for (int substream = 0; substream < 3; ++substream) fill += hsr::elem_len_max(config, substream) + kWordBits;
+  const long words = (config.init_offset - hsr::flush_bound(config) + drain + fill) / kWordBits;
+  return int(2 * words / 5);
+}
+
+// One word a cycle refills a prefetch, which falls behind a group a cycle only when elements are
+// longer than a word.
+int run_word_wait(const hsr::Config& config) {
+  const int longest = longest_element(config);
+  const int ahead = (kRunGroups * (longest - kWordBits) + longest + kWordBits) / kWordBits;
+  return std::max(0, ahead - kHeldWords + kRefillCycles);
+}
+
+// The frame's second beat moves one cycle after the held first beat is taken.
+int first_line_backlog(const hsr::Build& build) { return build.pixels_per_beat - 1; }
 
 TestCase flush_point(const hsr::Build& build, const std::string& content, int bpp_x16, uint32_t seed) {
   hsr::Config config = hsr::Config::defaults(8, false, bpp_x16);
@@ -39,27 +83,30 @@ TestCase flush_point(const hsr::Build& build, const std::string& content, int bp
   config.frame_height = config.slice_height;
 
   const std::string bpp = std::to_string(bpp_x16 / 16);
+  const int bound = flush_bound(build, config);
   TestCase test;
   test.name = "flush_" + content + "_" + bpp;
   test.purpose = "product slices at " + bpp + " bpp on " + content + ", BP and ICH on, one beat every " +
                  std::to_string(build.pixels_per_beat) + " cycles so that each slice takes its pixels at the engine "
-                 "rate; every chunk's first beat within " + std::to_string(flush_bound(build)) +
+                 "rate; every chunk's first beat within " + std::to_string(bound) +
                  " cycles of its slice line's last input beat";
   test.configs = {config};
   test.images = {{content, seed}};
   test.seed = seed;
   test.timing = LineTiming::kEngineRate;
-  test.flush_bound = flush_bound(build);
+  test.flush_bound = bound;
   return test;
 }
 
 }  // namespace
 
-// The last input beat holds the pixels of up to ceil((PIXELS_PER_BEAT + 2) / 3) groups.
-int flush_bound(const hsr::Build& build) {
-  const int last_groups = (build.pixels_per_beat + 4) / 3;
-  return kSsmDelay + kGroupCycles * last_groups + kLoopCycles + kPackerCycles + kSplitterCycles + kInputFifoCycles +
-         kColorCycles + kLookaheadCycles + kCoderCycles + kBalanceCycles + kRateBufferCycles;
+int flush_bound(const hsr::Build& build, const hsr::Config& config) {
+  const int front = kSplitterCycles + kInputFifoCycles + last_beat_cycles(build) + kColorCycles + kLookaheadCycles +
+                    kDecisionCycles + kMatchLagCycles + last_group_wait(config) + kLoopCycles + kSizesCycles +
+                    kCoderCycles + kLengthFifoCycles;
+  const int run = kRunGroups + run_phase_cycles(config) + run_word_wait(config);
+  const int back = kRateBufferCycles + kPackerCycles + kTransferCycles;
+  return front + run + back + first_line_backlog(build);
 }
 
 std::vector<TestCase> flush_cases(const hsr::Build& build) {
@@ -67,21 +114,6 @@ std::vector<TestCase> flush_cases(const hsr::Build& build) {
   uint32_t seed = 900;
   for (const char* content : kContents)
     for (const int rate : kRates) cases.push_back(flush_point(build, content, rate, seed++));
-
-  // Largest flush in cycles, over the bound on every test of both builds
-  const bool large = build.num_slices == 8;
-  const std::map<std::string, int> measured =
-      large ? std::map<std::string, int>{{"flush_text_8", 165},     {"flush_text_18", 177},
-                                         {"flush_gradient_8", 164}, {"flush_gradient_18", 169},
-                                         {"flush_noise_8", 173},    {"flush_noise_18", 175}}
-            : std::map<std::string, int>{{"flush_text_8", 160},     {"flush_text_18", 173},
-                                         {"flush_gradient_8", 155}, {"flush_gradient_18", 162},
-                                         {"flush_noise_8", 155},    {"flush_noise_18", 163}};
-  std::map<std::string, std::string> known;
-  for (const auto& [name, cycles] : measured)
-    known[name] = "flush of " + std::to_string(cycles) + " cycles on the " + (large ? "large" : "small") +
-                  " build, bound " + std::to_string(flush_bound(build));
-  mark_known_failures(cases, known);
   for (const TestCase& test : cases)
     for (const hsr::Config& config : test.configs)
       if (config.refusal(build) != 0) throw std::logic_error("test " + test.name + " has a configuration the build refuses");
