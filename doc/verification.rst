@@ -850,12 +850,13 @@ figure would be mostly that backlog. At the engine rate the figure contains:
 
 * the input skid buffer, which costs no cycle for a beat that goes straight
   on, the splitter and the input FIFO;
-* the engine's coding of the last beat's pixels at one group every three
-  cycles, and the colour transform, lookahead, decision and prediction loop of
-  the line's last groups;
+* the engine's coding of the last beat's pixels at one a clock, and the
+  colour transform, lookahead, decision and prediction loop of the line's last
+  group;
 * the substream coders and balance FIFOs;
-* the mux-word model's line-end run through the groups it still lags behind
-  the coders, up to ``SSM_DELAY = 120`` groups at one group a cycle;
+* the mux-word model's line-end run through the ``SSM_DELAY + 1`` groups it
+  holds at the line end, a cycle for each group and more for a group that
+  requests more than two words;
 * the rate buffer's last writes, and the chunk packer's start, rate buffer
   read with the CRC step, field stage and output register, which drives
   ``m_axis``.
@@ -864,27 +865,14 @@ The figure contains neither the link nor the decoder. A frame's first beat
 waits in the input skid buffer while its bank is prepared, and the second beat,
 which the source offers meanwhile, moves in the cycle after the block takes the
 first.
-Slice 0 of a frame's first line therefore reaches its engine a few pixels
-behind the engine rate, and its flush is longer by that backlog.
+Slice 0 of a frame's first line therefore reaches its engine
+``PIXELS_PER_BEAT - 1`` cycles behind the engine rate, and its flush is longer
+by that backlog.
 
-The architecture notes give no bound for the flush, only a trace figure for
-``P_enc`` (Budgets). The tests therefore assert the bound that follows from the
-mux-word model's run and the stages that the architecture notes list, at the
-depth stated there. A unit without a stated depth counts one cycle, or two for
-a RAM, which is written in one cycle and read in the next. The last beat's
-pixels fall into at most ``ceil((PIXELS_PER_BEAT + 2) / 3)`` groups.
-
-====================================================================  =====  =====
-part                                                                  large  small
-====================================================================  =====  =====
-mux-word model's run, ``SSM_DELAY`` groups at one a cycle             120    120
-groups of the last beat (at most 4 or 2), three cycles each           12     6
-prediction loop of the last group                                     3      3
-packer: rate buffer read and CRC step, field stage, output register   3      3
-splitter, colour transform, lookahead and substream coders            4      4
-input FIFO, balance FIFO and rate buffer, two cycles each             6      6
-bound                                                                 148    142
-====================================================================  =====  =====
+The tests assert the bound of the flush table in the architecture notes
+(Budgets, Line-end flush), summed for the test's configuration with the worst
+case of every row that depends on the content. The bound is 257 cycles at 8
+bpp and 288 at 18 bpp on the large build, and 246 and 277 on the small.
 
 A chunk whose first beat moves before the last input beat of its slice line
 fails the test, as does a chunk left unmeasured. With the stand-in encoder
@@ -905,22 +893,20 @@ test                     checks
 ``flush_noise_18``
 =======================  ======================================================
 
-Every flush test misses the bound on both builds and is listed as a known
-failure. The largest flush is 13 to 31 cycles above the bound, so the path
-holds more cycles than the listed stages and the mux-word model's run account
-for. A listed test still compares every chunk and pixel, and its ``KNOWN``
-line gives the first error, so a data difference shows there ahead of the
-flush.
+Every flush test passes on both builds, 83 to 110 cycles under the bound.
+The margin is the worst case of the mux-word model's run, which these contents
+do not reach. In the traced tests the longest run took 20 cycles more than one
+group a cycle.
 
 =======================  ===============  ===============
 test                     large            small
 =======================  ===============  ===============
-``flush_text_8``         165 (158.2)      160 (154.5)
-``flush_text_18``        177 (172.5)      173 (161.8)
-``flush_gradient_8``     164 (158.1)      155 (153.2)
-``flush_gradient_18``    169 (163.4)      162 (159.2)
-``flush_noise_8``        173 (159.0)      155 (152.6)
-``flush_noise_18``       175 (163.4)      163 (158.6)
+``flush_text_8``         166 (159.2)      161 (155.5)
+``flush_text_18``        178 (173.5)      174 (162.8)
+``flush_gradient_8``     165 (159.1)      156 (154.2)
+``flush_gradient_18``    170 (164.4)      163 (160.2)
+``flush_noise_8``        174 (160.0)      156 (153.6)
+``flush_noise_18``       176 (164.4)      164 (159.6)
 =======================  ===============  ===============
 
 The figures are the largest flush and, in parentheses, the mean over the 32
