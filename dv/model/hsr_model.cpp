@@ -670,7 +670,11 @@ class SliceEncoder {
     const long start_bits =
         std::min<long>(budget, long(cfg_.model_size) - cfg_.init_offset + derived_.flush);
 
+    GroupInfo* const line_groups = &result_.groups[result_.groups.size() - size_t(derived_.groups)];
+    HSR_REQUIRE(line_groups->line == line && line_groups->slice == slice_ && line_groups->group == 0,
+                "group records out of step with the chunk" + where(line, slice_, 0));
     for (int n = 0; n < derived_.groups; ++n) {
+      const size_t words_before = words.size();
       for (int s = 0; s < 3; ++s) {
         while (fill[s] < derived_.lmax[s]) {
           // the encoder forms this word SSM_DELAY groups behind its coders
@@ -686,6 +690,7 @@ class SliceEncoder {
           fill[s] += kWordBits;
         }
       }
+      line_groups[n].words = int(words.size() - words_before);
       const long drained = n > 0 ? rate_.drain_sum(n - 1) : 0;
       HSR_REQUIRE(long(words.size()) * kWordBits <= start_bits + drained,
                   "decoder front would outrun the start rule" + where(line, slice_, n));

@@ -61,6 +61,7 @@ enum Mode { kModeDpcm = 0, kModeBp = 1, kModeIch = 2, kModeCoarse = 3 };
 
 struct GroupInfo {
   int line, slice, group, mode, qp, coarse;  // qp is the rate model QP(n), also for coarse groups
+  int words = 0;                             // mux words requested before the group, all substreams
 };
 
 struct EncodeResult {

@@ -192,6 +192,20 @@ Outcome round_trip(const hsr::Config& cfg, const hsr::Frame& frame) {
     long modes = 0;
     for (long count : enc.mode_count) modes += count;
     check(modes == long(enc.groups.size()), "mode counts");
+
+    // word requests
+    int first_words = 0;
+    for (int s = 0; s < 3; ++s) first_words += (hsr::elem_len_max(cfg, s) + 47) / 48;
+    std::vector<long> line_words(enc.chunks.size(), 0);
+    for (const hsr::GroupInfo& group : enc.groups) {
+      check(group.words >= 0 && group.words <= 6, "more than two word requests of a substream before a group");
+      if (group.group == 0) check(group.words == first_words, "initial requests of group 0");
+      line_words[size_t(group.line * slices + group.slice)] += group.words;
+    }
+    for (const hsr::Chunk& chunk : enc.chunks)
+      check(line_words[size_t(chunk.line * slices + chunk.slice)] * 48 <=
+                long(hsr::coded_budget(cfg, chunk.line % cfg.slice_height)),
+            "requested words beyond the coded budget");
   } catch (const std::exception& error) {
     out.ok = false;
     out.detail = error.what();
