@@ -16,6 +16,7 @@
 #include "bench_core.h"
 #include "budget.h"
 #include "cases.h"
+#include "flush_cases.h"
 #include "hsr_model.h"
 #include "images.h"
 #include "registers.h"
@@ -130,7 +131,10 @@ struct Measurements {
 struct FlushWatch {
   std::map<long, long> last_beat;  // by frame, line and slice
   long max = -1, sum = 0, chunks = 0;
-  int max_frame = 0, max_line = 0, max_slice = 0;
+  int max_frame = 0, max_line = 0, max_slice = 0, max_bound = 0;
+  long least_margin = 1L << 40, least_flush = 0, over = 0;
+  int least_frame = 0, least_line = 0, least_slice = 0, least_bound = 0;
+  int run_extra_min = 1 << 30, run_extra_max = -1;
 };
 
 struct UnderrunWatch {
@@ -925,7 +929,8 @@ class Bench : public BenchCore<Enc, Dec> {
     const ChunkBeat& want = frame.beats[enc_beat_];
     compare_chunk_beat(frame, want, got);
     const bool chunk_start = enc_beat_ == 0 || frame.beat_chunk[enc_beat_ - 1] != frame.beat_chunk[enc_beat_];
-    if (test_.flush_bound > 0 && chunk_start) measure_flush(frame.expected.chunks[frame.beat_chunk[enc_beat_]]);
+    if (test_.flush_bound > 0 && chunk_start)
+      measure_flush(frame.expected, frame.expected.chunks[frame.beat_chunk[enc_beat_]]);
     const std::string budget_error = budgets_.take(enc_frame_, frame.config, got);
     if (!budget_error.empty()) data_error(budget_error);
 
@@ -951,7 +956,7 @@ class Bench : public BenchCore<Enc, Dec> {
   }
 
   // The encoder output is always ready in these tests, so the first beat moves in the cycle it is offered.
-  void measure_flush(const hsr::Chunk& chunk) {
+  void measure_flush(const hsr::EncodeResult& expected, const hsr::Chunk& chunk) {
     const auto found = flush_.last_beat.find(slice_key(enc_frame_, chunk.line, chunk.slice));
     if (found == flush_.last_beat.end()) {
       fail("chunk of frame " + std::to_string(enc_frame_) + " line " + std::to_string(chunk.line) + " slice " +
@@ -960,16 +965,31 @@ class Bench : public BenchCore<Enc, Dec> {
       return;
     }
     const long flush = cycle_ - found->second;
+    const int run_extra = run_extra_cycles(expected, chunk.line, chunk.slice);
+    const int backlog = chunk.line == 0 && chunk.slice == 0 ? first_line_backlog(build_) : 0;
+    const int bound = test_.flush_bound + backlog + run_extra;
     if (trace_)
-      printf("trace cycle %ld flush %ld cycles: frame %d line %d slice %d\n", cycle_, flush, enc_frame_, chunk.line,
-             chunk.slice);
+      printf("trace cycle %ld flush %ld cycles, bound %d: frame %d line %d slice %d\n", cycle_, flush, bound,
+             enc_frame_, chunk.line, chunk.slice);
     flush_.sum += flush;
     ++flush_.chunks;
+    flush_.run_extra_min = std::min(flush_.run_extra_min, run_extra);
+    flush_.run_extra_max = std::max(flush_.run_extra_max, run_extra);
     if (flush > flush_.max) {
       flush_.max = flush;
       flush_.max_frame = enc_frame_;
       flush_.max_line = chunk.line;
       flush_.max_slice = chunk.slice;
+      flush_.max_bound = bound;
+    }
+    if (flush > bound) ++flush_.over;
+    if (bound - flush < flush_.least_margin) {
+      flush_.least_margin = bound - flush;
+      flush_.least_flush = flush;
+      flush_.least_frame = enc_frame_;
+      flush_.least_line = chunk.line;
+      flush_.least_slice = chunk.slice;
+      flush_.least_bound = bound;
     }
   }
 
@@ -1522,21 +1542,30 @@ class Bench : public BenchCore<Enc, Dec> {
     return errors_.empty();
   }
 
-  // Every chunk of every frame is measured, and none may take longer than the bound.
+  // Every chunk of every frame is measured, and none may take longer than its own bound, the fixed
+  // rows plus the first line's backlog where it applies and the extra cycles of its line-end run.
   void check_flush() {
     long chunks = 0;
     for (const FramePlan& frame : frames_) chunks += long(frame.expected.chunks.size());
     const double mean = flush_.chunks ? double(flush_.sum) / double(flush_.chunks) : 0.0;
     printf("measure flush_cycles max %ld mean %.1f (%ld chunks, largest at frame %d line %d slice %d, bound %d%s)\n",
-           flush_.max, mean, flush_.chunks, flush_.max_frame, flush_.max_line, flush_.max_slice, test_.flush_bound,
+           flush_.max, mean, flush_.chunks, flush_.max_frame, flush_.max_line, flush_.max_slice, flush_.max_bound,
            check_flush_bound_ ? "" : ", not checked against the stand-in encoder");
+    printf("measure flush_margin least %ld at frame %d line %d slice %d (flush %ld, bound %d), fixed rows %d, "
+           "run extra %d to %d of at most %d\n",
+           flush_.least_margin, flush_.least_frame, flush_.least_line, flush_.least_slice, flush_.least_flush,
+           flush_.least_bound, test_.flush_bound, flush_.run_extra_min, flush_.run_extra_max, test_.flush_run_worst);
     if (!errors_.empty()) return;
     if (flush_.chunks != chunks)
       fail("flush: " + std::to_string(flush_.chunks) + " of " + std::to_string(chunks) + " chunks measured");
-    else if (check_flush_bound_ && flush_.max > test_.flush_bound)
-      fail("flush: chunk of frame " + std::to_string(flush_.max_frame) + " line " + std::to_string(flush_.max_line) +
-           " slice " + std::to_string(flush_.max_slice) + " started " + std::to_string(flush_.max) +
-           " cycles after the last input beat of its slice line, bound " + std::to_string(test_.flush_bound));
+    else if (flush_.run_extra_max > test_.flush_run_worst)
+      fail("flush: the model's word requests add " + std::to_string(flush_.run_extra_max) +
+           " cycles to a line-end run, above the worst case of " + std::to_string(test_.flush_run_worst));
+    else if (check_flush_bound_ && flush_.over > 0)
+      fail("flush: " + std::to_string(flush_.over) + " chunks over their bound, most at frame " +
+           std::to_string(flush_.least_frame) + " line " + std::to_string(flush_.least_line) + " slice " +
+           std::to_string(flush_.least_slice) + ", started " + std::to_string(flush_.least_flush) +
+           " cycles after the last input beat of its slice line, bound " + std::to_string(flush_.least_bound));
   }
 
   // Ready may fall inside a chunk only behind a full receive buffer.

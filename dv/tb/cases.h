@@ -74,6 +74,7 @@ struct TestCase {
   bool check_throughput = false;   // input ready on every active cycle, gapless output, link at the exact rate
   bool check_link_drift = false;   // the chunks of a frame add up to its bits at the exact link rate
   int flush_bound = 0;             // cycles from a slice line's last input beat to its chunk's first beat, at most
+  int flush_run_worst = 0;         // the line-end run's extra cycles, at most, added per chunk to flush_bound
 
   // cover points on the model's groups
   int max_free_qp = -1;               // every free group at or below this QP

@@ -72,8 +72,8 @@ int run_word_wait(const hsr::Config& config) {
   return std::max(0, ahead - kHeldWords + kRefillCycles);
 }
 
-// The frame's second beat moves one cycle after the held first beat is taken.
-int first_line_backlog(const hsr::Build& build) { return build.pixels_per_beat - 1; }
+// Two word requests a cycle, at least one cycle a group
+int group_cycles(int words) { return std::max(1, (words + 1) / 2); }
 
 TestCase flush_point(const hsr::Build& build, const std::string& content, int bpp_x16, uint32_t seed) {
   hsr::Config config = hsr::Config::defaults(8, false, bpp_x16);
@@ -89,12 +89,15 @@ TestCase flush_point(const hsr::Build& build, const std::string& content, int bp
   test.purpose = "product slices at " + bpp + " bpp on " + content + ", BP and ICH on, one beat every " +
                  std::to_string(build.pixels_per_beat) + " cycles so that each slice takes its pixels at the engine "
                  "rate; every chunk's first beat within " + std::to_string(bound) +
-                 " cycles of its slice line's last input beat";
+                 " cycles of its slice line's last input beat, " + std::to_string(first_line_backlog(build)) +
+                 " more for slice 0 of the frame's first line, plus the cycles that the model's word requests add "
+                 "to the chunk's line-end run (at most " + std::to_string(run_phase_cycles(config)) + ")";
   test.configs = {config};
   test.images = {{content, seed}};
   test.seed = seed;
   test.timing = LineTiming::kEngineRate;
   test.flush_bound = bound;
+  test.flush_run_worst = run_phase_cycles(config);
   return test;
 }
 
@@ -104,9 +107,22 @@ int flush_bound(const hsr::Build& build, const hsr::Config& config) {
   const int front = kSplitterCycles + kInputFifoCycles + last_beat_cycles(build) + kColorCycles + kLookaheadCycles +
                     kDecisionCycles + kMatchLagCycles + last_group_wait(config) + kLoopCycles + kSizesCycles +
                     kCoderCycles + kLengthFifoCycles;
-  const int run = kRunGroups + run_phase_cycles(config) + run_word_wait(config);
+  const int run = kRunGroups + run_word_wait(config);
   const int back = kRateBufferCycles + kPackerCycles + kTransferCycles;
-  return front + run + back + first_line_backlog(build);
+  return front + run + back;
+}
+
+// The frame's second beat moves one cycle after the held first beat is taken.
+int first_line_backlog(const hsr::Build& build) { return build.pixels_per_beat - 1; }
+
+int run_extra_cycles(const hsr::EncodeResult& encoded, int line, int slice) {
+  std::vector<int> words;
+  for (const hsr::GroupInfo& group : encoded.groups)
+    if (group.line == line && group.slice == slice) words.push_back(group.words);
+  const size_t first = words.size() > size_t(kRunGroups) ? words.size() - size_t(kRunGroups) : 0;
+  int extra = 0;
+  for (size_t n = first; n < words.size(); ++n) extra += group_cycles(words[n]) - 1;
+  return extra;
 }
 
 std::vector<TestCase> flush_cases(const hsr::Build& build) {
