@@ -632,7 +632,7 @@ line moves on ``s_axis`` to the edge at which the chunk's first beat moves on
 the input at the engine rate (one beat every ``PIXELS_PER_BEAT`` cycles) and
 ``m_axis_tready`` high. A stage ends at the edge at which the next one
 registers the last group, or its last pixel. Where a row gives two figures,
-they are for 8 and 18 bpp. The sum is the bound that the flush tests check.
+they are for 8 and 18 bpp. The sum is the bound for the configuration.
 
 ========================================================  =========  =========
 stage                                                     large      small
@@ -704,6 +704,16 @@ sum, the bound                                            257 / 288  246 / 277
   needs ``PIXELS_PER_BEAT`` cycles for a beat and cannot catch up, so slice 0
   stays ``PIXELS_PER_BEAT - 1`` cycles behind for the rest of the frame's
   first line.
+
+The flush tests hold every chunk to a bound of its own. It is the sum of the
+fixed rows, the first line's backlog for slice 0 of a frame's first line only,
+and the run's extra cycles for groups of more than two words, which the
+testbench computes by the rule above from the reference model's word requests
+of the chunk's last ``SSM_DELAY + 1`` groups. The model runs the same request
+rule as the encoder, so the figure is exact for the chunk and never above the
+worst case in the table. The words-wait and rate-buffer rows stay at their
+worst case, because they depend on the state of the balance FIFOs and the
+rate buffer at the line end, which the model does not hold.
 
 We traced one flush test on each build. Every chunk spent the listed cycles
 in the fixed stages, three or four in the rate buffer and 121 to 141 in the

@@ -840,7 +840,8 @@ from the rising edge at which the last input beat of slice ``s`` in line ``L``
 moves to the edge at which the first beat of chunk ``(L, s)`` moves on
 ``m_axis``. The encoder's ``m_axis_tready`` is held high and the link model
 takes every beat, so that beat moves in the first cycle it is offered. Each
-test prints the largest and the mean figure as ``measure flush_cycles`` and
+test prints the largest and the mean figure as ``measure flush_cycles``, the
+chunk with the least margin to its bound as ``measure flush_margin``, and
 compares every chunk and pixel with the model as every test does.
 
 The source runs at the engine rate (Line timing). At product timing a slice
@@ -869,10 +870,16 @@ Slice 0 of a frame's first line therefore reaches its engine
 ``PIXELS_PER_BEAT - 1`` cycles behind the engine rate, and its flush is longer
 by that backlog.
 
-The tests assert the bound of the flush table in the architecture notes
-(Budgets, Line-end flush), summed for the test's configuration with the worst
-case of every row that depends on the content. The bound is 257 cycles at 8
-bpp and 288 at 18 bpp on the large build, and 246 and 277 on the small.
+The tests hold every chunk to its own bound from the flush table in the
+architecture notes (Budgets, Line-end flush). The fixed rows come to 176
+cycles on the large build and 171 on the small, with the worst case of the
+words-wait and rate-buffer rows. Slice 0 of the frame's first line adds the
+backlog of ``PIXELS_PER_BEAT - 1`` cycles. The run's extra cycles for groups
+of more than two words are computed for each chunk from the reference model's
+word requests of its last ``SSM_DELAY + 1`` groups (one cycle for up to two
+requests, two for three or four, three for five or six). A test also fails if
+that figure ever exceeds the table's worst case of 74 cycles at 8 bpp or 105
+at 18 bpp.
 
 A chunk whose first beat moves before the last input beat of its slice line
 fails the test, as does a chunk left unmeasured. With the stand-in encoder
@@ -885,32 +892,35 @@ test                     checks
 ``flush_text_8``,        8-bit RGB text at 8 or 18 bpp, every slice at
 ``flush_text_18``        ``MAX_SLICE_WIDTH``, BP and ICH on, 32 slice lines
                          (4 lines on the large build, 16 on the small), input
-                         at the engine rate; every chunk's flush within the
-                         bound
+                         at the engine rate; every chunk's flush within its
+                         own bound
 ``flush_gradient_8``,    the same on the gradient
 ``flush_gradient_18``
 ``flush_noise_8``,       the same on noise
 ``flush_noise_18``
 =======================  ======================================================
 
-Every flush test passes on both builds, 83 to 110 cycles under the bound.
-The margin is the worst case of the mux-word model's run, which these contents
-do not reach. In the traced tests the longest run took 20 cycles more than one
-group a cycle.
+Every flush test passes on both builds, and every chunk is 16 to 18 cycles
+under its bound whatever its run's extra cycles (0 to 20 in these tests). The
+run rows therefore match the design chunk by chunk. The spare cycles are
+the words-wait row (16), which the traced runs never waited for, and one or
+two more, among them the rate buffer's fourth cycle where only one beat line
+is left.
 
-=======================  ===============  ===============
-test                     large            small
-=======================  ===============  ===============
-``flush_text_8``         166 (159.2)      161 (155.5)
-``flush_text_18``        178 (173.5)      174 (162.8)
-``flush_gradient_8``     165 (159.1)      156 (154.2)
-``flush_gradient_18``    170 (164.4)      163 (160.2)
-``flush_noise_8``        174 (160.0)      156 (153.6)
-``flush_noise_18``       176 (164.4)      164 (159.6)
-=======================  ===============  ===============
+=======================  ==============  ======  ==============  ======
+test                     large           margin  small           margin
+=======================  ==============  ======  ==============  ======
+``flush_text_8``         166 (159.2)     17      161 (155.5)     16
+``flush_text_18``        178 (173.5)     16      174 (162.8)     17
+``flush_gradient_8``     165 (159.1)     17      156 (154.2)     16
+``flush_gradient_18``    170 (164.4)     16      163 (160.2)     17
+``flush_noise_8``        174 (160.0)     16      156 (153.6)     16
+``flush_noise_18``       176 (164.4)     17      164 (159.6)     16
+=======================  ==============  ======  ==============  ======
 
-The figures are the largest flush and, in parentheses, the mean over the 32
-chunks, in cycles, as ``make test`` measured them.
+The flush figures are the largest and, in parentheses, the mean over the 32
+chunks, in cycles. The margin is the least over the chunks of the bound less
+the flush.
 
 Decoder input backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
