@@ -841,7 +841,8 @@ from the rising edge at which the last input beat of slice ``s`` in line ``L``
 moves to the edge at which the first beat of chunk ``(L, s)`` moves on
 ``m_axis``. The encoder's ``m_axis_tready`` is held high and the link model
 takes every beat, so that beat moves in the first cycle it is offered. Each
-test prints the largest and the mean figure as ``measure flush_cycles`` and
+test prints the largest and the mean figure as ``measure flush_cycles``, the
+chunk with the least margin to its bound as ``measure flush_margin``, and
 compares every chunk and pixel with the model as every test does.
 
 The source runs at the engine rate (Line timing). At product timing a slice
@@ -851,12 +852,13 @@ figure would be mostly that backlog. At the engine rate the figure contains:
 
 * the input skid buffer, which costs no cycle for a beat that goes straight
   on, the splitter and the input FIFO;
-* the engine's coding of the last beat's pixels at one group every three
-  cycles, and the colour transform, lookahead, decision and prediction loop of
-  the line's last groups;
+* the engine's coding of the last beat's pixels at one a clock, and the
+  colour transform, lookahead, decision and prediction loop of the line's last
+  group;
 * the substream coders and balance FIFOs;
-* the mux-word model's line-end run through the groups it still lags behind
-  the coders, up to ``SSM_DELAY = 120`` groups at one group a cycle;
+* the mux-word model's line-end run through the ``SSM_DELAY + 1`` groups it
+  holds at the line end, a cycle for each group and more for a group that
+  requests more than two words;
 * the rate buffer's last writes, and the chunk packer's start, rate buffer
   read with the CRC step, field stage and output register, which drives
   ``m_axis``.
@@ -865,27 +867,20 @@ The figure contains neither the link nor the decoder. A frame's first beat
 waits in the input skid buffer while its bank is prepared, and the second beat,
 which the source offers meanwhile, moves in the cycle after the block takes the
 first.
-Slice 0 of a frame's first line therefore reaches its engine a few pixels
-behind the engine rate, and its flush is longer by that backlog.
+Slice 0 of a frame's first line therefore reaches its engine
+``PIXELS_PER_BEAT - 1`` cycles behind the engine rate, and its flush is longer
+by that backlog.
 
-The architecture notes give no bound for the flush, only a trace figure for
-``P_enc`` (Budgets). The tests therefore assert the bound that follows from the
-mux-word model's run and the stages that the architecture notes list, at the
-depth stated there. A unit without a stated depth counts one cycle, or two for
-a RAM, which is written in one cycle and read in the next. The last beat's
-pixels fall into at most ``ceil((PIXELS_PER_BEAT + 2) / 3)`` groups.
-
-====================================================================  =====  =====
-part                                                                  large  small
-====================================================================  =====  =====
-mux-word model's run, ``SSM_DELAY`` groups at one a cycle             120    120
-groups of the last beat (at most 4 or 2), three cycles each           12     6
-prediction loop of the last group                                     3      3
-packer: rate buffer read and CRC step, field stage, output register   3      3
-splitter, colour transform, lookahead and substream coders            4      4
-input FIFO, balance FIFO and rate buffer, two cycles each             6      6
-bound                                                                 148    142
-====================================================================  =====  =====
+The tests hold every chunk to its own bound from the flush table in the
+architecture notes (Budgets, Line-end flush). The fixed rows come to 176
+cycles on the large build and 171 on the small, with the worst case of the
+words-wait and rate-buffer rows. Slice 0 of the frame's first line adds the
+backlog of ``PIXELS_PER_BEAT - 1`` cycles. The run's extra cycles for groups
+of more than two words are computed for each chunk from the reference model's
+word requests of its last ``SSM_DELAY + 1`` groups (one cycle for up to two
+requests, two for three or four, three for five or six). A test also fails if
+that figure ever exceeds the table's worst case of 74 cycles at 8 bpp or 105
+at 18 bpp.
 
 A chunk whose first beat moves before the last input beat of its slice line
 fails the test, as does a chunk left unmeasured. With the stand-in encoder
@@ -898,22 +893,14 @@ test                     checks
 ``flush_text_8``,        8-bit RGB text at 8 or 18 bpp, every slice at
 ``flush_text_18``        ``MAX_SLICE_WIDTH``, BP and ICH on, 32 slice lines
                          (4 lines on the large build, 16 on the small), input
-                         at the engine rate; every chunk's flush within the
-                         bound
+                         at the engine rate; every chunk's flush within its
+                         own bound
 ``flush_gradient_8``,    the same on the gradient
 ``flush_gradient_18``
 ``flush_noise_8``,       the same on noise
 ``flush_noise_18``
 =======================  ======================================================
 
-Every flush test misses the bound on both builds and is listed as a known
-failure. The largest flush is 14 to 32 cycles above the bound, so the path
-holds more cycles than the listed stages and the mux-word model's run account
-for. A listed test still compares every chunk and pixel, and its ``KNOWN``
-line gives the first error, so a data difference shows there ahead of the
-flush.
-
-=======================  ===============  ===============
 test                     large            small
 =======================  ===============  ===============
 ``flush_text_8``         166 (159.2)      161 (155.5)
@@ -927,6 +914,28 @@ test                     large            small
 The figures are the largest flush and, in parentheses, the mean over the 32
 chunks, in cycles, as ``make test`` measured them in the CI run that the
 README reports.
+=======
+Every flush test passes on both builds, and every chunk is 16 to 18 cycles
+under its bound whatever its run's extra cycles (0 to 20 in these tests). The
+run rows therefore match the design chunk by chunk. The spare cycles are
+the words-wait row (16), which the traced runs never waited for, and one or
+two more, among them the rate buffer's fourth cycle where only one beat line
+is left.
+
+=======================  ==============  ======  ==============  ======
+test                     large           margin  small           margin
+=======================  ==============  ======  ==============  ======
+``flush_text_8``         166 (159.2)     17      161 (155.5)     16
+``flush_text_18``        178 (173.5)     16      174 (162.8)     17
+``flush_gradient_8``     165 (159.1)     17      156 (154.2)     16
+``flush_gradient_18``    170 (164.4)     16      163 (160.2)     17
+``flush_noise_8``        174 (160.0)     16      156 (153.6)     16
+``flush_noise_18``       176 (164.4)     17      164 (159.6)     16
+=======================  ==============  ======  ==============  ======
+
+The flush figures are the largest and, in parentheses, the mean over the 32
+chunks, in cycles. The margin is the least over the chunks of the bound less
+the flush.
 
 Decoder input backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
