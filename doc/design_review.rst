@@ -226,7 +226,8 @@ Review of release 1.1
 ---------------------
 
 Release 1.1 was reviewed once more against its own RTL and results, and gave
-V1 to V4.
+V1 to V4. The landing that answered them was reviewed in turn and gave V5 and
+V6.
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +280,30 @@ V1 to V4.
      - The large build's test models verilate the slice engines as
        hierarchical blocks. The long tests have a time-out of their own.
      - The CI run of this landing (README).
+   * - V5
+     - The ``flush_*`` tests checked a bound that the testbench summed from
+       the stages the architecture notes listed, with one cycle for every
+       unit of unstated depth. All twelve missed it by 13 to 31 cycles, so
+       they were known failures against a bound that no designer stated.
+     - minor
+     - The architecture notes (Budgets, Line-end flush) state the path stage
+       by stage on both builds, from two traces that agree to a cycle, with
+       the worst cases of the mux-word model's line-end run and the first
+       line's backlog. Each chunk is checked against the fixed stages plus
+       the run's extra cycles computed from the model's word requests. No
+       stage was shortened: the rate buffer's descriptor wait (2 cycles)
+       and the packer's start (1 cycle) could be, and release 2.0 replaces
+       both units.
+     - ``flush_*`` on both builds, every chunk 16 to 18 cycles under its
+       bound; a bound set 17 cycles lower fails ``flush_noise_8``.
+   * - V6
+     - The README had grown to 527 lines of run history, against a short
+       README with a diagram, features and measured results.
+     - minor
+     - The README holds one table of results with the make target of each
+       figure and one line per known issue. History moved to the document
+       that explains it.
+     - Reading the README against the results of this landing.
 
 Link clock domain
 -----------------
