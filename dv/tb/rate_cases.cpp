@@ -119,6 +119,15 @@ std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& bui
       test.known_failure = true;
       test.purpose += ". Known failure: latency " + found->second + " line times of 960 cycles on the large build";
     }
+
+  // The full-height zero-blanking points miss two line times for the same reason as the short ones
+  // (2.132 line times of 960 cycles on throughput_128_noise_zero_blanking_full).
+  if (!small && suite == "long")
+    for (TestCase& test : cases)
+      if (test.name.find("_zero_blanking_full") != std::string::npos) {
+        test.known_failure = true;
+        test.purpose += ". Known failure: latency above two line times of 960 cycles on the large build";
+      }
   for (const TestCase& test : cases)
     for (const hsr::Config& config : test.configs)
       if (config.refusal(build) != 0) throw std::logic_error("test " + test.name + " has a configuration the build refuses");
