@@ -19,6 +19,17 @@ BLOCKS ?= enc dec
 PAIRING := $(if $(filter enc,$(BLOCKS)),$(if $(filter dec,$(BLOCKS)),,-enc-only),-dec-only)
 STANDIN_DEFINES := $(if $(filter enc,$(BLOCKS)),,-DHSR_STANDIN_ENC) $(if $(filter dec,$(BLOCKS)),,-DHSR_STANDIN_DEC)
 RUNTIME_BLOCK := $(firstword $(BLOCKS))
+
+# LINK CLOCK
+# A top whose port list has link_clk gets the bench's second clock. The stand-in of a block
+# follows its RTL file, so a pairing with one stand-in runs in the mode of both. ENC_LINK_CLK
+# and DEC_LINK_CLK (1 or 0) override the detection.
+close := )
+port_list = $(shell sed -n '/^module hsr_$(1)\b/,/$(close);/p' $(RTL)/hsr_$(1).sv 2>/dev/null | sed 's|//.*||')
+comma := ,
+ENC_LINK_CLK ?= $(if $(filter link_clk link_clk$(comma),$(call port_list,enc)),1,0)
+DEC_LINK_CLK ?= $(if $(filter link_clk link_clk$(comma),$(call port_list,dec)),1,0)
+LINK_DEFINES := $(if $(filter 1,$(ENC_LINK_CLK)),-DHSR_ENC_LINK_CLK) $(if $(filter 1,$(DEC_LINK_CLK)),-DHSR_DEC_LINK_CLK)
 OUT := $(BUILD)/$(VARIANT)$(PAIRING)
 
 CONFIGS ?= large small
@@ -150,7 +161,7 @@ endef
 # in the compiler cache.
 define link_bench
 $(OUT)/$(1)/main.o: $(TB)/main.cpp $(TB_HEADERS) $(foreach b,$(BLOCKS),$(OUT)/$(1)/$(b)/Vhsr_$(b)__ALL.a)
-	cd $(OUT)/$(1) && $(OBJCACHE) $(CXX) $(CXXFLAGS) -I$(MODEL) $(foreach b,$(BLOCKS),-I$(b)) $(STANDIN_DEFINES) \
+	cd $(OUT)/$(1) && $(OBJCACHE) $(CXX) $(CXXFLAGS) -I$(MODEL) $(foreach b,$(BLOCKS),-I$(b)) $(STANDIN_DEFINES) $(LINK_DEFINES) \
 	  $$(addprefix -isystem ,$$(patsubst $(OUT)/$(1)/%,%,$$(call runtime_includes,$(OUT)/$(1)/$(RUNTIME_BLOCK)))) \
 	  -DVM_COVERAGE=$(if $(filter coverage,$(VARIANT)),1,0) \
 	  -DHSR_NUM_SLICES=$(word 1,$(PARAMS_$(1))) -DHSR_PIXELS_PER_BEAT=$(word 2,$(PARAMS_$(1))) \
@@ -385,11 +396,11 @@ soak: build
 # SELF-CHECK OF THE BENCH
 # The bench runs against behavioural stand-ins built on the model, first clean
 # and then with a planted fault that each check must catch.
-SELF := $(BUILD)/selftest
+SELF := $(BUILD)/selftest$(if $(strip $(LINK_DEFINES)),-link)
 $(SELF)/%/hsr_tb: $(TB)/main.cpp $(TB_HEADERS) $(COMMON_OBJECTS)
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS) -I$(MODEL) -isystem $(VERILATOR_ROOT_DIR)/include -isystem $(VERILATOR_ROOT_DIR)/include/vltstd \
-	  -DHSR_STANDIN -DHSR_NUM_SLICES=$(word 1,$(PARAMS_$*)) -DHSR_PIXELS_PER_BEAT=$(word 2,$(PARAMS_$*)) \
+	  -DHSR_STANDIN $(LINK_DEFINES) -DHSR_NUM_SLICES=$(word 1,$(PARAMS_$*)) -DHSR_PIXELS_PER_BEAT=$(word 2,$(PARAMS_$*)) \
 	  -DHSR_MAX_SLICE_WIDTH=$(word 3,$(PARAMS_$*)) -o $@ $< $(COMMON_OBJECTS) \
 	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp -lpthread
 
