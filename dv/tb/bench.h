@@ -6,8 +6,10 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <limits>
 #include <map>
 #include <memory>
+#include <numeric>
 #include <random>
 #include <sstream>
 #include <string>
@@ -139,6 +141,7 @@ struct UnderrunWatch {
 
 struct MidChunkStalls {
   long encoder_ready = 0, link_valid = 0, decoder_ready = 0;
+  long encoder_valid = 0;  // encoder tvalid low inside a chunk
   std::vector<long> encoder_last, decoder_last;  // of those, per frame, with the chunk's last beat held
 };
 
@@ -171,7 +174,7 @@ class Bench : public BenchCore<Enc, Dec> {
   using Core::build_, Core::chance, Core::check_stable, Core::chunk_held_, Core::chunk_output, Core::context_,
       Core::cycle_, Core::data_error, Core::dec_, Core::dec_apb_, Core::enc_, Core::enc_apb_, Core::error_limit_,
       Core::errors_, Core::fail, Core::idle_inputs, Core::kBeatPixels, Core::kMaxErrors, Core::pixel_held_,
-      Core::set_clock, Core::simulator_error, Core::test_, Core::tick;
+      Core::set_clock, Core::simulator_error, Core::test_, Core::tick, Core::clocks_;
 
  public:
   Bench(Enc& enc, Dec& dec, const hsr::Build& build, const TestCase& test, const std::string& workdir,
@@ -181,6 +184,10 @@ class Bench : public BenchCore<Enc, Dec> {
   bool run() {
     plan();
     if (!errors_.empty()) return finish();
+    if constexpr (kTwoClocks) {
+      if (test_.reset_case == ResetCase::kNone && test_.domain_reset < 0) Core::free_clocks(choose_clocks());
+      else printf("link_clk rises with clk\n");
+    }
     reset();
     start();
     loop();
@@ -197,6 +204,56 @@ class Bench : public BenchCore<Enc, Dec> {
   void skip_flush_bound() { check_flush_bound_ = false; }
 
  private:
+  // LINK CLOCK
+  // The slowest allowed link_clk is half of clk or the beat rate of the most demanding frame,
+  // S x ceil(B / 256) beats a line time with B the largest B(L). Periods are rounded down, so
+  // a fixed ratio is never below its figure.
+  long slowest_link_period(bool beat_rate_only) const {
+    const long core = ClockPlan::kCorePeriod;
+    long slowest = beat_rate_only ? std::numeric_limits<long>::max() : 2 * core;
+    for (const FramePlan& frame : frames_) {
+      if (frame.refusal != 0) continue;
+      uint32_t longest = 0;
+      for (int line = 0; line < frame.config.slice_height; ++line)
+        longest = std::max(longest, hsr::line_budget(frame.config, line));
+      const long beats = long(frame.config.slices) * ((longest + 255) / 256);
+      slowest = std::min(slowest, long((__int128)core * frame.timing.line_cycles / beats));
+    }
+    return slowest;
+  }
+
+  ClockPlan choose_clocks() const {
+    const long core = ClockPlan::kCorePeriod;
+    const long slowest = slowest_link_period(false);
+    std::mt19937 random(test_.seed * 2654435761u + 71);
+    ClockPlan clocks;
+    switch (test_.link_rate) {
+      case LinkRate::kSlowest: clocks.link_period = slowest; break;
+      case LinkRate::kProduct: clocks.link_period = std::min(slowest, core * 480 / 270); break;
+      case LinkRate::kEqual: clocks.link_period = core; break;
+      case LinkRate::kBelowRange:
+        // 0.6 of the beat rate, so the link carries fewer beats than the engines make
+        clocks.link_period = slowest_link_period(true) * 10 / 6;
+        break;
+      case LinkRate::kDrawn: {
+        const double fastest = 1.0, least = double(core) / double(slowest);
+        const double ratio = least + (fastest - least) * std::uniform_real_distribution<double>(0, 1)(random);
+        long period = std::clamp(long(std::lround(double(core) / ratio)), core + 1, slowest);
+        // a period sharing no factor with clk's keeps the edges from lining up in a short pattern
+        while (period > core + 1 && std::gcd(period, core) != 1) --period;
+        clocks.link_period = period;
+        clocks.wander = period / 8;
+        break;
+      }
+    }
+    clocks.phase = long(random() % uint32_t(clocks.link_period));
+    return clocks;
+  }
+
+  // Link cycles of the link model, which runs on the decoder's s_axis clock.
+  long link_model_period() const { return kDecoderLinkClock ? clocks_.link_period : ClockPlan::kCorePeriod; }
+  long link_offset() const { return long((__int128)test_.link_offset * ClockPlan::kCorePeriod / link_model_period()); }
+
   // PLANNING
   void plan() {
     const int frames = int(test_.configs.size());
@@ -532,6 +589,8 @@ class Bench : public BenchCore<Enc, Dec> {
       if (source_fire) advance_source();
       if (link_fire) advance_link();
       ++cycle_;
+      ++Core::link_cycle_;
+      ++link_now_;
     }
     if (released_reads_ != 2) fail("ID reads across the release of rst_n did not complete within 8 cycles of it");
   }
@@ -679,9 +738,11 @@ class Bench : public BenchCore<Enc, Dec> {
 
   long watchdog_cycles() const {
     long total = 20000;
+    const long slow = std::max(1L, link_model_period() / ClockPlan::kCorePeriod + 1);
     for (const FramePlan& frame : frames_) {
       const long lines = frame.config.frame_height + 4;
-      total += lines * std::max(frame.timing.line_cycles, frame.timing.active_beats) * (test_.backpressure ? 12 : 3);
+      total += lines * std::max(frame.timing.line_cycles, frame.timing.active_beats) * (test_.backpressure ? 12 : 3) *
+               slow;
       total += 2 * test_.encoder_stall;
     }
     return total;
@@ -717,64 +778,90 @@ class Bench : public BenchCore<Enc, Dec> {
     while (out_frame_ < frames && out_line_ == 0 && out_beat_ == 0 && frames_[out_frame_].refusal != 0) ++out_frame_;
   }
 
+  // One event of the clocks: a rising edge of clk, of link_clk, or of both. Each port is driven
+  // and sampled at the edges of its own clock. With one clock every event has both.
   void step() {
+    const Edges edges = Core::next_edges();
+    const bool core = edges.core;
+    const bool enc_link = kEncoderLinkClock ? edges.link : edges.core;
+    const bool dec_link = kDecoderLinkClock ? edges.link : edges.core;
     skip_refused();
-    enc_apb_.drive();
-    dec_apb_.drive();
-    drive_source();
-    drive_link();
-    enc_.m_axis_tready = enc_ready_;
-    dec_.m_axis_tready = dec_ready_;
+    if (core) {
+      enc_apb_.drive();
+      dec_apb_.drive();
+      drive_source();
+    }
+    if (dec_link) drive_link();
+    if (enc_link) enc_.m_axis_tready = enc_ready_;
+    if (core) dec_.m_axis_tready = dec_ready_;
 
-    set_clock(0);
-    reset_in_traffic();
+    Core::fall(edges);
+    if (core) reset_in_traffic();
 
-    enc_apb_.sample();
-    dec_apb_.sample();
-    const bool source_fire = enc_.s_axis_tvalid && enc_.s_axis_tready;
-    const bool chunk_fire = enc_.m_axis_tvalid && enc_.m_axis_tready;
-    const bool link_fire = dec_.s_axis_tvalid && dec_.s_axis_tready;
-    const bool pixel_fire = dec_.m_axis_tvalid && dec_.m_axis_tready;
-    check_stable();
+    if (core) {
+      enc_apb_.sample();
+      dec_apb_.sample();
+    }
+    const bool source_fire = core && enc_.s_axis_tvalid && enc_.s_axis_tready;
+    const bool chunk_fire = enc_link && enc_.m_axis_tvalid && enc_.m_axis_tready;
+    const bool link_fire = dec_link && dec_.s_axis_tvalid && dec_.s_axis_tready;
+    const bool pixel_fire = core && dec_.m_axis_tvalid && dec_.m_axis_tready;
+    if (enc_link) Core::check_stable_chunks();
+    if (core) Core::check_stable_pixels();
     // The encoder takes a frame's first beat into its input skid buffer at once and holds it
     // there while the bank is prepared, so the second beat is the one that waits at the port.
-    if (enc_.s_axis_tvalid) {
+    if (core && enc_.s_axis_tvalid) {
       const bool start_hold = source_line_ == 0 && source_beat_ <= 1 && !source_fire;
       if (start_hold) ++measurements_.frame_start_hold;
       else measurements_.input_valid_cycles += source_active();
       if (start_hold && !any_refused_ && source_frame_ >= 2 && enc_frame_ < source_frame_ - 1)
         ++measurements_.bank_wait_cycles;
     }
-    if (test_.backpressure) count_input_falls(link_fire);
-    count_mid_chunk_stalls(chunk_fire, link_fire);
+    if (test_.backpressure && dec_link) count_input_falls(link_fire);
+    count_mid_chunk_stalls(enc_link, dec_link, chunk_fire, link_fire);
     if (link_fire && dec_.s_axis_tuser && cut_frame_ >= 0 && link_queue_.front().frame == cut_frame_ + 1)
       mark_sent_output();
-    watch_underrun();
+    if (core) watch_underrun();
     if (chunk_fire) take_chunk_beat();
     if (pixel_fire) take_pixel_beat();
 
-    set_clock(1);
+    Core::rise(edges);
     simulator_error();
 
-    enc_apb_.commit();
-    dec_apb_.commit();
+    if (core) {
+      enc_apb_.commit();
+      dec_apb_.commit();
+    }
     if (source_fire) advance_source();
     if (link_fire) advance_link();
-    update_link();
-    schedule_writes();
-    choose_ready();
-    ++cycle_;
+    if (dec_link) update_link();
+    if (core) schedule_writes();
+    choose_ready(enc_link, core);
+    Core::count(edges);
+    if (dec_link) ++link_now_;
+  }
+
+  // Steps for at least this many clk cycles.
+  void run_cycles(long cycles, bool stop_at_error = true) {
+    const long end = cycle_ + cycles;
+    while (cycle_ < end && !(stop_at_error && !errors_.empty())) step();
   }
 
   // Stalls after a chunk's first beat and before its last, on the encoder output and the link.
-  void count_mid_chunk_stalls(bool chunk_fire, bool link_fire) {
-    if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_) ++stalls_.encoder_ready;
-    if (link_in_chunk_ && !dec_.s_axis_tvalid) ++stalls_.link_valid;
-    if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready) ++stalls_.decoder_ready;
-    if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_ && enc_.m_axis_tlast &&
+  void count_mid_chunk_stalls(bool enc_link, bool dec_link, bool chunk_fire, bool link_fire) {
+    if (enc_link) {
+      if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_) ++stalls_.encoder_ready;
+      if (!enc_.m_axis_tvalid && enc_in_chunk_) ++stalls_.encoder_valid;
+    }
+    if (dec_link) {
+      if (link_in_chunk_ && !dec_.s_axis_tvalid) ++stalls_.link_valid;
+      if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready) ++stalls_.decoder_ready;
+    }
+    if (enc_link && enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_ && enc_.m_axis_tlast &&
         enc_frame_ < int(frames_.size()))
       ++stalls_.encoder_last[enc_frame_];
-    if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready && dec_.s_axis_tlast && !link_queue_.empty())
+    if (dec_link && link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready && dec_.s_axis_tlast &&
+        !link_queue_.empty())
       ++stalls_.decoder_last[link_queue_.front().frame];
     if (chunk_fire) enc_in_chunk_ = !enc_.m_axis_tlast;
     if (link_fire) link_in_chunk_ = !dec_.s_axis_tlast;
@@ -824,10 +911,12 @@ class Bench : public BenchCore<Enc, Dec> {
     if (dec_.irq && underrun_.first_irq < 0) underrun_.first_irq = cycle_;
   }
 
-  void choose_ready() {
+  void choose_ready(bool enc_link, bool core) {
     if (test_.backpressure) {
-      const bool stalled = test_.encoder_stall > 0 && cycle_ % (2 * test_.encoder_stall) < test_.encoder_stall;
-      enc_ready_ = !stalled && chance(test_.encoder_ready_percent);
+      const long edge = kEncoderLinkClock ? Core::link_cycle_ : cycle_;
+      const bool stalled = test_.encoder_stall > 0 && edge % (2 * test_.encoder_stall) < test_.encoder_stall;
+      if (enc_link) enc_ready_ = !stalled && chance(test_.encoder_ready_percent);
+      if (!core) return;
       dec_ready_ = chance(test_.decoder_ready_percent);
       if (test_.output_hold > 0 && output_held()) dec_ready_ = false;
       if (test_.cut_under_hold && cut_.start_held < kCutHoldCycles && cut_.start_taken < 0) dec_ready_ = false;
@@ -943,7 +1032,7 @@ class Bench : public BenchCore<Enc, Dec> {
              enc_frame_, chunk.line, chunk.slice, chunk.bits, (unsigned long long)link.link_end);
     }
     if (want.last && frame.beat_chunk[enc_beat_] == 0 && link_start_[enc_frame_] < 0)
-      link_start_[enc_frame_] = cycle_ + 1 + test_.link_offset;
+      link_start_[enc_frame_] = link_now_ + 1 + link_offset();
     if (++enc_beat_ == int(frame.beats.size())) {
       enc_beat_ = 0;
       ++enc_frame_;
@@ -1015,13 +1104,17 @@ class Bench : public BenchCore<Enc, Dec> {
     bool early = false;    // offered before reset ends
   };
 
+  // Bits of a frame that the link has carried after whole link cycles. A line time is
+  // T x (clk period) / (link period) link cycles, rarely a whole number, so the count is kept
+  // as one exact fraction from the frame's start and never drifts.
   uint64_t delivered(int frame) const {
     const long start = link_start_[frame];
-    if (start < 0 || cycle_ < start) return 0;
+    if (start < 0 || link_now_ < start) return 0;
     const FramePlan& plan = frames_[frame];
-    const uint64_t numerator = uint64_t(plan.config.slices) * plan.config.slice_width * plan.config.bpp_x16;
-    const uint64_t denominator = 16ull * plan.timing.line_cycles;
-    return std::min<uint64_t>(plan.link_bits, uint64_t(cycle_ - start) * numerator / denominator);
+    const unsigned __int128 numerator =
+        (unsigned __int128)plan.config.slices * plan.config.slice_width * plan.config.bpp_x16 * link_model_period();
+    const unsigned __int128 denominator = (unsigned __int128)16 * plan.timing.line_cycles * ClockPlan::kCorePeriod;
+    return std::min<uint64_t>(plan.link_bits, uint64_t((link_now_ - start) * numerator / denominator));
   }
 
   void drive_link() {
@@ -1033,6 +1126,7 @@ class Bench : public BenchCore<Enc, Dec> {
       else if (head.beat.user && !(dec_configured_ >= head.frame && dec_apb_.idle())) link_presenting_ = false;
       else if (head.refused) link_presenting_ = true;
       else if (test_.backpressure) link_presenting_ = chance(test_.link_valid_percent);
+      else if (test_.link_rate == LinkRate::kBelowRange) link_presenting_ = true;
       else link_presenting_ = head.frame < link_frame_ || (head.frame == link_frame_ && delivered(head.frame) >= head.link_end);
     }
     dec_.s_axis_tvalid = link_presenting_;
@@ -1139,8 +1233,9 @@ class Bench : public BenchCore<Enc, Dec> {
     link_presenting_ = false;
   }
 
+  // Below the allowed range the link is paced by link_clk alone, a beat a cycle as it has them.
   void update_link() {
-    if (test_.backpressure) return;
+    if (test_.backpressure || test_.link_rate == LinkRate::kBelowRange) return;
     while (link_frame_ < int(frames_.size())) {
       const int f = link_frame_;
       if (frames_[f].refusal != 0) {
@@ -1149,10 +1244,10 @@ class Bench : public BenchCore<Enc, Dec> {
         if (decoder_beats_[f] < long(frames_[f].refused_stream.size())) return;
         ++link_frame_;
         if (link_frame_ < int(frames_.size()) && link_start_[link_frame_] >= 0)
-          link_start_[link_frame_] = std::max(link_start_[link_frame_], cycle_ + 1);
+          link_start_[link_frame_] = std::max(link_start_[link_frame_], link_now_ + 1);
         continue;
       }
-      if (link_start_[f] < 0 || cycle_ < link_start_[f]) return;
+      if (link_start_[f] < 0 || link_now_ < link_start_[f]) return;
       const uint64_t sent = delivered(f);
       if (sent > produced_[f] && !underflow_reported_) {
         underflow_reported_ = true;
@@ -1174,10 +1269,10 @@ class Bench : public BenchCore<Enc, Dec> {
       }
       if (sent < frames_[f].link_bits) return;
       if (trace_) printf("trace cycle %ld link finished frame %d\n", cycle_, f);
-      link_finish_[f] = cycle_;
+      link_finish_[f] = link_now_;
       ++link_frame_;
       if (link_frame_ < int(frames_.size()) && link_start_[link_frame_] >= 0)
-        link_start_[link_frame_] = std::max(link_start_[link_frame_], cycle_ + 1);
+        link_start_[link_frame_] = std::max(link_start_[link_frame_], link_now_ + 1);
     }
   }
 
@@ -1434,8 +1529,7 @@ class Bench : public BenchCore<Enc, Dec> {
     if (!errors_.empty()) return;
 
     // nothing may follow the last frame
-    const long quiet = 2 * frames_.back().timing.line_cycles + 64;
-    for (long i = 0; i < quiet && errors_.empty(); ++i) step();
+    run_cycles(2 * frames_.back().timing.line_cycles + 64);
     if (!errors_.empty()) return;
 
     uint32_t frames = 0, refusal = 0;
@@ -1469,7 +1563,7 @@ class Bench : public BenchCore<Enc, Dec> {
       apb.expect(kStatus, 0, 0x7f, "STATUS after clear");
     });
     run_until_idle();
-    for (int i = 0; i < 4; ++i) step();
+    run_cycles(4, false);
     if (enc_.irq || dec_.irq) fail("irq high after STATUS was cleared");
   }
 
@@ -1499,6 +1593,11 @@ class Bench : public BenchCore<Enc, Dec> {
            std::to_string(frames_[0].timing.line_cycles) + " cycles from encoder input to decoder output, "
            "target below 2");
     if (test_.check_link_drift) check_link_drift();
+    if (test_.check_input_ready && errors_.empty() && measurements_.input_beats != measurements_.input_valid_cycles)
+      fail("input ready low in " + std::to_string(measurements_.input_valid_cycles - measurements_.input_beats) +
+           " of " + std::to_string(measurements_.input_valid_cycles) + " cycles of active lines");
+    if (test_.expect_input_stall && errors_.empty() && measurements_.input_beats == measurements_.input_valid_cycles)
+      fail("link below the range: encoder input ready never fell inside an active line");
     if (test_.flush_bound > 0) check_flush();
     if (test_.check_gapless && errors_.empty() &&
         (measurements_.output_lines == 0 || measurements_.output_rate_min < build_.pixels_per_beat))
@@ -1710,7 +1809,8 @@ class Bench : public BenchCore<Enc, Dec> {
              std::to_string(double(line_x16 * config.frame_height) / 16.0));
       if (test_.backpressure) continue;
       const long cycles = link_finish_[f] - link_start_[f];
-      const long exact = frame.timing.line_cycles * config.frame_height;
+      const long long core_span = (long long)frame.timing.line_cycles * config.frame_height * ClockPlan::kCorePeriod;
+      const long exact = long((core_span + link_model_period() - 1) / link_model_period());
       printf("measure link_drift_cycles %ld (frame %zu, link ran %ld cycles for %d line times of %ld)\n",
              cycles - exact, f, cycles, config.frame_height, frame.timing.line_cycles);
       if (link_finish_[f] < 0 || cycles != exact)
@@ -1794,6 +1894,7 @@ class Bench : public BenchCore<Enc, Dec> {
   bool early_beats_ = false;  // frame 0's first beats offered across the release of rst_n
   int dec_start_beat_frame_ = -1;  // frame whose start beat was the last link beat taken
   long release_cycle_ = 0;
+  long link_now_ = 0;  // cycles of the link model's clock
   int released_reads_ = 0;
   long block_reset_cycle_ = -1;
   int cut_frame_ = -1;  // decoder output frame that may stop early

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -174,6 +175,35 @@ class ApbPort {
   int wait_cycles_ = 0;
 };
 
+// LINK CLOCK
+#ifdef HSR_ENC_LINK_CLK
+inline constexpr bool kEncoderLinkClock = true;
+#else
+inline constexpr bool kEncoderLinkClock = false;
+#endif
+#ifdef HSR_DEC_LINK_CLK
+inline constexpr bool kDecoderLinkClock = true;
+#else
+inline constexpr bool kDecoderLinkClock = false;
+#endif
+inline constexpr bool kTwoClocks = kEncoderLinkClock || kDecoderLinkClock;
+
+// Times are in units of the time base, with clk at kCorePeriod.
+struct ClockPlan {
+  static constexpr long kCorePeriod = 10000;
+  long link_period = kCorePeriod;  // mean period of link_clk
+  long phase = 0;                  // first link_clk edge after the first clk edge
+  long wander = 0;                 // amplitude of the slow phase drift
+  long wander_edges = 4096;        // link_clk edges from the middle of the drift to a peak
+
+  double ratio() const { return double(kCorePeriod) / double(link_period); }
+};
+
+// Rising edges of the next event, either clock or both at once.
+struct Edges {
+  bool core = true, link = true;
+};
+
 // PORTS, CLOCK AND ERRORS OF BOTH TOP-LEVEL BENCHES
 template <class Enc, class Dec>
 class BenchCore {
@@ -207,18 +237,151 @@ class BenchCore {
     dec_apb_.drive();
   }
 
+  // With link_clk locked to clk both rise together, as the one clock of a top without link_clk.
   void set_clock(int level) {
     if (context_) context_->timeInc(5);
     enc_.clk = level;
     dec_.clk = level;
+    set_link_clock(level);
     enc_.eval();
     dec_.eval();
   }
 
+  void set_link_clock(int level) {
+    if constexpr (kEncoderLinkClock) enc_.link_clk = level;
+    if constexpr (kDecoderLinkClock) dec_.link_clk = level;
+  }
+
+  void set_link_reset(int level) {
+    if constexpr (kEncoderLinkClock) enc_.link_rst_n = level;
+    if constexpr (kDecoderLinkClock) dec_.link_rst_n = level;
+  }
+
   void tick() {
-    set_clock(0);
-    set_clock(1);
-    ++cycle_;
+    if (!free_clocks_) {
+      set_clock(0);
+      set_clock(1);
+      ++cycle_;
+      ++link_cycle_;
+      return;
+    }
+    for (Edges edges; ; ) {
+      edges = next_edges();
+      fall(edges);
+      rise(edges);
+      count(edges);
+      if (edges.core) return;
+    }
+  }
+
+  // TWO CLOCKS
+  // Starts the free-running clocks from the present time. Both are low.
+  void free_clocks(const ClockPlan& plan) {
+    clocks_ = plan;
+    free_clocks_ = true;
+    core_rise_ = now_ + ClockPlan::kCorePeriod;
+    core_fall_ = 0;
+    link_fall_ = 0;
+    link_origin_ = core_rise_ + plan.phase;
+    link_rise_ = link_origin_;
+    link_edges_ = 0;
+    printf("link_clk at %.6f of clk (period %ld, clk %ld), phase %ld, drift %ld over %ld edges\n", plan.ratio(),
+           plan.link_period, ClockPlan::kCorePeriod, plan.phase, plan.wander, plan.wander_edges);
+  }
+
+  bool free_clocks() const { return free_clocks_; }
+
+  Edges next_edges() const {
+    if (!free_clocks_) return Edges();
+    Edges edges;
+    edges.core = core_rise_ <= link_rise_;
+    edges.link = link_rise_ <= core_rise_;
+    return edges;
+  }
+
+  // Falls due before the edges, then the inputs settle.
+  void fall(const Edges& edges) {
+    if (!free_clocks_) {
+      set_clock(0);
+      return;
+    }
+    const uint64_t edge = std::min(core_rise_, link_rise_);
+    for (;;) {
+      const bool core = core_fall_ != 0 && core_fall_ < edge && (link_fall_ == 0 || core_fall_ <= link_fall_);
+      const bool link = !core && link_fall_ != 0 && link_fall_ < edge;
+      if (!core && !link) break;
+      move_to(core ? core_fall_ : link_fall_);
+      if (core) {
+        enc_.clk = 0;
+        dec_.clk = 0;
+        core_fall_ = 0;
+      } else {
+        set_link_clock(0);
+        link_fall_ = 0;
+      }
+      enc_.eval();
+      dec_.eval();
+    }
+    enc_.eval();
+    dec_.eval();
+  }
+
+  void rise(const Edges& edges) {
+    if (!free_clocks_) {
+      set_clock(1);
+      return;
+    }
+    const uint64_t edge = std::min(core_rise_, link_rise_);
+    // a clock still high from its last edge falls with the other's rise
+    if (edges.core && core_fall_) {
+      enc_.clk = 0;
+      dec_.clk = 0;
+      core_fall_ = 0;
+    }
+    if (edges.link && link_fall_) {
+      set_link_clock(0);
+      link_fall_ = 0;
+    }
+    move_to(edge);
+    if (edges.core) {
+      enc_.clk = 1;
+      dec_.clk = 1;
+      core_fall_ = edge + ClockPlan::kCorePeriod / 2;
+      core_rise_ = edge + ClockPlan::kCorePeriod;
+    }
+    if (edges.link) {
+      set_link_clock(1);
+      ++link_edges_;
+      const uint64_t next = link_edge_time(link_edges_);
+      link_fall_ = edge + (next - edge) / 2;
+      link_rise_ = next;
+    }
+    enc_.eval();
+    dec_.eval();
+  }
+
+  void count(const Edges& edges) {
+    if (edges.core) ++cycle_;
+    if (edges.link) ++link_cycle_;
+  }
+
+  // The phase drifts by a triangle wave of the link edge count, so the mean ratio stays exact.
+  uint64_t link_edge_time(long edge) const {
+    long drift = 0;
+    if (clocks_.wander > 0) {
+      const long span = clocks_.wander_edges;
+      const long place = edge % (4 * span);
+      const long wave = place < span ? place : place < 3 * span ? 2 * span - place : place - 4 * span;
+      drift = clocks_.wander * wave / span;
+    }
+    return first_link_edge() + uint64_t(edge) * clocks_.link_period + drift;
+  }
+
+  uint64_t first_link_edge() const { return link_origin_; }
+
+  void move_to(uint64_t time) {
+    if (time > now_ && context_) context_->timeInc(time - now_);
+    now_ = std::max(now_, time);
   }
 
   // Both rst_n are evaluated high and then low before the first clock edge.
@@ -229,19 +392,24 @@ class BenchCore {
     idle_inputs();
     enc_.clk = 0;
     dec_.clk = 0;
+    set_link_clock(0);
     for (int level : {1, 0}) {
       enc_.rst_n = level;
       dec_.rst_n = level;
+      set_link_reset(level);
       if (context_ && time_step > 0 && level == 0) context_->timeInc(time_step);
       enc_.eval();
       dec_.eval();
     }
   }
 
+  // A slow link_clk gets its own eight edges.
   void release_resets() {
     enc_.rst_n = 1;
     dec_.rst_n = 1;
-    for (int i = 0; i < 8; ++i) tick();
+    set_link_reset(1);
+    const long link_start = link_cycle_;
+    for (int i = 0; i < 8 || link_cycle_ - link_start < 8; ++i) tick();
   }
 
   // Assertion failures in the RTL count as errors and do not stop the run, so
@@ -270,12 +438,19 @@ class BenchCore {
 
   // Output payloads must hold while stalled.
   void check_stable() {
+    check_stable_chunks();
+    check_stable_pixels();
+  }
+
+  void check_stable_chunks() {
     const ChunkBeat chunk = chunk_output();
     if (chunk_held_ && !(enc_.m_axis_tvalid && chunk == held_chunk_))
       fail("encoder m_axis dropped or changed a stalled beat at cycle " + std::to_string(cycle_));
     chunk_held_ = enc_.m_axis_tvalid && !enc_.m_axis_tready;
     held_chunk_ = chunk;
+  }
 
+  void check_stable_pixels() {
     std::vector<uint64_t> pixels(build_.pixels_per_beat);
     for (int i = 0; i < build_.pixels_per_beat; ++i) pixels[i] = get_bits(dec_.m_axis_tdata, kBeatPixels * i, kBeatPixels);
     const int flags = (dec_.m_axis_tuser ? 1 : 0) | (dec_.m_axis_tlast ? 2 : 0);
@@ -318,6 +493,12 @@ class BenchCore {
   int error_limit_ = kMaxErrors;  // errors after which the main loop ends
   std::string first_data_error_;
   long cycle_ = 0;
+  long link_cycle_ = 0;  // edges of link_clk, or of clk while the clocks are locked
+
+  ClockPlan clocks_;
+  bool free_clocks_ = false;
+  uint64_t now_ = 0, core_rise_ = 0, core_fall_ = 0, link_rise_ = 0, link_fall_ = 0, link_origin_ = 0;
+  long link_edges_ = 0;
 
   bool chunk_held_ = false, pixel_held_ = false;
   ChunkBeat held_chunk_;

@@ -14,6 +14,12 @@ namespace tb {
 // pixels at the engine's rate and no slice line waits in its input FIFO
 enum class LineTiming { kZeroBlanking, kProduct, kEngineRate };
 
+// link_clk of a top that has it. kDrawn draws the ratio and phase from the test's seed, from the
+// slowest allowed up to clk, and lets the phase drift. The others fix the ratio: the slowest
+// allowed, the product's 270 MHz against 480 MHz (or the slowest allowed if higher), clk itself,
+// or below the allowed range.
+enum class LinkRate { kDrawn, kSlowest, kProduct, kEqual, kBelowRange };
+
 // kFirstCycle offers traffic across the release of rst_n, the others reset one block half way through frame 0
 enum class ResetCase { kNone, kFirstCycle, kDecoderMidFrame, kEncoderMidFrame };
 
@@ -58,6 +64,12 @@ struct TestCase {
   bool cut_under_hold = false;      // frame 0 ends inside a chunk while the decoder input is full
 
   ResetCase reset_case = ResetCase::kNone;
+
+  // two clocks
+  LinkRate link_rate = LinkRate::kDrawn;
+  int domain_reset = -1;         // 0 to 3: encoder rst_n, encoder link_rst_n, decoder rst_n, decoder link_rst_n alone
+  bool check_input_ready = false;   // encoder input ready on every cycle of active lines
+  bool expect_input_stall = false;  // encoder input ready low inside an active line at least once
 
   bool exact_start_extra = false;  // START_EXTRA exactly as the decoder start rule gives
   bool link_start_bits = false;    // START_BITS from the link's rate
