@@ -5,6 +5,7 @@
 #include <map>
 #include <vector>
 
+#include "bench_core.h"
 #include "hsr_model.h"
 #include "registers.h"
 #include "signals.h"
@@ -27,6 +28,7 @@ template <int PixelsPerBeat>
 class StandInRegisters {
  public:
   CData clk = 0, rst_n = 0, irq = 0;
+  CData link_clk = 0, link_rst_n = 0;  // used when the block's RTL has link_clk
   CData psel = 0, penable = 0, pwrite = 0, pstrb = 0, pprot = 0, pready = 0, pslverr = 0;
   SData paddr = 0;
   IData pwdata = 0, prdata = 0;
@@ -37,6 +39,12 @@ class StandInRegisters {
   bool rising() {
     const bool edge = clk && !last_clk_;
     last_clk_ = clk;
+    return edge;
+  }
+
+  bool link_rising() {
+    const bool edge = link_clk && !last_link_clk_;
+    last_link_clk_ = link_clk;
     return edge;
   }
 
@@ -85,7 +93,7 @@ class StandInRegisters {
 
   uint32_t id_;
   hsr::Build build_;
-  bool last_clk_ = false;
+  bool last_clk_ = false, last_link_clk_ = false;
   uint32_t enabled_ = 0, status_ = 0, irq_enable_ = 0, frame_count_ = 0;
   std::map<uint32_t, uint32_t> staging_;
 };
@@ -104,15 +112,20 @@ class StandInEncoder : public StandInRegisters<PixelsPerBeat> {
   StandInEncoder(const hsr::Build& build, const StandInFaults& faults)
       : Base(kEncoderId, build), faults_(faults) {}
 
+  // With a link clock the chunk stream moves on its edges and a link reset drops the frame's chunks.
   void eval() {
     const bool edge = this->rising();
+    const bool link_edge = kEncoderLinkClock ? this->link_rising() : edge;
+    const bool link_reset = kEncoderLinkClock && !this->link_rst_n;
     if (!this->rst_n) {
       this->reset_registers();
       pixels_.clear();
       out_.clear();
-    } else if (edge) {
-      clock();
+    } else {
+      if (link_edge && !link_reset) send();
+      if (edge) clock();
     }
+    if (link_reset) out_.clear();
     this->apb_outputs();
     s_axis_tready = this->enabled_ && !stall_;
     m_axis_tvalid = !out_.empty();
@@ -124,14 +137,16 @@ class StandInEncoder : public StandInRegisters<PixelsPerBeat> {
   }
 
  private:
-  void clock() {
-    if (m_axis_tvalid && m_axis_tready) {
-      out_.pop_front();
-      if (out_.empty()) {
-        ++this->frame_count_;
-        this->status_ |= kFrameDone;
-      }
+  void send() {
+    if (!(m_axis_tvalid && m_axis_tready)) return;
+    out_.pop_front();
+    if (out_.empty()) {
+      ++this->frame_count_;
+      this->status_ |= kFrameDone;
     }
+  }
+
+  void clock() {
     const bool take = s_axis_tvalid && s_axis_tready;
     stall_ = take && ++accepted_ == faults_.input_stall;
     if (take) {
@@ -198,15 +213,20 @@ class StandInDecoder : public StandInRegisters<PixelsPerBeat> {
 
   void eval() {
     const bool edge = this->rising();
+    const bool link_edge = kDecoderLinkClock ? this->link_rising() : edge;
+    const bool link_reset = kDecoderLinkClock && !this->link_rst_n;
     if (!this->rst_n) {
       this->reset_registers();
       chunks_.clear();
       out_.clear();
-    } else if (edge) {
-      clock();
+    } else {
+      if (edge) send();
+      if (link_edge && !link_reset && s_axis_tvalid && s_axis_tready) take_beat();
+      if (edge) this->apb_clock();
     }
+    if (link_reset) chunks_.clear();
     this->apb_outputs();
-    s_axis_tready = this->enabled_;
+    s_axis_tready = this->enabled_ && !link_reset;
     m_axis_tvalid = !out_.empty() && !gap_;
     const Beat beat = out_.empty() ? Beat() : out_.front();
     for (int i = 0; i < PixelsPerBeat; ++i)
@@ -221,7 +241,7 @@ class StandInDecoder : public StandInRegisters<PixelsPerBeat> {
     bool user = false, last = false;
   };
 
-  void clock() {
+  void send() {
     gap_ = false;
     if (m_axis_tvalid && m_axis_tready) {
       out_.pop_front();
@@ -231,8 +251,6 @@ class StandInDecoder : public StandInRegisters<PixelsPerBeat> {
         this->status_ |= kFrameDone;
       }
     }
-    if (s_axis_tvalid && s_axis_tready) take_beat();
-    this->apb_clock();
   }
 
   void take_beat() {
