@@ -133,7 +133,7 @@ $(BUILD)/common/%.o: $(TB)/%.cpp $(TB_HEADERS)
 COMMON_OBJECTS := $(BUILD)/common/hsr_model.o $(BUILD)/common/hsr_model_errors.o $(BUILD)/common/images.o \
                   $(BUILD)/common/cases.o $(BUILD)/common/stream_errors.o $(BUILD)/common/rate_cases.o \
                   $(BUILD)/common/crc_cases.o $(BUILD)/common/backpressure_cases.o $(BUILD)/common/hole_cases.o \
-                  $(BUILD)/common/flush_cases.o
+                  $(BUILD)/common/flush_cases.o $(BUILD)/common/link_cases.o
 
 # built ahead when test and coverage run side by side, as both link these objects
 common: $(COMMON_OBJECTS)

@@ -566,8 +566,8 @@ class Bench : public BenchCore<Enc, Dec> {
 
       set_clock(0);
       if (edge == 0) {
-        enc_.rst_n = 1;
-        dec_.rst_n = 1;
+        Core::set_block_resets(enc_, 1);
+        Core::set_block_resets(dec_, 1);
         if (context_) context_->timeInc(1);
         enc_.eval();
         dec_.eval();
@@ -656,13 +656,13 @@ class Bench : public BenchCore<Enc, Dec> {
       printf("%s reset at cycle %ld, %s\n", block.c_str(), cycle_, progress().c_str());
       if (decoder) lose_decoder_frame();
       else lose_encoder_frame();
-      top.rst_n = 0;
+      Core::set_block_resets(top, 0);
       if (context_) context_->timeInc(1);
       top.eval();
     }
     const long since = cycle_ - block_reset_cycle_;
     if (since == kResetCycles) {
-      top.rst_n = 1;
+      Core::set_block_resets(top, 1);
       if (context_) context_->timeInc(1);
       top.eval();
       apb.program(frames_[1].config);
@@ -710,7 +710,7 @@ class Bench : public BenchCore<Enc, Dec> {
     enc_apb_.expect(kId, kEncoderId, ~0u, "ID");
     dec_apb_.expect(kId, kDecoderId, ~0u, "ID");
     both([&](auto& apb) {
-      apb.expect(kVersion, kVersionValue, ~0u, "VERSION");
+      apb.expect(kVersion, apb_version(apb), ~0u, "VERSION");
       apb.expect(kBuild, build_register(build_), 0x07ff00ff, "BUILD");
       apb.expect(kCtrl, 0, ~0u, "CTRL after reset");
       apb.expect_error(0x0C0, "outside the map");
@@ -1126,7 +1126,7 @@ class Bench : public BenchCore<Enc, Dec> {
       else if (head.beat.user && !(dec_configured_ >= head.frame && dec_apb_.idle())) link_presenting_ = false;
       else if (head.refused) link_presenting_ = true;
       else if (test_.backpressure) link_presenting_ = chance(test_.link_valid_percent);
-      else if (test_.link_rate == LinkRate::kBelowRange) link_presenting_ = true;
+      else if (link_greedy()) link_presenting_ = true;
       else link_presenting_ = head.frame < link_frame_ || (head.frame == link_frame_ && delivered(head.frame) >= head.link_end);
     }
     dec_.s_axis_tvalid = link_presenting_;
@@ -1233,9 +1233,12 @@ class Bench : public BenchCore<Enc, Dec> {
     link_presenting_ = false;
   }
 
-  // Below the allowed range the link is paced by link_clk alone, a beat a cycle as it has them.
+  // Below the allowed range, and in the tests of chunks back to back, the link is paced by
+  // link_clk alone and takes a beat a cycle as it has them.
+  bool link_greedy() const { return test_.link_greedy || test_.link_rate == LinkRate::kBelowRange; }
+
   void update_link() {
-    if (test_.backpressure || test_.link_rate == LinkRate::kBelowRange) return;
+    if (test_.backpressure || link_greedy()) return;
     while (link_frame_ < int(frames_.size())) {
       const int f = link_frame_;
       if (frames_[f].refusal != 0) {
@@ -1573,6 +1576,12 @@ class Bench : public BenchCore<Enc, Dec> {
     action(dec_apb_);
   }
 
+  template <class Apb>
+  uint32_t apb_version(Apb& apb) const {
+    return static_cast<const void*>(&apb) == static_cast<const void*>(&enc_apb_) ? Core::version(enc_)
+                                                                                 : Core::version(dec_);
+  }
+
   void run_until_idle() {
     Core::drain_apb(2000, [this] { step(); });
   }
@@ -1593,6 +1602,9 @@ class Bench : public BenchCore<Enc, Dec> {
            std::to_string(frames_[0].timing.line_cycles) + " cycles from encoder input to decoder output, "
            "target below 2");
     if (test_.check_link_drift) check_link_drift();
+    if (test_.check_chunk_gaps && errors_.empty() && stalls_.encoder_valid != 0)
+      fail("encoder m_axis_tvalid low in " + std::to_string(stalls_.encoder_valid) +
+           " link_clk cycles inside chunks, with the link always ready");
     if (test_.check_input_ready && errors_.empty() && measurements_.input_beats != measurements_.input_valid_cycles)
       fail("input ready low in " + std::to_string(measurements_.input_valid_cycles - measurements_.input_beats) +
            " of " + std::to_string(measurements_.input_valid_cycles) + " cycles of active lines");
@@ -1833,6 +1845,7 @@ class Bench : public BenchCore<Enc, Dec> {
 
   void print_measurements() {
     printf("cycles %ld\n", cycle_);
+    if (Core::free_clocks()) printf("link_clk cycles %ld\n", Core::link_cycle_);
     if (!test_.measure || frames_.empty()) return;
     if (measurements_.input_valid_cycles)
       printf("measure input_ready_duty %.4f (%ld beats in %ld cycles with tvalid, besides %ld cycles of frame-start "

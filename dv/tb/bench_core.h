@@ -7,6 +7,7 @@
 #include <functional>
 #include <random>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "cases.h"
@@ -250,6 +251,19 @@ class BenchCore {
   void set_link_clock(int level) {
     if constexpr (kEncoderLinkClock) enc_.link_clk = level;
     if constexpr (kDecoderLinkClock) dec_.link_clk = level;
+  }
+
+  // VERSION of a block, release 2.0 where the top has link_clk
+  template <class Top>
+  static constexpr uint32_t version(const Top&) {
+    return (std::is_same_v<Top, Enc> ? kEncoderLinkClock : kDecoderLinkClock) ? kLinkClockVersion : kVersionValue;
+  }
+
+  // rst_n of one block, with its link_rst_n, as the reset of releases 1.1 and 1.2
+  template <class Top>
+  void set_block_resets(Top& top, int level) {
+    top.rst_n = level;
+    if constexpr (std::is_same_v<Top, Enc> ? kEncoderLinkClock : kDecoderLinkClock) top.link_rst_n = level;
   }
 
   void set_link_reset(int level) {

@@ -5,6 +5,7 @@
 #include "crc_cases.h"
 #include "flush_cases.h"
 #include "hole_cases.h"
+#include "link_cases.h"
 #include "stream_errors.h"
 
 #include <algorithm>
@@ -651,7 +652,7 @@ std::string describe_tables(const hsr::Config& config) {
   return text;
 }
 
-std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
+std::vector<TestCase> suite(const std::string& name, const hsr::Build& build, bool link_clock) {
   SuiteBuilder builder(build);
   if (name == "test") {
     add_test_suite(builder, build);
@@ -669,6 +670,8 @@ std::vector<TestCase> suite(const std::string& name, const hsr::Build& build) {
     for (TestCase& test : backpressure_cases(build)) tests.push_back(test);
     for (TestCase& test : hole_cases(build)) tests.push_back(test);
     for (TestCase& test : flush_cases(build)) tests.push_back(test);
+    if (link_clock)
+      for (TestCase& test : link_cases(build)) tests.push_back(test);
   }
   return tests;
 }

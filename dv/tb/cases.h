@@ -70,6 +70,8 @@ struct TestCase {
   int domain_reset = -1;         // 0 to 3: encoder rst_n, encoder link_rst_n, decoder rst_n, decoder link_rst_n alone
   bool check_input_ready = false;   // encoder input ready on every cycle of active lines
   bool expect_input_stall = false;  // encoder input ready low inside an active line at least once
+  bool link_greedy = false;         // the link offers every chunk beat it holds, one a link cycle, at no set rate
+  bool check_chunk_gaps = false;    // encoder tvalid never low inside a chunk
 
   bool exact_start_extra = false;  // START_EXTRA exactly as the decoder start rule gives
   bool link_start_bits = false;    // START_BITS from the link's rate
@@ -120,8 +122,9 @@ void draw_test(TestCase& test, const hsr::Build& build);
 // The rate-control and flatness registers of a configuration, for the test's log.
 std::string describe_tables(const hsr::Config& config);
 
-// Suites: test, long, quality. The list depends on the build's limits.
-std::vector<TestCase> suite(const std::string& name, const hsr::Build& build);
+// Suites: test, long, quality. The list depends on the build's limits, and the link clock tests
+// are listed only for tops with link_clk.
+std::vector<TestCase> suite(const std::string& name, const hsr::Build& build, bool link_clock = false);
 
 // Throughput points of the product geometry and the long fraction row.
 std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& build);

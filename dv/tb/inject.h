@@ -897,7 +897,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
       apb.expect(kBuild, build_register(build_), 0x07ff00ff, "BUILD after writes");
       apb.expect(kIrqPending, 0, ~0u, "IRQ_PENDING after writes");
       apb.expect(0x001, apb_id(apb), ~0u, "paddr[1:0] ignored");
-      apb.expect(0x007, kVersionValue, ~0u, "paddr[1:0] ignored");
+      apb.expect(0x007, apb_version(apb), ~0u, "paddr[1:0] ignored");
       apb.write(kStatus, kFrameDone, "W1C with the strobe low", 0x0);
       apb.expect(kStatus, kFrameDone, kFrameDone, "FRAME_DONE kept by a W1C write without strobe");
       apb.write(kIrqEnable, kFrameDone, "IRQ_ENABLE");
@@ -912,7 +912,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
         apb.write(address, 0xffffffff, "outside the map", 0xf, true);
       }
       apb.expect(kId, apb_id(apb), ~0u, "ID");
-      apb.expect(kVersion, kVersionValue, ~0u, "VERSION");
+      apb.expect(kVersion, apb_version(apb), ~0u, "VERSION");
       apb.write(kIrqEnable, 0, "IRQ_ENABLE off");
     });
     run_until_idle();
@@ -921,6 +921,12 @@ class StreamBench : public BenchCore<Enc, Dec> {
   template <class Apb>
   uint32_t apb_id(Apb& apb) const {
     return static_cast<const void*>(&apb) == static_cast<const void*>(&enc_apb_) ? kEncoderId : kDecoderId;
+  }
+
+  template <class Apb>
+  uint32_t apb_version(Apb& apb) const {
+    return static_cast<const void*>(&apb) == static_cast<const void*>(&enc_apb_) ? Core::version(enc_)
+                                                                                 : Core::version(dec_);
   }
 
   // DIRECTED: ONE BLOCK RESET IN TRAFFIC
@@ -988,8 +994,8 @@ class StreamBench : public BenchCore<Enc, Dec> {
   }
 
   void set_block_reset(bool encoder, int level) {
-    if (encoder) enc_.rst_n = level;
-    else dec_.rst_n = level;
+    if (encoder) Core::set_block_resets(enc_, level);
+    else Core::set_block_resets(dec_, level);
     if (context_) context_->timeInc(1);
     enc_.eval();
     dec_.eval();

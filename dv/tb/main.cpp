@@ -103,7 +103,7 @@ int main(int argc, char** argv) {
   const Arguments arguments = parse(argc, argv);
   std::vector<tb::TestCase> tests;
   try {
-    tests = tb::suite(arguments.suite, kBuild);
+    tests = tb::suite(arguments.suite, kBuild, tb::kTwoClocks);
   } catch (const std::exception& caught) {
     fprintf(stderr, "%s\n", caught.what());
     return 2;

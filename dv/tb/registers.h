@@ -40,6 +40,7 @@ enum Register : uint32_t {
 constexpr uint32_t kEncoderId = 0x48534501;
 constexpr uint32_t kDecoderId = 0x48534402;
 constexpr uint32_t kVersionValue = 0x00010002;
+constexpr uint32_t kLinkClockVersion = 0x00020000;  // release 2.0, a top with link_clk
 
 enum StatusBit : uint32_t {
   kFrameDone = 1u << 0,

@@ -67,7 +67,8 @@ class StandInRegisters {
   uint32_t read(uint32_t address) const {
     switch (address) {
       case kId: return id_;
-      case kVersion: return kVersionValue;
+      case kVersion:
+        return (id_ == kEncoderId ? kEncoderLinkClock : kDecoderLinkClock) ? kLinkClockVersion : kVersionValue;
       case kBuild: return build_register(build_);
       case kCtrl: return enabled_;
       case kStatus: return status_;
