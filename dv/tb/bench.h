@@ -185,7 +185,7 @@ class Bench : public BenchCore<Enc, Dec> {
     plan();
     if (!errors_.empty()) return finish();
     if constexpr (kTwoClocks) {
-      if (test_.reset_case == ResetCase::kNone && test_.domain_reset < 0) Core::free_clocks(choose_clocks());
+      if (test_.reset_case == ResetCase::kNone) Core::free_clocks(choose_clocks());
       else printf("link_clk rises with clk\n");
     }
     reset();
@@ -700,6 +700,137 @@ class Bench : public BenchCore<Enc, Dec> {
     dec_extra_status_ = kShortFrame;
   }
 
+  // RESETS OF ONE DOMAIN
+  // One domain of one block is reset half way through frame 0 for four edges of its own clock.
+  // Every port behind it must stay closed from then up to the third edge of the same clock after
+  // the release, and frame 1 must come out bit-exact.
+  static constexpr int kDomainResetEdges = 4;
+
+  void reset_domain(bool core, bool link) {
+    const int which = test_.domain_reset;
+    const bool encoder = which < 2, link_domain = which % 2 == 1;
+    if (link_domain && !(encoder ? kEncoderLinkClock : kDecoderLinkClock)) {
+      if (domain_edge_ < 0) fail(std::string(encoder ? "encoder" : "decoder") + " top has no link_rst_n");
+      domain_edge_ = 0;
+      return;
+    }
+    const bool edge = link_domain ? link : core;
+    if (!edge || domain_edge_ > kDomainResetEdges + kClosedEdges) return;
+    if (domain_edge_ < 0) {
+      const int half = frames_[0].config.frame_height / 2;
+      const bool middle = encoder ? source_frame_ == 0 && source_line_ >= half && enc_frame_ == 0 &&
+                                        link_start_[0] >= 0 && enc_in_chunk_
+                                  : out_frame_ == 0 && out_line_ >= half && out_beat_ > 0 && dec_frame_started_ == 1;
+      if (!middle) return;
+      domain_edge_ = 0;
+      domain_link_cycle_ = Core::link_cycle_;
+      static const char* const names[] = {"encoder rst_n", "encoder link_rst_n", "decoder rst_n", "decoder link_rst_n"};
+      printf("%s low at cycle %ld, link_clk cycle %ld, %s\n", names[which], cycle_, Core::link_cycle_,
+             progress().c_str());
+      lose_frame_to_domain_reset(which);
+      set_domain_reset(which, 0);
+    }
+    ++domain_edge_;
+    if (domain_edge_ == kDomainResetEdges - 1 && !link_domain) {
+      auto read = [this, encoder](uint32_t value) {
+        const long after = domain_edge_ - kDomainResetEdges + 1;
+        if (value != (encoder ? kEncoderId : kDecoderId)) fail("ID read after the domain reset returned a wrong value");
+        if (after <= kClosedEdges || after > kClosedEdges + 2)
+          fail("ID read set up as rst_n rose completed at edge " + std::to_string(after) + " after it, expected " +
+               std::to_string(kClosedEdges + 1) + " or " + std::to_string(kClosedEdges + 2));
+        domain_read_done_ = true;
+      };
+      auto program = [&](auto& apb) {
+        apb.read(kId, read);
+        apb.program(frames_[1].config);
+        apb.write(kCtrl, 1, "ENABLE after the reset");
+      };
+      if (encoder) program(enc_apb_);
+      else program(dec_apb_);
+    }
+    if (domain_edge_ == kDomainResetEdges) set_domain_reset(which, 1);
+    check_domain_closed(which, domain_edge_ - kDomainResetEdges);
+  }
+
+  void set_domain_reset(int which, int level) {
+    if (which == 0) enc_.rst_n = level;
+    if (which == 2) dec_.rst_n = level;
+    if constexpr (kEncoderLinkClock)
+      if (which == 1) enc_.link_rst_n = level;
+    if constexpr (kDecoderLinkClock)
+      if (which == 3) dec_.link_rst_n = level;
+    enc_.eval();
+    dec_.eval();
+  }
+
+  // Ports behind the reset domain, sampled before each edge of its clock. edge is 0 at the first
+  // edge after the release and negative before it.
+  void check_domain_closed(int which, long edge) {
+    if (edge >= kClosedEdges) return;
+    std::vector<std::pair<const char*, int>> ports;
+    if (which == 0)
+      ports = {{"encoder pready", enc_.pready}, {"encoder s_axis_tready", enc_.s_axis_tready}, {"encoder irq", enc_.irq}};
+    else if (which == 1)
+      ports = {{"encoder m_axis_tvalid", enc_.m_axis_tvalid}};
+    else if (which == 2)
+      ports = {{"decoder pready", dec_.pready}, {"decoder m_axis_tvalid", dec_.m_axis_tvalid}, {"decoder irq", dec_.irq}};
+    else
+      ports = {{"decoder s_axis_tready", dec_.s_axis_tready}};
+    for (const auto& [port, level] : ports) {
+      if (!level) continue;
+      fail(std::string(port) + " high " +
+           (edge < 0 ? "while its domain is in reset" : "before rising edge " + std::to_string(edge + 1) +
+                                                          " after the reset rose, expected low up to edge 3"));
+    }
+  }
+
+  // What each reset alone loses, by the tables of the interface note.
+  void lose_frame_to_domain_reset(int which) {
+    if (which == 0) {
+      // The chunk being sent is finished, and the source starts over with frame 1 once the
+      // encoder is programmed again.
+      enc_finishing_ = true;
+      frames_[0].link_bits = produced_[0];
+      source_frame_ = 1;
+      source_line_ = 0;
+      source_beat_ = 0;
+      line_slot_ = cycle_ + kDomainResetEdges + 1;
+      source_line_start_ = line_slot_;
+      cut_frame_ = 0;
+      mark_sent_output();
+      enc_lost_frames_ = 1;
+      dec_lost_frames_ = 1;
+      dec_extra_status_ = kShortFrame;
+    } else if (which == 1) {
+      // The chunk in progress is cut and the rest of frame 0 is dropped. The source goes on.
+      enc_frame_ = 1;
+      enc_beat_ = 0;
+      enc_in_chunk_ = false;
+      chunk_held_ = false;
+      frames_[0].link_bits = produced_[0];
+      cut_frame_ = 0;
+      mark_sent_output();
+      enc_lost_frames_ = 1;
+      dec_lost_frames_ = 1;
+      dec_extra_status_ = kShortFrame;
+      enc_link_reset_ = kLinkReset;
+      enc_apb_.pause(4);
+      enc_apb_.expect(kStatus, kLinkReset, kLinkReset, "LINK_RESET 4 cycles after link_rst_n fell");
+    } else if (which == 2) {
+      lose_decoder_frame();
+    } else {
+      // The raster output completes its line with fill beats and frame 0 is abandoned. Its
+      // remaining chunks are discarded as extra chunks.
+      cut_frame_ = 0;
+      mark_sent_output();
+      dec_lost_frames_ = 1;
+      dec_extra_status_ = kExtraChunks;
+      dec_link_reset_ = kLinkReset;
+      dec_apb_.pause(4);
+      dec_apb_.expect(kStatus, kLinkReset, kLinkReset, "LINK_RESET 4 cycles after link_rst_n fell");
+    }
+  }
+
   void start() {
     // The frame-start beats offered across the release meet the reset values.
     if (test_.reset_case == ResetCase::kFirstCycle)
@@ -797,6 +928,7 @@ class Bench : public BenchCore<Enc, Dec> {
 
     Core::fall(edges);
     if (core) reset_in_traffic();
+    if (test_.domain_reset >= 0) reset_domain(core, edges.link);
 
     if (core) {
       enc_apb_.sample();
@@ -1006,6 +1138,7 @@ class Bench : public BenchCore<Enc, Dec> {
   // ENCODER OUTPUT
   void take_chunk_beat() {
     const ChunkBeat got = chunk_output();
+    if (enc_finishing_ && enc_frame_ == 0) finish_encoder_frame(got);
     if (enc_frame_ >= int(frames_.size())) {
       fail("encoder sent a beat after the last expected chunk");
       return;
@@ -1026,6 +1159,7 @@ class Bench : public BenchCore<Enc, Dec> {
     const bool after_cut = cut_.cycle >= 0 && enc_frame_ == cut_frame_;
     if (!(early_beats_ && enc_frame_ == 0 && enc_beat_ == 0) && !after_cut) link_queue_.push_back(link);
     produced_[enc_frame_] = link.link_end;
+    if (enc_finishing_ && enc_frame_ == 0) frames_[0].link_bits = produced_[0];
     if (trace_ && want.last) {
       const hsr::Chunk& chunk = frame.expected.chunks[frame.beat_chunk[enc_beat_]];
       printf("trace cycle %ld chunk complete: frame %d line %d slice %d, %u bits, link end %llu\n", cycle_,
@@ -1037,6 +1171,25 @@ class Bench : public BenchCore<Enc, Dec> {
       enc_beat_ = 0;
       ++enc_frame_;
     }
+  }
+
+  // After rst_n of the encoder alone, frame 0 goes on up to a chunk end and frame 1 follows. A
+  // chunk may still start while the reset crosses to the link side, within its synchronizer.
+  static constexpr long kResetCrossingEdges = 3;
+
+  void finish_encoder_frame(const ChunkBeat& got) {
+    const FramePlan& frame = frames_[0];
+    const bool chunk_start = enc_beat_ == 0 || frame.beats[enc_beat_ - 1].last;
+    if (got.user) {
+      if (!chunk_start) fail("encoder started frame 1 inside a chunk of frame 0 after its rst_n alone");
+      enc_finishing_ = false;
+      enc_frame_ = 1;
+      enc_beat_ = 0;
+      return;
+    }
+    if (chunk_start && domain_edge_ >= 0 && Core::link_cycle_ - domain_link_cycle_ > kResetCrossingEdges)
+      fail("encoder started a chunk of frame 0 " + std::to_string(Core::link_cycle_ - domain_link_cycle_) +
+           " link_clk cycles after its rst_n fell");
   }
 
   // The encoder output is always ready in these tests, so the first beat moves in the cycle it is offered.
@@ -1559,6 +1712,14 @@ class Bench : public BenchCore<Enc, Dec> {
       dec_extra_status_ |= kUnderrun;
     }
     closing(dec_apb_, status | dec_extra_status_, frames - dec_lost_frames_);
+    if constexpr (kTwoClocks) {
+      enc_apb_.expect(kStatus, enc_link_reset_, kLinkReset, "LINK_RESET");
+      dec_apb_.expect(kStatus, dec_link_reset_, kLinkReset, "LINK_RESET");
+      both([](auto& apb) {
+        apb.write(kStatus, kLinkReset, "clear LINK_RESET");
+        apb.expect(kStatus, 0, kLinkReset, "LINK_RESET after clear");
+      });
+    }
     run_until_idle();
     if (!enc_.irq || !dec_.irq) fail("irq low with STATUS bits pending and enabled");
     both([](auto& apb) {
@@ -1593,6 +1754,9 @@ class Bench : public BenchCore<Enc, Dec> {
                              test_.reset_case == ResetCase::kEncoderMidFrame;
     if (block_reset && block_reset_cycle_ < 0 && !frames_.empty())
       fail("the block reset was never applied, frame 0 did not reach its middle on both sides at once");
+    if (test_.domain_reset >= 0 && domain_edge_ < 0) fail("the domain reset was never applied");
+    if (test_.domain_reset >= 0 && test_.domain_reset % 2 == 0 && domain_edge_ >= 0 && !domain_read_done_)
+      fail("the ID read set up as the domain reset rose did not complete");
     if (test_.check_targets && errors_.empty()) check_targets();
     if (test_.check_sustained && errors_.empty()) check_sustained();
     if (test_.check_throughput && errors_.empty()) check_throughput();
@@ -1910,6 +2074,11 @@ class Bench : public BenchCore<Enc, Dec> {
   long link_now_ = 0;  // cycles of the link model's clock
   int released_reads_ = 0;
   long block_reset_cycle_ = -1;
+  long domain_edge_ = -1;        // edges of the reset domain's clock since its reset fell
+  long domain_link_cycle_ = 0;   // link_clk cycle at which it fell
+  bool domain_read_done_ = false;
+  bool enc_finishing_ = false;   // encoder rst_n alone: frame 0 ends with the chunk being sent
+  uint32_t enc_link_reset_ = 0, dec_link_reset_ = 0;  // LINK_RESET expected in STATUS
   int cut_frame_ = -1;  // decoder output frame that may stop early
   bool cut_fill_ = false;  // the current line of the cut frame is being filled
   long cut_sent_ = 0;      // beats of the cut frame that left the raster output before the cut

@@ -56,6 +56,7 @@ constexpr uint32_t kShortFrame = 1u << 3;
 constexpr uint32_t kExtraChunks = 1u << 4;
 constexpr uint32_t kCrcError = 1u << 5;
 constexpr uint32_t kUnderrun = 1u << 6;
+constexpr uint32_t kLinkReset = 1u << 7;  // release 2.0
 
 inline uint32_t build_register(const hsr::Build& build) {
   return uint32_t(build.num_slices) | uint32_t(build.pixels_per_beat) << 4 |
