@@ -20,16 +20,6 @@ PAIRING := $(if $(filter enc,$(BLOCKS)),$(if $(filter dec,$(BLOCKS)),,-enc-only)
 STANDIN_DEFINES := $(if $(filter enc,$(BLOCKS)),,-DHSR_STANDIN_ENC) $(if $(filter dec,$(BLOCKS)),,-DHSR_STANDIN_DEC)
 RUNTIME_BLOCK := $(firstword $(BLOCKS))
 
-# LINK CLOCK
-# A top whose port list has link_clk gets the bench's second clock. The stand-in of a block
-# follows its RTL file, so a pairing with one stand-in runs in the mode of both. ENC_LINK_CLK
-# and DEC_LINK_CLK (1 or 0) override the detection.
-close := )
-port_list = $(shell sed -n '/^module hsr_$(1)\b/,/$(close);/p' $(RTL)/hsr_$(1).sv 2>/dev/null | sed 's|//.*||')
-comma := ,
-ENC_LINK_CLK ?= $(if $(filter link_clk link_clk$(comma),$(call port_list,enc)),1,0)
-DEC_LINK_CLK ?= $(if $(filter link_clk link_clk$(comma),$(call port_list,dec)),1,0)
-LINK_DEFINES := $(if $(filter 1,$(ENC_LINK_CLK)),-DHSR_ENC_LINK_CLK) $(if $(filter 1,$(DEC_LINK_CLK)),-DHSR_DEC_LINK_CLK)
 OUT := $(BUILD)/$(VARIANT)$(PAIRING)
 
 CONFIGS ?= large small
@@ -48,6 +38,17 @@ RTL := $(ROOT)/rtl
 MODEL := $(ROOT)/dv/model
 TB := $(ROOT)/dv/tb
 VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+
+# LINK CLOCK
+# A top whose port list has link_clk gets the bench's second clock. The stand-in of a block
+# follows its RTL file, so a pairing with one stand-in runs in the mode of both. ENC_LINK_CLK
+# and DEC_LINK_CLK (1 or 0) override the detection.
+close := )
+port_list = $(shell sed -n '/^module hsr_$(1)\b/,/$(close);/p' $(RTL)/hsr_$(1).sv 2>/dev/null | sed 's|//.*||')
+comma := ,
+ENC_LINK_CLK ?= $(if $(filter link_clk link_clk$(comma),$(call port_list,enc)),1,0)
+DEC_LINK_CLK ?= $(if $(filter link_clk link_clk$(comma),$(call port_list,dec)),1,0)
+LINK_DEFINES := $(if $(filter 1,$(ENC_LINK_CLK)),-DHSR_ENC_LINK_CLK) $(if $(filter 1,$(DEC_LINK_CLK)),-DHSR_DEC_LINK_CLK)
 
 # The model's C++ is compiled in OUTPUT_GROUPS files rather than one per build job, so that the
 # large encoder's 185 MB of C++ can use every job that make offers and a mutant recompiles only
