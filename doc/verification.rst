@@ -1012,6 +1012,94 @@ output, may not have taken the head group. Both sides drop that group by design
 (``architecture.rst``, Frame abort), so the back end's checker
 ``a_grp_hold`` accepts a group dropped in the abort's cycle.
 
+Link clock domain
+~~~~~~~~~~~~~~~~~
+
+A top whose port list has ``link_clk`` gets the testbench's second clock.
+``dv/Makefile`` reads the port lists of ``rtl/hsr_enc.sv`` and
+``rtl/hsr_dec.sv`` and compiles the bench with ``HSR_ENC_LINK_CLK`` or
+``HSR_DEC_LINK_CLK``. Without either the bench runs on one clock exactly as
+before, and the tests below are not listed. The stand-in of a block follows
+its RTL file, so ``BLOCKS=enc`` and ``BLOCKS=dec`` run in the same mode, and
+``ENC_LINK_CLK=1 DEC_LINK_CLK=1`` forces the mode for the stand-ins alone.
+
+With two clocks the main bench runs an event scheduler. ``clk`` has a period
+of 10,000 time units and ``link_clk`` a period of its own, and each event is
+a rising edge of one clock or of both. Ports are driven and sampled at the
+edges of their own clock, APB on ``clk``. When only one top has ``link_clk``,
+its link port runs on ``link_clk`` and the other top's on ``clk``, and the
+link model carries the beats across.
+
+* A test draws its ratio and phase from its seed, from the slowest allowed
+  ``link_clk`` up to ``clk``. The period is rounded to a whole number of time
+  units that shares no factor with 10,000, so the ratio is never a simple
+  fraction, and the phase drifts by a slow triangle wave of an eighth of a
+  period that leaves the mean ratio exact.
+* A test can fix the ratio: the slowest allowed (half of ``clk``, or the beat
+  rate of the most demanding frame if that is higher), the product's 270 MHz
+  against 480 MHz (or the slowest allowed if higher), equal clocks, or 0.6 of
+  the beat rate, below the range. Fixed ratios have no drift.
+* The tests of resets in traffic, ``reset_first_cycle`` and the stream-error
+  tests run with ``link_clk`` on ``clk``'s edges, and each block reset drives
+  ``rst_n`` and ``link_rst_n`` together, which the interface note treats as
+  the reset of releases 1.1 and 1.2.
+* Every block with ``link_clk`` must read ``VERSION`` 0x00020000, and
+  ``STATUS.LINK_RESET`` is checked at the end of every test of the main bench.
+
+The link model counts in cycles of the clock of the decoder's ``s_axis``. A
+line time is ``T x P_clk / P_link`` link cycles, which is rarely a whole
+number, so the bits delivered after ``n`` link cycles are
+``floor(n x S x W x bpp_x16 x P_link / (16 x T x P_clk))``, one exact fraction
+from the frame's start that never drifts. The link of a frame ends
+``ceil(H x T x P_clk / P_link)`` link cycles after it starts, which
+``check_link_drift`` checks. Latency is still counted in ``clk`` line times,
+and the underflow, overflow and overrun checks are those of the link model
+above. The link's start offset is converted to link cycles.
+
+=====================================  =======================================
+test                                   checks
+=====================================  =======================================
+``link_slowest_18bpp_noise``,          L1: every slice at ``MAX_SLICE_WIDTH``,
+``link_slowest_18bpp_flat``            18 bpp, zero blanking, slowest allowed
+                                       ``link_clk``; input ready through
+                                       active lines, no link underflow
+``link_back_to_back_1_slice``,         L2: the link takes every chunk beat as
+``link_back_to_back_<S>_slices``       the encoder has it, one a link cycle,
+                                       at the slowest allowed ``link_clk``;
+                                       no ``m_axis_tvalid`` gap inside a
+                                       chunk, input ready through active lines
+``link_slowest_rgb12_noise``           L3: 12-bit RGB noise at 18 bpp,
+                                       ``START_BITS`` from the link rate;
+                                       gapless output, no ``UNDERRUN``
+``link_reset_<domain>``                L4: ``rst_n`` or ``link_rst_n`` of one
+                                       block alone, four edges of its clock
+                                       half way through frame 0 at a drawn
+                                       ratio; ports behind it closed up to the
+                                       third edge after the release, an ID read
+                                       set up as ``rst_n`` rises, ``LINK_RESET``
+                                       within four ``clk`` cycles of
+                                       ``link_rst_n`` falling, the losses of
+                                       the interface note's tables, frame 1
+                                       bit-exact
+``link_frames_changing_slowest``,      L5: eight frames of one to ``S``
+``link_frames_changing_drawn``         slices and two to eight lines back to
+                                       back, each with a new configuration
+``link_throughput_288_noise_<clock>``  product geometry and timing at the
+                                       slowest allowed, the product and an
+                                       equal ``link_clk``, as the throughput
+                                       tests, latency below two line times
+``link_throughput_128_text_slowest``   the same at 8 bpp on text
+``link_below_range``                   ``link_clk`` at 0.6 of the beat rate:
+                                       input ready falls inside lines, chunks
+                                       and pixels exact, ``UNDERRUN`` and its
+                                       irq, no watchdog
+=====================================  =======================================
+
+In ``link_reset_encoder_rst_n`` frame 0 must end at a chunk boundary, and a
+chunk of frame 0 may start only within three link cycles of the reset, while
+it crosses to the link side. The interface note gives no figure for that
+window.
+
 Images
 ~~~~~~
 
