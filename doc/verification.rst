@@ -1089,11 +1089,17 @@ test                                   checks
                                        equal ``link_clk``, as the throughput
                                        tests, latency below two line times
 ``link_throughput_128_text_slowest``   the same at 8 bpp on text
-``link_below_range``                   ``link_clk`` at 0.6 of the beat rate:
-                                       input ready falls inside lines, chunks
-                                       and pixels exact, ``UNDERRUN`` and its
-                                       irq, no watchdog
+``link_below_range``                   one slice of 16 lines, ``link_clk`` at
+                                       0.6 of the beat rate: input ready falls
+                                       inside lines, chunks and pixels exact,
+                                       ``UNDERRUN`` and its irq, no watchdog
 =====================================  =======================================
+
+The link of ``link_below_range`` takes a beat every link cycle as the encoder
+has one. With one slice that brings about 11 bits a ``clk`` cycle against the
+engine's 18, so the rate buffer fills and a started front waits. With more
+slices each chunk would still arrive faster than its engine takes it, and
+``UNDERRUN`` would not follow.
 
 In ``link_reset_encoder_rst_n`` frame 0 must end at a chunk boundary, and a
 chunk of frame 0 may start only within three link cycles of the reset, while

@@ -123,10 +123,12 @@ std::vector<TestCase> link_cases(const hsr::Build& build) {
   cases.push_back(throughput_point(build, 128, "text", LinkRate::kSlowest, "slowest", 343));
 
   // below the range
-  TestCase below = link_case("link_below_range", "link_clk at 0.6 of the configured link's beat rate, 18 bpp noise: "
-                             "encoder input ready falls inside lines, chunks and pixels exact, UNDERRUN and its irq, "
-                             "no hang", make_config(8, false, 288, all, width, 4, 4), "noise", 350,
-                             LinkRate::kBelowRange);
+  // One slice, so that a beat every link cycle brings fewer bits than the engine takes and the
+  // rate buffer fills within the frame, about seven lines in.
+  TestCase below = link_case("link_below_range", "one slice of 18 bpp noise, link_clk at 0.6 of the configured "
+                             "link's beat rate: encoder input ready falls inside lines, chunks and pixels exact, "
+                             "UNDERRUN and its irq, no hang", make_config(8, false, 288, 1, width, 16, 16), "noise",
+                             350, LinkRate::kBelowRange);
   below.link_start_bits = true;
   below.expect_underrun = true;
   below.expect_input_stall = true;
