@@ -1772,7 +1772,9 @@ class Bench : public BenchCore<Enc, Dec> {
     if (test_.check_input_ready && errors_.empty() && measurements_.input_beats != measurements_.input_valid_cycles)
       fail("input ready low in " + std::to_string(measurements_.input_valid_cycles - measurements_.input_beats) +
            " of " + std::to_string(measurements_.input_valid_cycles) + " cycles of active lines");
-    if (test_.expect_input_stall && errors_.empty() && measurements_.input_beats == measurements_.input_valid_cycles)
+    // An encoder without link_clk sends at clk's pace, and only the link model's queue grows.
+    if (test_.expect_input_stall && kEncoderLinkClock && errors_.empty() &&
+        measurements_.input_beats == measurements_.input_valid_cycles)
       fail("link below the range: encoder input ready never fell inside an active line");
     if (test_.flush_bound > 0) check_flush();
     if (test_.check_gapless && errors_.empty() &&
