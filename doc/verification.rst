@@ -1099,7 +1099,8 @@ The link of ``link_below_range`` takes a beat every link cycle as the encoder
 has one. With one slice that brings about 11 bits a ``clk`` cycle against the
 engine's 18, so the rate buffer fills and a started front waits. With more
 slices each chunk would still arrive faster than its engine takes it, and
-``UNDERRUN`` would not follow.
+``UNDERRUN`` would not follow. An encoder without ``link_clk`` sends at
+``clk``'s pace, so the input stall is expected only from one that has it.
 
 In ``link_reset_encoder_rst_n`` frame 0 must end at a chunk boundary, and a
 chunk of frame 0 may start only within three link cycles of the reset, while
