@@ -6,8 +6,10 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <limits>
 #include <map>
 #include <memory>
+#include <numeric>
 #include <random>
 #include <sstream>
 #include <string>
@@ -143,6 +145,7 @@ struct UnderrunWatch {
 
 struct MidChunkStalls {
   long encoder_ready = 0, link_valid = 0, decoder_ready = 0;
+  long encoder_valid = 0;  // encoder tvalid low inside a chunk
   std::vector<long> encoder_last, decoder_last;  // of those, per frame, with the chunk's last beat held
 };
 
@@ -175,7 +178,7 @@ class Bench : public BenchCore<Enc, Dec> {
   using Core::build_, Core::chance, Core::check_stable, Core::chunk_held_, Core::chunk_output, Core::context_,
       Core::cycle_, Core::data_error, Core::dec_, Core::dec_apb_, Core::enc_, Core::enc_apb_, Core::error_limit_,
       Core::errors_, Core::fail, Core::idle_inputs, Core::kBeatPixels, Core::kMaxErrors, Core::pixel_held_,
-      Core::set_clock, Core::simulator_error, Core::test_, Core::tick;
+      Core::set_clock, Core::simulator_error, Core::test_, Core::tick, Core::clocks_;
 
  public:
   Bench(Enc& enc, Dec& dec, const hsr::Build& build, const TestCase& test, const std::string& workdir,
@@ -185,6 +188,10 @@ class Bench : public BenchCore<Enc, Dec> {
   bool run() {
     plan();
     if (!errors_.empty()) return finish();
+    if constexpr (kTwoClocks) {
+      if (test_.reset_case == ResetCase::kNone) Core::free_clocks(choose_clocks());
+      else printf("link_clk rises with clk\n");
+    }
     reset();
     start();
     loop();
@@ -201,6 +208,56 @@ class Bench : public BenchCore<Enc, Dec> {
   void skip_flush_bound() { check_flush_bound_ = false; }
 
  private:
+  // LINK CLOCK
+  // The slowest allowed link_clk is half of clk or the beat rate of the most demanding frame,
+  // S x ceil(B / 256) beats a line time with B the largest B(L). Periods are rounded down, so
+  // a fixed ratio is never below its figure.
+  long slowest_link_period(bool beat_rate_only) const {
+    const long core = ClockPlan::kCorePeriod;
+    long slowest = beat_rate_only ? std::numeric_limits<long>::max() : 2 * core;
+    for (const FramePlan& frame : frames_) {
+      if (frame.refusal != 0) continue;
+      uint32_t longest = 0;
+      for (int line = 0; line < frame.config.slice_height; ++line)
+        longest = std::max(longest, hsr::line_budget(frame.config, line));
+      const long beats = long(frame.config.slices) * ((longest + 255) / 256);
+      slowest = std::min(slowest, long((__int128)core * frame.timing.line_cycles / beats));
+    }
+    return slowest;
+  }
+
+  ClockPlan choose_clocks() const {
+    const long core = ClockPlan::kCorePeriod;
+    const long slowest = slowest_link_period(false);
+    std::mt19937 random(test_.seed * 2654435761u + 71);
+    ClockPlan clocks;
+    switch (test_.link_rate) {
+      case LinkRate::kSlowest: clocks.link_period = slowest; break;
+      case LinkRate::kProduct: clocks.link_period = std::min(slowest, core * 480 / 270); break;
+      case LinkRate::kEqual: clocks.link_period = core; break;
+      case LinkRate::kBelowRange:
+        // 0.6 of the beat rate, so the link carries fewer beats than the engines make
+        clocks.link_period = slowest_link_period(true) * 10 / 6;
+        break;
+      case LinkRate::kDrawn: {
+        const double fastest = 1.0, least = double(core) / double(slowest);
+        const double ratio = least + (fastest - least) * std::uniform_real_distribution<double>(0, 1)(random);
+        long period = std::clamp(long(std::lround(double(core) / ratio)), core + 1, slowest);
+        // a period sharing no factor with clk's keeps the edges from lining up in a short pattern
+        while (period > core + 1 && std::gcd(period, core) != 1) --period;
+        clocks.link_period = period;
+        clocks.wander = period / 8;
+        break;
+      }
+    }
+    clocks.phase = long(random() % uint32_t(clocks.link_period));
+    return clocks;
+  }
+
+  // Link cycles of the link model, which runs on the decoder's s_axis clock.
+  long link_model_period() const { return kDecoderLinkClock ? clocks_.link_period : ClockPlan::kCorePeriod; }
+  long link_offset() const { return long((__int128)test_.link_offset * ClockPlan::kCorePeriod / link_model_period()); }
+
   // PLANNING
   void plan() {
     const int frames = int(test_.configs.size());
@@ -513,8 +570,8 @@ class Bench : public BenchCore<Enc, Dec> {
 
       set_clock(0);
       if (edge == 0) {
-        enc_.rst_n = 1;
-        dec_.rst_n = 1;
+        Core::set_block_resets(enc_, 1);
+        Core::set_block_resets(dec_, 1);
         if (context_) context_->timeInc(1);
         enc_.eval();
         dec_.eval();
@@ -536,6 +593,8 @@ class Bench : public BenchCore<Enc, Dec> {
       if (source_fire) advance_source();
       if (link_fire) advance_link();
       ++cycle_;
+      ++Core::link_cycle_;
+      ++link_now_;
     }
     if (released_reads_ != 2) fail("ID reads across the release of rst_n did not complete within 8 cycles of it");
   }
@@ -601,13 +660,13 @@ class Bench : public BenchCore<Enc, Dec> {
       printf("%s reset at cycle %ld, %s\n", block.c_str(), cycle_, progress().c_str());
       if (decoder) lose_decoder_frame();
       else lose_encoder_frame();
-      top.rst_n = 0;
+      Core::set_block_resets(top, 0);
       if (context_) context_->timeInc(1);
       top.eval();
     }
     const long since = cycle_ - block_reset_cycle_;
     if (since == kResetCycles) {
-      top.rst_n = 1;
+      Core::set_block_resets(top, 1);
       if (context_) context_->timeInc(1);
       top.eval();
       apb.program(frames_[1].config);
@@ -645,6 +704,137 @@ class Bench : public BenchCore<Enc, Dec> {
     dec_extra_status_ = kShortFrame;
   }
 
+  // RESETS OF ONE DOMAIN
+  // One domain of one block is reset half way through frame 0 for four edges of its own clock.
+  // Every port behind it must stay closed from then up to the third edge of the same clock after
+  // the release, and frame 1 must come out bit-exact.
+  static constexpr int kDomainResetEdges = 4;
+
+  void reset_domain(bool core, bool link) {
+    const int which = test_.domain_reset;
+    const bool encoder = which < 2, link_domain = which % 2 == 1;
+    if (link_domain && !(encoder ? kEncoderLinkClock : kDecoderLinkClock)) {
+      if (domain_edge_ < 0) fail(std::string(encoder ? "encoder" : "decoder") + " top has no link_rst_n");
+      domain_edge_ = 0;
+      return;
+    }
+    const bool edge = link_domain ? link : core;
+    if (!edge || domain_edge_ > kDomainResetEdges + kClosedEdges) return;
+    if (domain_edge_ < 0) {
+      const int half = frames_[0].config.frame_height / 2;
+      const bool middle = encoder ? source_frame_ == 0 && source_line_ >= half && enc_frame_ == 0 &&
+                                        link_start_[0] >= 0 && enc_in_chunk_
+                                  : out_frame_ == 0 && out_line_ >= half && out_beat_ > 0 && dec_frame_started_ == 1;
+      if (!middle) return;
+      domain_edge_ = 0;
+      domain_link_cycle_ = Core::link_cycle_;
+      static const char* const names[] = {"encoder rst_n", "encoder link_rst_n", "decoder rst_n", "decoder link_rst_n"};
+      printf("%s low at cycle %ld, link_clk cycle %ld, %s\n", names[which], cycle_, Core::link_cycle_,
+             progress().c_str());
+      lose_frame_to_domain_reset(which);
+      set_domain_reset(which, 0);
+    }
+    ++domain_edge_;
+    if (domain_edge_ == kDomainResetEdges - 1 && !link_domain) {
+      auto read = [this, encoder](uint32_t value) {
+        const long after = domain_edge_ - kDomainResetEdges + 1;
+        if (value != (encoder ? kEncoderId : kDecoderId)) fail("ID read after the domain reset returned a wrong value");
+        if (after <= kClosedEdges || after > kClosedEdges + 2)
+          fail("ID read set up as rst_n rose completed at edge " + std::to_string(after) + " after it, expected " +
+               std::to_string(kClosedEdges + 1) + " or " + std::to_string(kClosedEdges + 2));
+        domain_read_done_ = true;
+      };
+      auto program = [&](auto& apb) {
+        apb.read(kId, read);
+        apb.program(frames_[1].config);
+        apb.write(kCtrl, 1, "ENABLE after the reset");
+      };
+      if (encoder) program(enc_apb_);
+      else program(dec_apb_);
+    }
+    if (domain_edge_ == kDomainResetEdges) set_domain_reset(which, 1);
+    check_domain_closed(which, domain_edge_ - kDomainResetEdges);
+  }
+
+  void set_domain_reset(int which, int level) {
+    if (which == 0) enc_.rst_n = level;
+    if (which == 2) dec_.rst_n = level;
+    if constexpr (kEncoderLinkClock)
+      if (which == 1) enc_.link_rst_n = level;
+    if constexpr (kDecoderLinkClock)
+      if (which == 3) dec_.link_rst_n = level;
+    enc_.eval();
+    dec_.eval();
+  }
+
+  // Ports behind the reset domain, sampled before each edge of its clock. edge is 0 at the first
+  // edge after the release and negative before it.
+  void check_domain_closed(int which, long edge) {
+    if (edge >= kClosedEdges) return;
+    std::vector<std::pair<const char*, int>> ports;
+    if (which == 0)
+      ports = {{"encoder pready", enc_.pready}, {"encoder s_axis_tready", enc_.s_axis_tready}, {"encoder irq", enc_.irq}};
+    else if (which == 1)
+      ports = {{"encoder m_axis_tvalid", enc_.m_axis_tvalid}};
+    else if (which == 2)
+      ports = {{"decoder pready", dec_.pready}, {"decoder m_axis_tvalid", dec_.m_axis_tvalid}, {"decoder irq", dec_.irq}};
+    else
+      ports = {{"decoder s_axis_tready", dec_.s_axis_tready}};
+    for (const auto& [port, level] : ports) {
+      if (!level) continue;
+      fail(std::string(port) + " high " +
+           (edge < 0 ? "while its domain is in reset" : "before rising edge " + std::to_string(edge + 1) +
+                                                          " after the reset rose, expected low up to edge 3"));
+    }
+  }
+
+  // What each reset alone loses, by the tables of the interface note.
+  void lose_frame_to_domain_reset(int which) {
+    if (which == 0) {
+      // The chunk being sent is finished, and the source starts over with frame 1 once the
+      // encoder is programmed again.
+      enc_finishing_ = true;
+      frames_[0].link_bits = produced_[0];
+      source_frame_ = 1;
+      source_line_ = 0;
+      source_beat_ = 0;
+      line_slot_ = cycle_ + kDomainResetEdges + 1;
+      source_line_start_ = line_slot_;
+      cut_frame_ = 0;
+      mark_sent_output();
+      enc_lost_frames_ = 1;
+      dec_lost_frames_ = 1;
+      dec_extra_status_ = kShortFrame;
+    } else if (which == 1) {
+      // The chunk in progress is cut and the rest of frame 0 is dropped. The source goes on.
+      enc_frame_ = 1;
+      enc_beat_ = 0;
+      enc_in_chunk_ = false;
+      chunk_held_ = false;
+      frames_[0].link_bits = produced_[0];
+      cut_frame_ = 0;
+      mark_sent_output();
+      enc_lost_frames_ = 1;
+      dec_lost_frames_ = 1;
+      dec_extra_status_ = kShortFrame;
+      enc_link_reset_ = kLinkReset;
+      enc_apb_.pause(4);
+      enc_apb_.expect(kStatus, kLinkReset, kLinkReset, "LINK_RESET 4 cycles after link_rst_n fell");
+    } else if (which == 2) {
+      lose_decoder_frame();
+    } else {
+      // The raster output completes its line with fill beats and frame 0 is abandoned. Its
+      // remaining chunks are discarded as extra chunks.
+      cut_frame_ = 0;
+      mark_sent_output();
+      dec_lost_frames_ = 1;
+      dec_extra_status_ = kExtraChunks;
+      dec_link_reset_ = kLinkReset;
+      dec_apb_.pause(4);
+      dec_apb_.expect(kStatus, kLinkReset, kLinkReset, "LINK_RESET 4 cycles after link_rst_n fell");
+    }
+  }
+
   void start() {
     // The frame-start beats offered across the release meet the reset values.
     if (test_.reset_case == ResetCase::kFirstCycle)
@@ -655,7 +845,7 @@ class Bench : public BenchCore<Enc, Dec> {
     enc_apb_.expect(kId, kEncoderId, ~0u, "ID");
     dec_apb_.expect(kId, kDecoderId, ~0u, "ID");
     both([&](auto& apb) {
-      apb.expect(kVersion, kVersionValue, ~0u, "VERSION");
+      apb.expect(kVersion, apb_version(apb), ~0u, "VERSION");
       apb.expect(kBuild, build_register(build_), 0x07ff00ff, "BUILD");
       apb.expect(kCtrl, 0, ~0u, "CTRL after reset");
       apb.expect_error(0x0C0, "outside the map");
@@ -683,9 +873,11 @@ class Bench : public BenchCore<Enc, Dec> {
 
   long watchdog_cycles() const {
     long total = 20000;
+    const long slow = std::max(1L, link_model_period() / ClockPlan::kCorePeriod + 1);
     for (const FramePlan& frame : frames_) {
       const long lines = frame.config.frame_height + 4;
-      total += lines * std::max(frame.timing.line_cycles, frame.timing.active_beats) * (test_.backpressure ? 12 : 3);
+      total += lines * std::max(frame.timing.line_cycles, frame.timing.active_beats) * (test_.backpressure ? 12 : 3) *
+               slow;
       total += 2 * test_.encoder_stall;
     }
     return total;
@@ -721,64 +913,91 @@ class Bench : public BenchCore<Enc, Dec> {
     while (out_frame_ < frames && out_line_ == 0 && out_beat_ == 0 && frames_[out_frame_].refusal != 0) ++out_frame_;
   }
 
+  // One event of the clocks: a rising edge of clk, of link_clk, or of both. Each port is driven
+  // and sampled at the edges of its own clock. With one clock every event has both.
   void step() {
+    const Edges edges = Core::next_edges();
+    const bool core = edges.core;
+    const bool enc_link = kEncoderLinkClock ? edges.link : edges.core;
+    const bool dec_link = kDecoderLinkClock ? edges.link : edges.core;
     skip_refused();
-    enc_apb_.drive();
-    dec_apb_.drive();
-    drive_source();
-    drive_link();
-    enc_.m_axis_tready = enc_ready_;
-    dec_.m_axis_tready = dec_ready_;
+    if (core) {
+      enc_apb_.drive();
+      dec_apb_.drive();
+      drive_source();
+    }
+    if (dec_link) drive_link();
+    if (enc_link) enc_.m_axis_tready = enc_ready_;
+    if (core) dec_.m_axis_tready = dec_ready_;
 
-    set_clock(0);
-    reset_in_traffic();
+    Core::fall(edges);
+    if (core) reset_in_traffic();
+    if (test_.domain_reset >= 0) reset_domain(core, edges.link);
 
-    enc_apb_.sample();
-    dec_apb_.sample();
-    const bool source_fire = enc_.s_axis_tvalid && enc_.s_axis_tready;
-    const bool chunk_fire = enc_.m_axis_tvalid && enc_.m_axis_tready;
-    const bool link_fire = dec_.s_axis_tvalid && dec_.s_axis_tready;
-    const bool pixel_fire = dec_.m_axis_tvalid && dec_.m_axis_tready;
-    check_stable();
+    if (core) {
+      enc_apb_.sample();
+      dec_apb_.sample();
+    }
+    const bool source_fire = core && enc_.s_axis_tvalid && enc_.s_axis_tready;
+    const bool chunk_fire = enc_link && enc_.m_axis_tvalid && enc_.m_axis_tready;
+    const bool link_fire = dec_link && dec_.s_axis_tvalid && dec_.s_axis_tready;
+    const bool pixel_fire = core && dec_.m_axis_tvalid && dec_.m_axis_tready;
+    if (enc_link) Core::check_stable_chunks();
+    if (core) Core::check_stable_pixels();
     // The encoder takes a frame's first beat into its input skid buffer at once and holds it
     // there while the bank is prepared, so the second beat is the one that waits at the port.
-    if (enc_.s_axis_tvalid) {
+    if (core && enc_.s_axis_tvalid) {
       const bool start_hold = source_line_ == 0 && source_beat_ <= 1 && !source_fire;
       if (start_hold) ++measurements_.frame_start_hold;
       else measurements_.input_valid_cycles += source_active();
       if (start_hold && !any_refused_ && source_frame_ >= 2 && enc_frame_ < source_frame_ - 1)
         ++measurements_.bank_wait_cycles;
     }
-    if (test_.backpressure) count_input_falls(link_fire);
-    count_mid_chunk_stalls(chunk_fire, link_fire);
+    if (test_.backpressure && dec_link) count_input_falls(link_fire);
+    count_mid_chunk_stalls(enc_link, dec_link, chunk_fire, link_fire);
     if (link_fire && dec_.s_axis_tuser && cut_frame_ >= 0 && link_queue_.front().frame == cut_frame_ + 1)
       mark_sent_output();
-    watch_underrun();
+    if (core) watch_underrun();
     if (chunk_fire) take_chunk_beat();
     if (pixel_fire) take_pixel_beat();
 
-    set_clock(1);
+    Core::rise(edges);
     simulator_error();
 
-    enc_apb_.commit();
-    dec_apb_.commit();
+    if (core) {
+      enc_apb_.commit();
+      dec_apb_.commit();
+    }
     if (source_fire) advance_source();
     if (link_fire) advance_link();
-    update_link();
-    schedule_writes();
-    choose_ready();
-    ++cycle_;
+    if (dec_link) update_link();
+    if (core) schedule_writes();
+    choose_ready(enc_link, core);
+    Core::count(edges);
+    if (dec_link) ++link_now_;
+  }
+
+  // Steps for at least this many clk cycles.
+  void run_cycles(long cycles, bool stop_at_error = true) {
+    const long end = cycle_ + cycles;
+    while (cycle_ < end && !(stop_at_error && !errors_.empty())) step();
   }
 
   // Stalls after a chunk's first beat and before its last, on the encoder output and the link.
-  void count_mid_chunk_stalls(bool chunk_fire, bool link_fire) {
-    if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_) ++stalls_.encoder_ready;
-    if (link_in_chunk_ && !dec_.s_axis_tvalid) ++stalls_.link_valid;
-    if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready) ++stalls_.decoder_ready;
-    if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_ && enc_.m_axis_tlast &&
+  void count_mid_chunk_stalls(bool enc_link, bool dec_link, bool chunk_fire, bool link_fire) {
+    if (enc_link) {
+      if (enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_) ++stalls_.encoder_ready;
+      if (!enc_.m_axis_tvalid && enc_in_chunk_) ++stalls_.encoder_valid;
+    }
+    if (dec_link) {
+      if (link_in_chunk_ && !dec_.s_axis_tvalid) ++stalls_.link_valid;
+      if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready) ++stalls_.decoder_ready;
+    }
+    if (enc_link && enc_.m_axis_tvalid && !enc_.m_axis_tready && enc_in_chunk_ && enc_.m_axis_tlast &&
         enc_frame_ < int(frames_.size()))
       ++stalls_.encoder_last[enc_frame_];
-    if (link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready && dec_.s_axis_tlast && !link_queue_.empty())
+    if (dec_link && link_in_chunk_ && dec_.s_axis_tvalid && !dec_.s_axis_tready && dec_.s_axis_tlast &&
+        !link_queue_.empty())
       ++stalls_.decoder_last[link_queue_.front().frame];
     if (chunk_fire) enc_in_chunk_ = !enc_.m_axis_tlast;
     if (link_fire) link_in_chunk_ = !dec_.s_axis_tlast;
@@ -828,10 +1047,12 @@ class Bench : public BenchCore<Enc, Dec> {
     if (dec_.irq && underrun_.first_irq < 0) underrun_.first_irq = cycle_;
   }
 
-  void choose_ready() {
+  void choose_ready(bool enc_link, bool core) {
     if (test_.backpressure) {
-      const bool stalled = test_.encoder_stall > 0 && cycle_ % (2 * test_.encoder_stall) < test_.encoder_stall;
-      enc_ready_ = !stalled && chance(test_.encoder_ready_percent);
+      const long edge = kEncoderLinkClock ? Core::link_cycle_ : cycle_;
+      const bool stalled = test_.encoder_stall > 0 && edge % (2 * test_.encoder_stall) < test_.encoder_stall;
+      if (enc_link) enc_ready_ = !stalled && chance(test_.encoder_ready_percent);
+      if (!core) return;
       dec_ready_ = chance(test_.decoder_ready_percent);
       if (test_.output_hold > 0 && output_held()) dec_ready_ = false;
       if (test_.cut_under_hold && cut_.start_held < kCutHoldCycles && cut_.start_taken < 0) dec_ready_ = false;
@@ -921,6 +1142,7 @@ class Bench : public BenchCore<Enc, Dec> {
   // ENCODER OUTPUT
   void take_chunk_beat() {
     const ChunkBeat got = chunk_output();
+    if (enc_finishing_ && enc_frame_ == 0) finish_encoder_frame(got);
     if (enc_frame_ >= int(frames_.size())) {
       fail("encoder sent a beat after the last expected chunk");
       return;
@@ -942,17 +1164,37 @@ class Bench : public BenchCore<Enc, Dec> {
     const bool after_cut = cut_.cycle >= 0 && enc_frame_ == cut_frame_;
     if (!(early_beats_ && enc_frame_ == 0 && enc_beat_ == 0) && !after_cut) link_queue_.push_back(link);
     produced_[enc_frame_] = link.link_end;
+    if (enc_finishing_ && enc_frame_ == 0) frames_[0].link_bits = produced_[0];
     if (trace_ && want.last) {
       const hsr::Chunk& chunk = frame.expected.chunks[frame.beat_chunk[enc_beat_]];
       printf("trace cycle %ld chunk complete: frame %d line %d slice %d, %u bits, link end %llu\n", cycle_,
              enc_frame_, chunk.line, chunk.slice, chunk.bits, (unsigned long long)link.link_end);
     }
     if (want.last && frame.beat_chunk[enc_beat_] == 0 && link_start_[enc_frame_] < 0)
-      link_start_[enc_frame_] = cycle_ + 1 + test_.link_offset;
+      link_start_[enc_frame_] = link_now_ + 1 + link_offset();
     if (++enc_beat_ == int(frame.beats.size())) {
       enc_beat_ = 0;
       ++enc_frame_;
     }
+  }
+
+  // After rst_n of the encoder alone, frame 0 goes on up to a chunk end and frame 1 follows. A
+  // chunk may still start while the reset crosses to the link side, within its synchronizer.
+  static constexpr long kResetCrossingEdges = 3;
+
+  void finish_encoder_frame(const ChunkBeat& got) {
+    const FramePlan& frame = frames_[0];
+    const bool chunk_start = enc_beat_ == 0 || frame.beats[enc_beat_ - 1].last;
+    if (got.user) {
+      if (!chunk_start) fail("encoder started frame 1 inside a chunk of frame 0 after its rst_n alone");
+      enc_finishing_ = false;
+      enc_frame_ = 1;
+      enc_beat_ = 0;
+      return;
+    }
+    if (chunk_start && domain_edge_ >= 0 && Core::link_cycle_ - domain_link_cycle_ > kResetCrossingEdges)
+      fail("encoder started a chunk of frame 0 " + std::to_string(Core::link_cycle_ - domain_link_cycle_) +
+           " link_clk cycles after its rst_n fell");
   }
 
   // The encoder output is always ready in these tests, so the first beat moves in the cycle it is offered.
@@ -1035,13 +1277,17 @@ class Bench : public BenchCore<Enc, Dec> {
     bool early = false;    // offered before reset ends
   };
 
+  // Bits of a frame that the link has carried after whole link cycles. A line time is
+  // T x (clk period) / (link period) link cycles, rarely a whole number, so the count is kept
+  // as one exact fraction from the frame's start and never drifts.
   uint64_t delivered(int frame) const {
     const long start = link_start_[frame];
-    if (start < 0 || cycle_ < start) return 0;
+    if (start < 0 || link_now_ < start) return 0;
     const FramePlan& plan = frames_[frame];
-    const uint64_t numerator = uint64_t(plan.config.slices) * plan.config.slice_width * plan.config.bpp_x16;
-    const uint64_t denominator = 16ull * plan.timing.line_cycles;
-    return std::min<uint64_t>(plan.link_bits, uint64_t(cycle_ - start) * numerator / denominator);
+    const unsigned __int128 numerator =
+        (unsigned __int128)plan.config.slices * plan.config.slice_width * plan.config.bpp_x16 * link_model_period();
+    const unsigned __int128 denominator = (unsigned __int128)16 * plan.timing.line_cycles * ClockPlan::kCorePeriod;
+    return std::min<uint64_t>(plan.link_bits, uint64_t((link_now_ - start) * numerator / denominator));
   }
 
   void drive_link() {
@@ -1053,6 +1299,7 @@ class Bench : public BenchCore<Enc, Dec> {
       else if (head.beat.user && !(dec_configured_ >= head.frame && dec_apb_.idle())) link_presenting_ = false;
       else if (head.refused) link_presenting_ = true;
       else if (test_.backpressure) link_presenting_ = chance(test_.link_valid_percent);
+      else if (link_greedy()) link_presenting_ = true;
       else link_presenting_ = head.frame < link_frame_ || (head.frame == link_frame_ && delivered(head.frame) >= head.link_end);
     }
     dec_.s_axis_tvalid = link_presenting_;
@@ -1159,8 +1406,12 @@ class Bench : public BenchCore<Enc, Dec> {
     link_presenting_ = false;
   }
 
+  // Below the allowed range, and in the tests of chunks back to back, the link is paced by
+  // link_clk alone and takes a beat a cycle as it has them.
+  bool link_greedy() const { return test_.link_greedy || test_.link_rate == LinkRate::kBelowRange; }
+
   void update_link() {
-    if (test_.backpressure) return;
+    if (test_.backpressure || link_greedy()) return;
     while (link_frame_ < int(frames_.size())) {
       const int f = link_frame_;
       if (frames_[f].refusal != 0) {
@@ -1169,10 +1420,10 @@ class Bench : public BenchCore<Enc, Dec> {
         if (decoder_beats_[f] < long(frames_[f].refused_stream.size())) return;
         ++link_frame_;
         if (link_frame_ < int(frames_.size()) && link_start_[link_frame_] >= 0)
-          link_start_[link_frame_] = std::max(link_start_[link_frame_], cycle_ + 1);
+          link_start_[link_frame_] = std::max(link_start_[link_frame_], link_now_ + 1);
         continue;
       }
-      if (link_start_[f] < 0 || cycle_ < link_start_[f]) return;
+      if (link_start_[f] < 0 || link_now_ < link_start_[f]) return;
       const uint64_t sent = delivered(f);
       if (sent > produced_[f] && !underflow_reported_) {
         underflow_reported_ = true;
@@ -1194,10 +1445,10 @@ class Bench : public BenchCore<Enc, Dec> {
       }
       if (sent < frames_[f].link_bits) return;
       if (trace_) printf("trace cycle %ld link finished frame %d\n", cycle_, f);
-      link_finish_[f] = cycle_;
+      link_finish_[f] = link_now_;
       ++link_frame_;
       if (link_frame_ < int(frames_.size()) && link_start_[link_frame_] >= 0)
-        link_start_[link_frame_] = std::max(link_start_[link_frame_], cycle_ + 1);
+        link_start_[link_frame_] = std::max(link_start_[link_frame_], link_now_ + 1);
     }
   }
 
@@ -1454,8 +1705,7 @@ class Bench : public BenchCore<Enc, Dec> {
     if (!errors_.empty()) return;
 
     // nothing may follow the last frame
-    const long quiet = 2 * frames_.back().timing.line_cycles + 64;
-    for (long i = 0; i < quiet && errors_.empty(); ++i) step();
+    run_cycles(2 * frames_.back().timing.line_cycles + 64);
     if (!errors_.empty()) return;
 
     uint32_t frames = 0, refusal = 0;
@@ -1482,6 +1732,14 @@ class Bench : public BenchCore<Enc, Dec> {
       dec_extra_status_ |= kUnderrun;
     }
     closing(dec_apb_, status | dec_extra_status_, frames - dec_lost_frames_);
+    if constexpr (kTwoClocks) {
+      enc_apb_.expect(kStatus, enc_link_reset_, kLinkReset, "LINK_RESET");
+      dec_apb_.expect(kStatus, dec_link_reset_, kLinkReset, "LINK_RESET");
+      both([](auto& apb) {
+        apb.write(kStatus, kLinkReset, "clear LINK_RESET");
+        apb.expect(kStatus, 0, kLinkReset, "LINK_RESET after clear");
+      });
+    }
     run_until_idle();
     if (!enc_.irq || !dec_.irq) fail("irq low with STATUS bits pending and enabled");
     both([](auto& apb) {
@@ -1489,7 +1747,7 @@ class Bench : public BenchCore<Enc, Dec> {
       apb.expect(kStatus, 0, 0x7f, "STATUS after clear");
     });
     run_until_idle();
-    for (int i = 0; i < 4; ++i) step();
+    run_cycles(4, false);
     if (enc_.irq || dec_.irq) fail("irq high after STATUS was cleared");
   }
 
@@ -1497,6 +1755,12 @@ class Bench : public BenchCore<Enc, Dec> {
   void both(Action action) {
     action(enc_apb_);
     action(dec_apb_);
+  }
+
+  template <class Apb>
+  uint32_t apb_version(Apb& apb) const {
+    return static_cast<const void*>(&apb) == static_cast<const void*>(&enc_apb_) ? Core::version(enc_)
+                                                                                 : Core::version(dec_);
   }
 
   void run_until_idle() {
@@ -1510,6 +1774,9 @@ class Bench : public BenchCore<Enc, Dec> {
                              test_.reset_case == ResetCase::kEncoderMidFrame;
     if (block_reset && block_reset_cycle_ < 0 && !frames_.empty())
       fail("the block reset was never applied, frame 0 did not reach its middle on both sides at once");
+    if (test_.domain_reset >= 0 && domain_edge_ < 0) fail("the domain reset was never applied");
+    if (test_.domain_reset >= 0 && test_.domain_reset % 2 == 0 && domain_edge_ >= 0 && !domain_read_done_)
+      fail("the ID read set up as the domain reset rose did not complete");
     if (test_.check_targets && errors_.empty()) check_targets();
     if (test_.check_sustained && errors_.empty()) check_sustained();
     if (test_.check_throughput && errors_.empty()) check_throughput();
@@ -1519,6 +1786,16 @@ class Bench : public BenchCore<Enc, Dec> {
            std::to_string(frames_[0].timing.line_cycles) + " cycles from encoder input to decoder output, "
            "target below 2");
     if (test_.check_link_drift) check_link_drift();
+    if (test_.check_chunk_gaps && errors_.empty() && stalls_.encoder_valid != 0)
+      fail("encoder m_axis_tvalid low in " + std::to_string(stalls_.encoder_valid) +
+           " link_clk cycles inside chunks, with the link always ready");
+    if (test_.check_input_ready && errors_.empty() && measurements_.input_beats != measurements_.input_valid_cycles)
+      fail("input ready low in " + std::to_string(measurements_.input_valid_cycles - measurements_.input_beats) +
+           " of " + std::to_string(measurements_.input_valid_cycles) + " cycles of active lines");
+    // An encoder without link_clk sends at clk's pace, and only the link model's queue grows.
+    if (test_.expect_input_stall && kEncoderLinkClock && errors_.empty() &&
+        measurements_.input_beats == measurements_.input_valid_cycles)
+      fail("link below the range: encoder input ready never fell inside an active line");
     if (test_.flush_bound > 0) check_flush();
     if (test_.check_gapless && errors_.empty() &&
         (measurements_.output_lines == 0 || measurements_.output_rate_min < build_.pixels_per_beat))
@@ -1739,7 +2016,8 @@ class Bench : public BenchCore<Enc, Dec> {
              std::to_string(double(line_x16 * config.frame_height) / 16.0));
       if (test_.backpressure) continue;
       const long cycles = link_finish_[f] - link_start_[f];
-      const long exact = frame.timing.line_cycles * config.frame_height;
+      const long long core_span = (long long)frame.timing.line_cycles * config.frame_height * ClockPlan::kCorePeriod;
+      const long exact = long((core_span + link_model_period() - 1) / link_model_period());
       printf("measure link_drift_cycles %ld (frame %zu, link ran %ld cycles for %d line times of %ld)\n",
              cycles - exact, f, cycles, config.frame_height, frame.timing.line_cycles);
       if (link_finish_[f] < 0 || cycles != exact)
@@ -1762,6 +2040,7 @@ class Bench : public BenchCore<Enc, Dec> {
 
   void print_measurements() {
     printf("cycles %ld\n", cycle_);
+    if (Core::free_clocks()) printf("link_clk cycles %ld\n", Core::link_cycle_);
     if (!test_.measure || frames_.empty()) return;
     if (measurements_.input_valid_cycles)
       printf("measure input_ready_duty %.4f (%ld beats in %ld cycles with tvalid, besides %ld cycles of frame-start "
@@ -1823,8 +2102,14 @@ class Bench : public BenchCore<Enc, Dec> {
   bool early_beats_ = false;  // frame 0's first beats offered across the release of rst_n
   int dec_start_beat_frame_ = -1;  // frame whose start beat was the last link beat taken
   long release_cycle_ = 0;
+  long link_now_ = 0;  // cycles of the link model's clock
   int released_reads_ = 0;
   long block_reset_cycle_ = -1;
+  long domain_edge_ = -1;        // edges of the reset domain's clock since its reset fell
+  long domain_link_cycle_ = 0;   // link_clk cycle at which it fell
+  bool domain_read_done_ = false;
+  bool enc_finishing_ = false;   // encoder rst_n alone: frame 0 ends with the chunk being sent
+  uint32_t enc_link_reset_ = 0, dec_link_reset_ = 0;  // LINK_RESET expected in STATUS
   int cut_frame_ = -1;  // decoder output frame that may stop early
   bool cut_fill_ = false;  // the current line of the cut frame is being filled
   long cut_sent_ = 0;      // beats of the cut frame that left the raster output before the cut

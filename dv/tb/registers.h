@@ -40,6 +40,7 @@ enum Register : uint32_t {
 constexpr uint32_t kEncoderId = 0x48534501;
 constexpr uint32_t kDecoderId = 0x48534402;
 constexpr uint32_t kVersionValue = 0x00010002;
+constexpr uint32_t kLinkClockVersion = 0x00020000;  // release 2.0, a top with link_clk
 
 enum StatusBit : uint32_t {
   kFrameDone = 1u << 0,
@@ -55,6 +56,7 @@ constexpr uint32_t kShortFrame = 1u << 3;
 constexpr uint32_t kExtraChunks = 1u << 4;
 constexpr uint32_t kCrcError = 1u << 5;
 constexpr uint32_t kUnderrun = 1u << 6;
+constexpr uint32_t kLinkReset = 1u << 7;  // release 2.0
 
 inline uint32_t build_register(const hsr::Build& build) {
   return uint32_t(build.num_slices) | uint32_t(build.pixels_per_beat) << 4 |
