@@ -832,6 +832,20 @@ at product timing on both builds (``rate_129_3840_product``), 64 lines of the
 product geometry with no blanking, 64 lines with backpressure, sixteen larger
 random runs and every mode on wide frames. CI does not run it.
 
+On the large build a 3,840-line test takes 50 to 55 minutes of one core, so
+the whole suite needs about 20 core-hours. For release 1.2 it ran in two
+parts, each on that release's RTL (the first before the ``VERSION`` value
+changed): 22 tests passed in the first (``backpressure_long``, the three
+``modes_*``, the sixteen ``random_long_*``, ``rate_129_3840`` and
+``zero_blanking_product``), and nine ran in the second. Of those,
+``full_frame`` (latency 2.047 line times, 0.184 of them the test's link
+offset), ``rate_129_3840_product`` and three ``throughput_*_product_full``
+points passed (latency at most 1.857), and four
+``throughput_*_zero_blanking_full`` points missed two line times (2.132 to
+2.183), as their short counterparts do, and are listed known failures. The
+other 17 ``throughput_*_full`` points have not run. The small build's long
+suite passed 47 of 47 on the same RTL less the ``VERSION`` value.
+
 Line-end flush
 ~~~~~~~~~~~~~~
 
