@@ -310,10 +310,11 @@ Link clock domain
 
 The link clock domain of release 2.0 was reviewed once, before any design
 work, against the released specification, and gave L1 to L5. Writing its
-specification then found L6 to L8, each by working a case through the plan.
-The tops of this release do not yet have the link clock domain, so none of the
-covering tests below exists yet. They are written with the RTL of the feature,
-and the README lists the feature as not yet built.
+specification then found L6 to L8, each by working a case through the plan,
+and the first two-clock runs of its RTL found L9. The testbench holds the
+tests of L1 to L5, listed only for tops with ``link_clk``. The tops of this
+release do not have the domain, so these tests do not run here, and the README
+lists the feature as not yet built.
 
 .. list-table::
    :header-rows: 1
@@ -413,3 +414,20 @@ and the README lists the feature as not yet built.
        lane, and no FIFO is flushed from one side.
      - An early frame start with full lanes: no pixel of the aborted frame
        after the line in progress.
+   * - L9
+     - Large build, 18 bpp, ``link_clk`` at the beat rate of the frame (the
+       lowest the specification allows), frames back to back: the decoder
+       holds its frame-start beat for the bank request and grant, about 7
+       ``link_clk`` and 22 ``clk`` cycles (20 link cycles at 0.567 of
+       ``clk``), while the link delivers a beat in every link cycle. The
+       5,000 bits that arrive meanwhile are never caught up, because the
+       decoder takes at most one beat a link cycle, and every frame start
+       adds as much again.
+     - serious
+     - Open. The range of ``link_clk`` needs a margin over the beat rate that
+       clears the hold within a frame, or the link needs idle time between
+       frames, and the specification must state the hold in link and ``clk``
+       cycles so that the link's own buffer can be sized from it.
+     - ``flat_18bpp``, ``link_slowest_*`` and ``link_frames_changing_*`` on
+       the large build, run with the release 2.0 RTL in development, which
+       fail with the decoder more than 4,096 bits behind the link.

@@ -154,6 +154,12 @@ small  product             180          1562        55 M/s      240 MHz
 small  zero blanking       180          1280        68 M/s      240 MHz
 =====  ==================  ===========  ==========  ==========  ==============
 
+This lower bound leaves no room for the decoder's frame-start hold. At
+exactly the beat rate, the link brings a beat in every link cycle, and the
+bits that arrive while the decoder holds its frame-start beat for the bank are
+never caught up (Design review, L9). The margin that the range needs is not
+yet specified.
+
 Decoder start rule
 ~~~~~~~~~~~~~~~~~~
 

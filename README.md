@@ -87,12 +87,12 @@ The tools, their versions and the step each one runs are in `tools/README.rst`.
 
 ## Measured results
 
-The figures were measured on the RTL of release 1.2 less its `VERSION` value,
-which read `0x00010001` in these runs, and no other RTL line has changed since.
-The exceptions are the layouts, each on the RTL of its unit's last change, and
-one figure of release 1.1 that is marked. The `make test`, `make coverage`,
-`make mutants` and `make formal` figures come from one run of `bash .ci/run` on
-a clean clone. Targets are the requirements' figures.
+Every figure was measured on the RTL of release 1.2. The `make test`,
+`make formal`, `make coverage` and `make mutants` figures, the CI time and the
+large build's long suite come from this landing's runs. The others come from
+the previous landing's runs on the same RTL, whose `VERSION` then read
+`0x00010001`, and each layout from the RTL of its unit's last change. Targets
+are the requirements' figures.
 
 | figure | result | target | make target |
 |---|---|---|---|
@@ -246,6 +246,6 @@ None is a known data corruption or hang.
 - A short input line holds `s_axis_tready` low for up to 959 cycles on the large build, while the encoder completes the line.
 - The random tests have at most 4 lines (`make test`) or 64 (`make -C dv test-long`), and their drawn tables keep each `RC_OFS` within 8 of its default and `RC_TH` ascending, so wider configurations are not drawn.
 - `make -C dv test-long CONFIGS=large` ran 31 of its 48 tests, because each 3,840-line test takes 50 to 55 minutes of one core: 27 passed (`full_frame` with latency 2.047 line times, of which 0.184 is the test's link offset, and the `throughput_*_product_full` points at most 1.857), the four `throughput_*_zero_blanking_full` that ran miss two line times (2.132 to 2.183) and are listed known failures like their short counterparts, and 17 `throughput_*_full` points were not run (`verification.rst`, Long suite).
-- The link clock domain is not built, because it belongs to release 2.0, so its specification and three crossing wrappers (with their unit bench and proofs) are in the tree but neither top instantiates them and no top-level test of the review findings L1 to L8 exists (`design_review.rst`).
+- The link clock domain of release 2.0 is not in the tops, because its specification has an open fault (L9: at the lowest allowed `link_clk` the decoder's frame-start hold is never caught up) that the first two-clock runs of its RTL in development found. The specification, the three crossing wrappers with their unit bench and proofs, and the testbench's two-clock mode with the tests of L1 to L5 (listed only for tops with `link_clk`) are in the tree (`design_review.rst`, Link clock domain).
 - The large build's test models verilate the slice engines as hierarchical blocks only with an empty file of hierarchical parameters, because Verilator otherwise inlines them again without a message, and the coverage and mutant models stay flat (`verification.rst`, Models).
 - The rate model computes group 0's drain as a full group when a line has a single group, which no legal configuration has (the fewest is 96 groups).
