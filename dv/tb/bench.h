@@ -691,11 +691,17 @@ class Bench : public BenchCore<Enc, Dec> {
     enc_frame_ = 1;
     enc_beat_ = 0;
     chunk_held_ = false;
+    restart_source(cycle_ + kResetCycles + 1);
+  }
+
+  // Frame 0 ends with what the link has of it, the decoder reports a short frame, and the source
+  // starts frame 1 at line_slot.
+  void restart_source(long line_slot) {
     frames_[0].link_bits = produced_[0];
     source_frame_ = 1;
     source_line_ = 0;
     source_beat_ = 0;
-    line_slot_ = cycle_ + kResetCycles + 1;
+    line_slot_ = line_slot;
     source_line_start_ = line_slot_;
     cut_frame_ = 0;
     mark_sent_output();
@@ -794,17 +800,7 @@ class Bench : public BenchCore<Enc, Dec> {
       // The chunk being sent is finished, and the source starts over with frame 1 once the
       // encoder is programmed again.
       enc_finishing_ = true;
-      frames_[0].link_bits = produced_[0];
-      source_frame_ = 1;
-      source_line_ = 0;
-      source_beat_ = 0;
-      line_slot_ = cycle_ + kDomainResetEdges + 1;
-      source_line_start_ = line_slot_;
-      cut_frame_ = 0;
-      mark_sent_output();
-      enc_lost_frames_ = 1;
-      dec_lost_frames_ = 1;
-      dec_extra_status_ = kShortFrame;
+      restart_source(cycle_ + kDomainResetEdges + 1);
     } else if (which == 1) {
       // The chunk in progress is cut and the rest of frame 0 is dropped. The source goes on.
       enc_frame_ = 1;

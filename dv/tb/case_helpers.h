@@ -27,6 +27,16 @@ inline hsr::Config make_config(int bit_depth, bool ycbcr, int bpp_x16, int slice
   return config;
 }
 
+// A throughput point: the link starts at the exact rate with the first complete chunk, and the
+// test checks input ready, gapless output and the latency bound.
+inline void check_throughput_point(TestCase& test) {
+  test.link_offset = 0;
+  test.link_start_bits = true;
+  test.check_throughput = true;
+  test.check_sustained = true;
+  test.check_latency = true;
+}
+
 inline TestCase make_case(const std::string& name, const std::string& purpose, const hsr::Config& config,
                           const std::string& image, uint32_t seed) {
   TestCase test;

@@ -32,11 +32,7 @@ TestCase throughput_point(const hsr::Build& build, int bpp_x16, const std::strin
                                 "line times, link at the exact rate",
                             config, content, seed, rate);
   test.timing = LineTiming::kProduct;
-  test.link_offset = 0;
-  test.link_start_bits = true;
-  test.check_throughput = true;
-  test.check_sustained = true;
-  test.check_latency = true;
+  check_throughput_point(test);
   return test;
 }
 

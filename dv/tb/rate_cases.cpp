@@ -3,6 +3,7 @@
 #include <string>
 #include <vector>
 
+#include "case_helpers.h"
 #include "cases.h"
 
 namespace tb {
@@ -35,11 +36,7 @@ TestCase product_point(const hsr::Build& build, int bpp_x16, const std::string& 
   test.images = {{content, seed}};
   test.seed = seed;
   test.timing = timing;
-  test.link_offset = 0;
-  test.link_start_bits = true;
-  test.check_throughput = true;
-  test.check_sustained = true;
-  test.check_latency = true;
+  check_throughput_point(test);
   return test;
 }
 
