@@ -824,6 +824,9 @@ it must match the model. Only after that point may a zero beat that differs
 from the model start the fill, which must run to the line's ``tlast`` beat.
 The next frame's ``tuser`` must come on the first beat of a line.
 
+Long suite
+~~~~~~~~~~
+
 The ``make -C dv test-long`` suite holds a full product frame at product timing
 (3840 lines on the large build, 2560 on the small), every throughput point at
 that full height (``throughput_*_full``), ``rate_129_3840`` on the large
@@ -1237,6 +1240,34 @@ instance kept apart, so that a module used by both blocks counts for each of
 them, and ``dv/coverage_report.py`` reports the merged data of a build per
 block.
 
+Line and branch coverage of ``make coverage`` in this landing's CI run on
+release 1.2, with every cover property hit (234 on the two builds):
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - block
+     - lines
+     - branches
+   * - small
+     - ``hsr_enc``
+     - 96.5% (653 of 677)
+     - 96.9% (835 of 862)
+   * - small
+     - ``hsr_dec``
+     - 95.8% (572 of 597)
+     - 97.1% (709 of 730)
+   * - large
+     - ``hsr_enc``
+     - 96.3% (649 of 674)
+     - 96.7% (832 of 860)
+   * - large
+     - ``hsr_dec``
+     - 95.6% (565 of 591)
+     - 96.4% (700 of 726)
+
+
 The run fails when:
 
 * a test fails that is not a listed known failure, as in ``make test``;
@@ -1631,6 +1662,133 @@ Note the following about these models:
   The simulator's front end (``FRONTEND=simulator``) always builds flat models.
   A model is not rebuilt when only ``HIER_CONFIGS`` changes, so its folder
   must be removed first.
+
+Proof results
+~~~~~~~~~~~~~
+
+Each run of ``make formal`` with its engine and depth. The wall times come
+from the previous landing's CI run on an idle machine, beside the other
+lanes, on the RTL of release 1.2 less its ``VERSION`` value. A run fails past
+2,700 s, and every run passed again in this landing's CI run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - unit and property
+     - engine
+     - depth
+     - result
+   * - ``rate_ctrl.coarse``
+     - ``hsr_rate_ctrl``: exact slice budget, ``0 <= F <= M``, every decision by the coarse rule
+     - k-induction
+     - unbounded
+     - pass (43 s)
+   * - ``rate_ctrl.free``
+     - the same with free groups possible
+     - k-induction
+     - unbounded
+     - pass (44 s)
+   * - ``enc_balance.occupancy``
+     - ``hsr_enc_balance``: no overflow or underflow at its 192 words, any RAM data
+     - k-induction
+     - unbounded
+     - pass (72 s)
+   * - ``enc_balance.order``
+     - ``hsr_enc_balance``: bits in order, zero padding
+     - smtbmc (bitwuzla)
+     - 12
+     - pass (83 s)
+   * - ``ich.history``
+     - ``hsr_ich``: valid entries distinct, move to front, with the induction invariants
+     - smtbmc
+     - 12
+     - pass (45 s)
+   * - ``ich.history_small``
+     - the same at 8 entries of 6-bit pixels
+     - k-induction (bitwuzla), depth 3
+     - unbounded
+     - pass (4 s)
+   * - ``ich.order``
+     - ``hsr_ich``: pending pixels applied in order
+     - k-induction
+     - unbounded
+     - pass (8 s)
+   * - ``ich.lag``
+     - ``hsr_ich``: lookups see the history of group ``n - 3``
+     - smtbmc
+     - 12
+     - pass (14 s)
+   * - ``enc_ich.history``
+     - ``hsr_enc_ich``: valid entries distinct and filled from entry 0, move to front, clear, with the induction invariants
+     - k-induction (bitwuzla), depth 3
+     - unbounded
+     - pass (936 s)
+   * - ``enc_ich.history_small``
+     - the same at 8 entries of 6-bit pixels
+     - k-induction (bitwuzla)
+     - unbounded
+     - pass (3 s)
+   * - ``enc_ich.order``
+     - ``hsr_enc_ich``: pushed pixels applied in push order
+     - k-induction
+     - unbounded
+     - pass (5 s)
+   * - ``enc_ich.lag``
+     - ``hsr_enc_ich``: copy ``c`` of a slice row holds exactly groups 0 to ``c - 3``, equal to a reference with its own queue
+     - smtbmc (bitwuzla)
+     - 12
+     - pass (32 s)
+   * - ``fifo.depth3``, ``fifo.depth4``
+     - ``hsr_fifo``: count, flags, order
+     - k-induction
+     - unbounded
+     - pass (1 s, 2 s)
+   * - ``enc_ratebuf``
+     - ``hsr_enc_ratebuf``: lines held within the macro's words, no read of an unwritten line, one chunk end pending
+     - k-induction
+     - unbounded
+     - pass (23 s)
+   * - ``dec_rxbuf.head``
+     - ``hsr_dec_rxbuf``: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding
+     - k-induction
+     - unbounded
+     - pass (5 s)
+   * - ``dec_rxbuf.bound``
+     - ``hsr_dec_rxbuf``: beats held within the macros' 256 words, every head read and read-ahead of a written beat
+     - k-induction (bitwuzla)
+     - unbounded
+     - pass (25 s)
+   * - ``dec_rxbuf.full``
+     - ``hsr_dec_rxbuf``: a full buffer is reached under the same assumptions (witness)
+     - abc bmc3
+     - 264
+     - pass (29 s)
+   * - ``crc_step``
+     - ``hsr_crc_step``: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear)
+     - smtbmc
+     - combinational
+     - pass (14 s)
+   * - ``cdc_fifo.prove``
+     - ``hsr_cdc_fifo`` with two free clocks and resets: every entry read once, in order, never before it is written, no overflow or underflow, nothing offered while a half or its peer is in reset
+     - abc pdr
+     - unbounded
+     - pass (554 s)
+   * - ``cdc_fifo.cover``
+     - the FIFO fills and its read pointer wraps (witness)
+     - smtbmc
+     - 60
+     - pass (5 s)
+   * - ``cdc_handshake.prove``
+     - ``hsr_cdc_handshake``: one value open at a time, each delivered once and unchanged, the source register still until captured
+     - abc pdr
+     - unbounded
+     - pass (4 s)
+   * - ``cdc_handshake.cover``
+     - a second value completes after the first (witness)
+     - smtbmc
+     - 60
+     - pass (5 s)
 
 Rate model and buffer proofs
 ----------------------------

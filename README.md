@@ -104,7 +104,7 @@ are the requirements' figures.
 | link buffer peak at the exact rate | 7,744 to 70,862 of 524,288 bits (large), 10,264 to 32,027 of 131,072 (small) | no overflow or underflow | `make test` (`throughput_*`) |
 | link drift over a 3,840-line slice row at 129/16 bpp | 0 bits (small build only, 330 s) | 0 | `make test` (`rate_129_3840`) |
 | line-end flush, largest over 32 chunks | 165 to 178 cycles (large), 156 to 174 (small), every chunk 16 to 18 cycles under its stated bound | the bound of `architecture.rst` (Budgets, Line-end flush) | `make test` (`flush_*`) |
-| top-level suite, both builds | 381 passed, 26 listed known failures, every unit bench passed | all pass | `make test` |
+| top-level suite, both builds | 393 passed, 14 listed known failures (the zero-blanking latency points), every unit bench and the model's self-test passed | all pass | `make test` |
 | PSNR, 8-bit sources at 8 bpp, median (lowest image) | 49.64 (14.47) dB large, 49.36 (14.36) small | median 40 dB, each image 30 dB (missed) | `make -C dv quality` |
 | PSNR, 10-bit sources at 10 bpp, median (lowest image) | 55.99 (16.21) dB large, 52.89 (17.07) small | median 40 dB, each image 30 dB (missed) | `make -C dv quality` |
 | soak, 31 tests, seeds 5201 to 5216, both builds | 992 of 992 | all pass | `make -C dv soak` |
@@ -112,10 +112,10 @@ are the requirements' figures.
 | random reset state, 2 tests, seeds 1 to 16, both builds | 64 of 64 | all pass | `make -C dv reset-seeds` |
 | long suite, small build | 47 of 47, latency at most 1.841 line times at product timing and 1.756 to 1.795 at zero blanking | all pass | `make -C dv test-long CONFIGS=small` |
 | long suite, large build | 27 of 48 passed (22 in the previous landing's run), 4 listed known failures on latency, 17 not run | all pass | `make -C dv test-long CONFIGS=large` |
-| line and branch coverage per block | 95.6% to 97.1% (table below) | 90% | `make coverage` |
+| line and branch coverage per block | 95.6% to 97.1% (`verification.rst`, Coverage) | 90% | `make coverage` |
 | mutants, 65 rows | 55 killed, 8 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| proofs | 23 of 23 runs pass, 4 of them bounded (table below) | all pass | `make formal` |
-| CI on a clean clone, eight cores and nothing else on the machine | 1,200 s | half an hour | `bash .ci/run` |
+| proofs | 23 of 23 runs pass, 4 of them bounded (`verification.rst`, Proof results) | all pass | `make formal` |
+| CI on a clean clone, eight cores | 1,200 s with nothing else on the machine (previous landing); this landing's run passed in about 1,900 s beside other work | half an hour | `bash .ci/run` |
 | synthesis timing estimate at 480 MHz, slow corner | +44 ps (`hsr_enc`), +89 ps (`hsr_dec`) | no negative slack | `make synth` |
 
 The input-ready figure excludes the hold while each frame's configuration bank
@@ -124,8 +124,11 @@ images (the project's text, UI, PQ text, gradient, noise and colour thrash, and
 ffmpeg's testsrc2, smptehdbars and mandelbrot), coded with the default tables
 and `CRC_EN = 1`, and all 48 runs of each build were bit-exact against the
 model. Mandelbrot at 8 bpp codes at 30.15 dB (large) and 32.94 dB (small).
-The CI lanes took 180 s (lint), 8 s (elab), 1,006 s (formal), 776 s
-(test), 651 s (coverage) and 794 s (mutants), each beside the others.
+In the previous landing's run on an idle machine the CI lanes took 180 s
+(lint), 8 s (elab), 1,006 s (formal), 776 s (test), 651 s (coverage) and
+794 s (mutants), each beside the others. This landing's run shared the machine
+with other work (load 25 to 32) and took 383, 15, 1,293, 1,275, 1,133 and
+1,287 s, which measures the load rather than the tree.
 
 ### Synthesis
 
@@ -143,32 +146,9 @@ counts buffering, wires and the clock tree, and by the post-route slacks of
 | of it, the colour-history match | 45,319 | | 5,961 | 0 | |
 | one decoder engine | 57,285 | | 14,926 | 14 | |
 
-The named paths below are report slacks before repair, with ideal clocks, wires
-by fan-out and no buffering. They move by tens of picoseconds between runs of
-the same RTL (the encoder loop read +49, -91 and -61 ps in three runs of
-release 1.1), so they are information for the designers and not sign-off
-figures.
-
-| named path | slack |
-|---|---|
-| encoder colour-history pick, whole match | +332, -47 ps |
-| encoder loop, decision stage, lookahead | -19, +13, +141 ps |
-| encoder register to register, worst (`hsr_enc_sizes`) | -96 ps |
-| encoder mux-word model, balance FIFO pops | +204, +132 ps |
-| encoder rate model: whole, report to fullness, fullness to QP, bound, limit | -44, +86, +172, +117, +363 ps |
-| decoder rate model: report to fullness, fullness to QP, bound, limit | -86, +161, +155, +523 ps |
-| decoder front worst register to register, funnels, prefix decode, stuffing | -240, -87, +60, +108 ps |
-| decoder loop, colour history | -3, +293 ps |
-| chunk packer in / out, demux in / out | +327 / +327, +279 / +283 ps |
-| macro inputs: balance FIFO, rate buffer, receive buffer | +404, +1,155, +407 ps |
-| input port to register (encoder / decoder) | -134 / +8 ps |
-
-The decoder's worst report path runs from the rate model's queue head
-(`meta_head`, 58 loads after its inverter) through the stuffing adders into the
-front's registered word count. The same front laid out alone by
-`make pnr.hsr_dec_front` meets 480 MHz at both corners.
-`make in2out.hsr_enc.large` and `make in2out.hsr_dec.large` list no path from
-an input port to an output port.
+The named paths of the synthesis report (slacks before repair, for the
+designers) are listed in `tools/README.rst`. `make in2out.hsr_enc.large` and
+`make in2out.hsr_dec.large` list no path from an input port to an output port.
 
 Layout, equivalence and gate-level results are tabled in `tools/README.rst`.
 Every unit of `make pnr` routed with no router DRC violation and no negative
@@ -176,49 +156,13 @@ slack at either corner, and `make eq` proved each routed netlist equal to its
 RTL. `make gate` passed its reset and `basic_rgb8` checks on the netlists of
 both builds.
 
-### Proofs
+### Proofs and coverage
 
-Wall times are from the CI run, beside the other lanes. A run fails past
-2,700 s. Their assumptions are in `doc/verification.rst`.
-
-| run | unit and property | engine | depth | result |
-|---|---|---|---|---|
-| `rate_ctrl.coarse` | `hsr_rate_ctrl`: exact slice budget, `0 <= F <= M`, every decision by the coarse rule | k-induction | unbounded | pass (43 s) |
-| `rate_ctrl.free` | the same with free groups possible | k-induction | unbounded | pass (44 s) |
-| `enc_balance.occupancy` | `hsr_enc_balance`: no overflow or underflow at its 192 words, any RAM data | k-induction | unbounded | pass (72 s) |
-| `enc_balance.order` | `hsr_enc_balance`: bits in order, zero padding | smtbmc (bitwuzla) | 12 | pass (83 s) |
-| `ich.history` | `hsr_ich`: valid entries distinct, move to front, with the induction invariants | smtbmc | 12 | pass (45 s) |
-| `ich.history_small` | the same at 8 entries of 6-bit pixels | k-induction (bitwuzla), depth 3 | unbounded | pass (4 s) |
-| `ich.order` | `hsr_ich`: pending pixels applied in order | k-induction | unbounded | pass (8 s) |
-| `ich.lag` | `hsr_ich`: lookups see the history of group `n - 3` | smtbmc | 12 | pass (14 s) |
-| `enc_ich.history` | `hsr_enc_ich`: valid entries distinct and filled from entry 0, move to front, clear, with the induction invariants | k-induction (bitwuzla), depth 3 | unbounded | pass (936 s) |
-| `enc_ich.history_small` | the same at 8 entries of 6-bit pixels | k-induction (bitwuzla) | unbounded | pass (3 s) |
-| `enc_ich.order` | `hsr_enc_ich`: pushed pixels applied in push order | k-induction | unbounded | pass (5 s) |
-| `enc_ich.lag` | `hsr_enc_ich`: copy `c` of a slice row holds exactly groups 0 to `c - 3`, equal to a reference with its own queue | smtbmc (bitwuzla) | 12 | pass (32 s) |
-| `fifo.depth3`, `fifo.depth4` | `hsr_fifo`: count, flags, order | k-induction | unbounded | pass (1 s, 2 s) |
-| `enc_ratebuf` | `hsr_enc_ratebuf`: lines held within the macro's words, no read of an unwritten line, one chunk end pending | k-induction | unbounded | pass (23 s) |
-| `dec_rxbuf.head` | `hsr_dec_rxbuf`: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding | k-induction | unbounded | pass (5 s) |
-| `dec_rxbuf.bound` | `hsr_dec_rxbuf`: beats held within the macros' 256 words, every head read and read-ahead of a written beat | k-induction (bitwuzla) | unbounded | pass (25 s) |
-| `dec_rxbuf.full` | `hsr_dec_rxbuf`: a full buffer is reached under the same assumptions (witness) | abc bmc3 | 264 | pass (29 s) |
-| `crc_step` | `hsr_crc_step`: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear) | smtbmc | combinational | pass (14 s) |
-| `cdc_fifo.prove` | `hsr_cdc_fifo` with two free clocks and resets: every entry read once, in order, never before it is written, no overflow or underflow, nothing offered while a half or its peer is in reset | abc pdr | unbounded | pass (554 s) |
-| `cdc_fifo.cover` | the FIFO fills and its read pointer wraps (witness) | smtbmc | 60 | pass (5 s) |
-| `cdc_handshake.prove` | `hsr_cdc_handshake`: one value open at a time, each delivered once and unchanged, the source register still until captured | abc pdr | unbounded | pass (4 s) |
-| `cdc_handshake.cover` | a second value completes after the first (witness) | smtbmc | 60 | pass (5 s) |
-
-### Coverage
-
-Each build runs a list of 24 tests (`COVERAGE_SMALL_TESTS` and
-`COVERAGE_LARGE_TESTS` in `dv/Makefile`) that covers the points of a full run.
-Every cover property of both blocks was hit (234 on the two builds).
-Exclusions and their reasons are in `dv/coverage_exclusions.tsv`.
-
-| build | block | lines | branches |
-|---|---|---|---|
-| small | `hsr_enc` | 96.5% (653 of 677) | 96.9% (835 of 862) |
-| small | `hsr_dec` | 95.8% (572 of 597) | 97.1% (709 of 730) |
-| large | `hsr_enc` | 96.3% (649 of 674) | 96.7% (832 of 860) |
-| large | `hsr_dec` | 95.6% (565 of 591) | 96.4% (700 of 726) |
+`make formal` runs 23 proofs (`doc/verification.rst`, Proof results, gives
+each with its engine, depth and time). All pass, and four are bounded (Known
+issues). `make coverage` runs 24 tests on each build with counters, and every
+block reaches 95.6% to 97.1% of its lines and branches, every cover property
+hit (`doc/verification.rst`, Coverage).
 
 ## Known issues
 
