@@ -88,8 +88,8 @@ The tools, their versions and the step each one runs are in `tools/README.rst`.
 ## Measured results
 
 Every figure was measured on the RTL of release 1.2. The `make test`,
-`make formal`, `make coverage` and `make mutants` figures, the CI time and the
-large build's long suite come from this landing's runs. The others come from
+`make formal`, `make coverage` and `make mutants` figures and the large
+build's long suite come from this landing's runs. The others come from
 the previous landing's runs on the same RTL, whose `VERSION` then read
 `0x00010001`, and each layout from the RTL of its unit's last change. Targets
 are the requirements' figures.
