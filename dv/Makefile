@@ -260,7 +260,9 @@ coverage:
 	done; exit $$status
 
 # Runs every test of SUITE on every config, JOBS at a time, then prints the
-# measurements and the closing count. Known failures are listed, not counted.
+# measurements and the closing count. A marked test is a known failure, listed and not counted,
+# only when the bench ends it with exit status 3 and RESULT KNOWN on the check that its mark
+# names. Otherwise it passes or fails as any other test.
 # LONG_TESTS start first, in their own order, so that the longest test does not run alone at the
 # end. TESTS, when set, narrows the suite to the tests it names, as test, config/test or
 # config/*. SKIP_TESTS leaves out the tests it names, as test or config/test. A name in TESTS
@@ -306,15 +308,18 @@ run-suite:
 	@pass=0; fail=0; known=0; \
 	while read config name flag; do \
 	  log=$(RESULTS)/$$config/$$name/log; rc=$$(cat $(RESULTS)/$$config/$$name/rc 2>/dev/null || echo none); \
+	  waived=$${flag#known:}; mark=$${flag:+ (listed as a known failure on $$waived)}; \
 	  grep -h "^measure \|^quality " $$log 2>/dev/null | sed "s|^|[$(TARGET)] $$config/$$name |"; \
 	  if [ "$$rc" = 0 ] && grep -q "^RESULT PASS" $$log; then \
-	    if [ -n "$$flag" ]; then echo "PASS  $$config/$$name (listed as a known failure)"; \
-	    else echo "PASS  $$config/$$name"; fi; pass=$$((pass+1)); \
+	    echo "PASS  $$config/$$name$$mark"; pass=$$((pass+1)); \
+	  elif [ "$$rc" = 3 ] && [ -n "$$flag" ] && grep -q "^RESULT KNOWN $$waived $$name: " $$log; then \
+	    echo "KNOWN $$config/$$name: $$(grep -h "^RESULT KNOWN" $$log | head -1 | sed 's/^RESULT KNOWN [^:]*: //')"; \
+	    known=$$((known+1)); \
 	  else \
 	    reason=$$(grep -h "^RESULT FAIL" $$log | head -1 | sed 's/^RESULT FAIL [^:]*: //'); \
-	    [ -n "$$reason" ] || reason="no result line (exit status $$rc, 124 is a time-out): $$(tail -1 $$log)"; \
-	    if [ -n "$$flag" ]; then echo "KNOWN $$config/$$name: $$reason"; known=$$((known+1)); \
-	    else echo "FAIL  $$config/$$name: $$reason"; fail=$$((fail+1)); fi; \
+	    line=$$(grep -h "^RESULT" $$log | head -1); \
+	    [ -n "$$reason" ] || reason="$${line:-no result line} (exit status $$rc, 124 is a time-out): $$(tail -1 $$log)"; \
+	    echo "FAIL  $$config/$$name$$mark: $$reason"; fail=$$((fail+1)); \
 	  fi; \
 	done < $(RESULTS)/list; \
 	echo "[$(TARGET)] longest runs: $$(while read config name flag; do \

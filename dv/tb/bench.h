@@ -1776,11 +1776,6 @@ class Bench : public BenchCore<Enc, Dec> {
     if (test_.check_targets && errors_.empty()) check_targets();
     if (test_.check_sustained && errors_.empty()) check_sustained();
     if (test_.check_throughput && errors_.empty()) check_throughput();
-    if (test_.check_latency && errors_.empty() &&
-        (measurements_.latency_lines == 0 || measurements_.latency_max >= 2.0))
-      fail("latency: " + std::to_string(measurements_.latency_max) + " line times of " +
-           std::to_string(frames_[0].timing.line_cycles) + " cycles from encoder input to decoder output, "
-           "target below 2");
     if (test_.check_link_drift) check_link_drift();
     if (test_.check_chunk_gaps && errors_.empty() && stalls_.encoder_valid != 0)
       fail("encoder m_axis_tvalid low in " + std::to_string(stalls_.encoder_valid) +
@@ -1812,6 +1807,14 @@ class Bench : public BenchCore<Enc, Dec> {
     if (test_.backpressure) check_input_falls();
     if (test_.cut_under_hold) check_held_cut();
     if (test_.cover_top_clamp) cover_top_clamp();
+
+    // The latency limit comes last, because a known failure may waive it and the checks above must still run.
+    if ((test_.check_latency || test_.check_targets) && errors_.empty() &&
+        (measurements_.latency_lines == 0 || measurements_.latency_max >= 2.0))
+      fail("latency: " + std::to_string(measurements_.latency_max) + " line times of " +
+               std::to_string(frames_[0].timing.line_cycles) +
+               " cycles from encoder input to decoder output, target below 2",
+           Check::kLatency);
     return errors_.empty();
   }
 
@@ -2030,8 +2033,6 @@ class Bench : public BenchCore<Enc, Dec> {
     if (m.output_lines == 0 || m.output_rate_min < build_.pixels_per_beat)
       fail("target missed: decoder output below " + std::to_string(build_.pixels_per_beat) +
            " pixels per clock within a line");
-    if (m.latency_lines == 0 || m.latency_max >= 2.0)
-      fail("target missed: latency of " + std::to_string(m.latency_max) + " line times");
   }
 
   void print_measurements() {

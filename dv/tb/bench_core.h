@@ -211,6 +211,14 @@ class BenchCore {
  public:
   const std::vector<std::string>& errors() const { return errors_; }
   const std::string& first_data_error() const { return first_data_error_; }
+
+  // Every error came from the one check that the test's known failure waives.
+  bool only_waived() const {
+    return test_.known_failure != Check::kNone && !errors_.empty() &&
+           std::all_of(error_checks_.begin(), error_checks_.end(),
+                       [this](Check check) { return check == test_.known_failure; });
+  }
+
   void stop_at_first_error() { error_limit_ = 1; }
 
  protected:
@@ -481,9 +489,11 @@ class BenchCore {
     fail(text);
   }
 
-  void fail(const std::string& text) {
+  // An error that no mark can waive has no check named.
+  void fail(const std::string& text, Check check = Check::kNone) {
     if (int(errors_.size()) < kMaxErrors) printf("ERROR cycle %ld: %s\n", cycle_, text.c_str());
     errors_.push_back(text);
+    error_checks_.push_back(check);
   }
 
   // Steps until both APB queues are empty, at most limit cycles.
@@ -504,6 +514,7 @@ class BenchCore {
   ApbPort<Enc> enc_apb_;
   ApbPort<Dec> dec_apb_;
   std::vector<std::string> errors_;
+  std::vector<Check> error_checks_;  // of each error
   int error_limit_ = kMaxErrors;  // errors after which the main loop ends
   std::string first_data_error_;
   long cycle_ = 0;

@@ -48,13 +48,18 @@ inline TestCase make_case(const std::string& name, const std::string& purpose, c
   return test;
 }
 
-// Flags the named tests as known failures, each with what it saw.
-inline void mark_known_failures(std::vector<TestCase>& tests, const std::map<std::string, std::string>& known) {
+struct KnownFailure {
+  Check waived;
+  std::string seen;
+};
+
+// Flags the named tests as known failures, each with the check it waives and what that check saw.
+inline void mark_known_failures(std::vector<TestCase>& tests, const std::map<std::string, KnownFailure>& known) {
   for (TestCase& test : tests) {
     const auto found = known.find(test.name);
     if (found == known.end()) continue;
-    test.known_failure = true;
-    test.purpose += ". Known failure: " + found->second;
+    test.known_failure = found->second.waived;
+    test.purpose += std::string(". Known failure on ") + check_name(found->second.waived) + ": " + found->second.seen;
   }
 }
 

@@ -104,11 +104,11 @@ void add_test_suite(SuiteBuilder& suite, const hsr::Build& build) {
   zero_latency.link_start_bits = true;
   zero_latency.check_sustained = true;
   zero_latency.check_latency = true;
-  zero_latency.known_failure = true;
-  zero_latency.purpose += small ? ". Known failure: 2.524 line times of 288 cycles on the small build"
-                                : ". Known failure: 2.583 line times of 288 cycles on the large build, where "
-                                  "1.875 line times (540 cycles) plus the encoder's line-end flush of about 136 "
-                                  "cycles already exceed two (576)";
+  zero_latency.known_failure = Check::kLatency;
+  zero_latency.purpose += small ? ". Known failure on latency: 2.524 line times of 288 cycles on the small build"
+                                : ". Known failure on latency: 2.583 line times of 288 cycles on the large build, "
+                                  "where 1.875 line times (540 cycles) plus the encoder's line-end flush of about "
+                                  "136 cycles already exceed two (576)";
 
   suite.add("rate_fraction_3",
             "a rate whose W x bpp_x16 is not a multiple of 16 on several slices",

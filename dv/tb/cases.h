@@ -33,10 +33,15 @@ struct RandomDraw {
   bool refused_frame = false;  // three frames, the middle one breaking one limit
 };
 
+// The checks that a known failure can waive. An error of any other check fails the test.
+enum class Check { kNone, kLatency };
+
+inline const char* check_name(Check check) { return check == Check::kLatency ? "latency" : "none"; }
+
 struct TestCase {
   std::string name;
   std::string purpose;
-  bool known_failure = false;  // listed in the README and not counted while it fails
+  Check known_failure = Check::kNone;  // the one check waived while it fails, listed in the README
 
   std::vector<hsr::Config> configs;  // one per frame
   std::vector<ImageSpec> images;     // one per frame

@@ -467,7 +467,7 @@ std::vector<TestCase> crc_cases(const hsr::Build& build) {
              modes, "text", 931);
 
   // Tests that fail on the RTL, each with what it saw.
-  const std::map<std::string, std::string> known = {};
+  const std::map<std::string, KnownFailure> known = {};
   mark_known_failures(tests, known);
   return tests;
 }

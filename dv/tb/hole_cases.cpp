@@ -126,7 +126,7 @@ std::vector<TestCase> hole_cases(const hsr::Build& build) {
              "row exact",
              coarse, "noise", 957);
 
-  const std::map<std::string, std::string> known = {};
+  const std::map<std::string, KnownFailure> known = {};
   mark_known_failures(tests, known);
   return tests;
 }

@@ -34,6 +34,7 @@
 namespace {
 
 constexpr hsr::Build kBuild{HSR_NUM_SLICES, HSR_PIXELS_PER_BEAT, HSR_MAX_SLICE_WIDTH};
+constexpr int kKnownStatus = 3;  // exit status of RESULT KNOWN
 
 struct Arguments {
   std::string suite = "test", test, workdir = ".";
@@ -111,7 +112,8 @@ int main(int argc, char** argv) {
 
   if (arguments.list) {
     for (const tb::TestCase& test : tests)
-      printf("%s%s\n", test.name.c_str(), test.known_failure ? " known_failure" : "");
+      if (test.known_failure == tb::Check::kNone) printf("%s\n", test.name.c_str());
+      else printf("%s known:%s\n", test.name.c_str(), tb::check_name(test.known_failure));
     return 0;
   }
 
@@ -149,7 +151,7 @@ int main(int argc, char** argv) {
   context->coveragep()->forcePerInstance(true);
 #endif
 
-  bool pass = false;
+  bool pass = false, waived = false;
   std::string first_error;
   try {
 #ifdef HSR_STANDIN_ENC
@@ -169,6 +171,7 @@ int main(int argc, char** argv) {
           enc, dec, kBuild, *chosen, context.get());
       if (arguments.stop_at_error) bench.stop_at_first_error();
       pass = bench.run();
+      waived = bench.only_waived();
       if (!bench.errors().empty()) first_error = bench.errors().front();
       if (!bench.first_data_error().empty() && bench.first_data_error() != first_error)
         first_error += "; first data difference: " + bench.first_data_error();
@@ -182,6 +185,7 @@ int main(int argc, char** argv) {
       bench.skip_flush_bound();
 #endif
       pass = bench.run();
+      waived = bench.only_waived();
       if (!bench.errors().empty()) first_error = bench.errors().front();
       if (!bench.first_data_error().empty() && bench.first_data_error() != first_error)
         first_error += "; first data difference: " + bench.first_data_error();
@@ -198,10 +202,21 @@ int main(int argc, char** argv) {
 #endif
   } catch (const std::exception& caught) {
     pass = false;
+    waived = false;
     first_error = std::string("exception: ") + caught.what();
   }
 
-  if (pass) printf("RESULT PASS %s\n", chosen->name.c_str());
-  else printf("RESULT FAIL %s: %s\n", chosen->name.c_str(), first_error.c_str());
-  return pass ? 0 : 1;
+  // RESULT
+  // KNOWN only when every error is of the check that the test's mark waives.
+  if (pass) {
+    printf("RESULT PASS %s\n", chosen->name.c_str());
+    return 0;
+  }
+  if (waived) {
+    printf("RESULT KNOWN %s %s: %s\n", tb::check_name(chosen->known_failure), chosen->name.c_str(),
+           first_error.c_str());
+    return kKnownStatus;
+  }
+  printf("RESULT FAIL %s: %s\n", chosen->name.c_str(), first_error.c_str());
+  return 1;
 }

@@ -113,8 +113,8 @@ std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& bui
     for (TestCase& test : cases) {
       const auto found = slow.find(test.name);
       if (found == slow.end()) continue;
-      test.known_failure = true;
-      test.purpose += ". Known failure: latency " + found->second + " line times of 960 cycles on the large build";
+      test.known_failure = Check::kLatency;
+      test.purpose += ". Known failure on latency: " + found->second + " line times of 960 cycles on the large build";
     }
 
   // The full-height zero-blanking points miss two line times for the same reason as the short ones
@@ -122,8 +122,8 @@ std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& bui
   if (!small && suite == "long")
     for (TestCase& test : cases)
       if (test.name.find("_zero_blanking_full") != std::string::npos) {
-        test.known_failure = true;
-        test.purpose += ". Known failure: latency above two line times of 960 cycles on the large build";
+        test.known_failure = Check::kLatency;
+        test.purpose += ". Known failure on latency: above two line times of 960 cycles on the large build";
       }
   for (const TestCase& test : cases)
     for (const hsr::Config& config : test.configs)

@@ -853,7 +853,7 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       tall, "text", 682);
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
-  const std::map<std::string, std::string> known = {};
+  const std::map<std::string, KnownFailure> known = {};
   mark_known_failures(tests, known);
 }
 
