@@ -794,12 +794,49 @@ test                                  checks
                                       and no link drift at the end
 ====================================  ========================================
 
-A test that fails on the RTL is marked as a known failure. Such a test runs
-and its result is listed, but it does not fail ``make test``. A known failure
-that passes is printed as such, so the mark can be removed.
+A test that fails on the RTL is marked as a known failure, and the mark names
+the one check that it waives. Every mark in the suite waives the latency
+limit. The testbench checks the latency last and ends a marked test with
+``RESULT KNOWN latency`` and exit status 3 only when every error came from
+that check. ``make test`` then prints ``KNOWN`` and leaves the test out of the
+count. Any other failure fails ``make test`` as in an unmarked test, for
+example a chunk or pixel mismatch, a link underflow, overflow or overrun,
+input ready low in an active line, a slow output line period, an assertion,
+the watchdog, a time-out, a crash or a missing result line. A marked test that
+passes prints ``PASS`` with its mark, so the mark can be removed.
 ``zero_blanking_latency`` is marked on both builds, and every
-``throughput_*_zero_blanking`` test on the large build. Each mark carries the
-latency that was measured, and the README lists the figures.
+``throughput_*_zero_blanking`` test on the large build (with the long suite's
+``*_zero_blanking_full``). Each mark carries the latency that was measured,
+and the README lists the figures.
+
+We checked once that a marked test with a forced chunk mismatch fails
+``make test``. Only the stand-in encoder takes a planted fault, so the run
+pairs it with the decoder RTL on the small build. Its latency of 49 line
+times is the stand-in's, which sends a whole frame at once. Without the fault
+the test is a known failure (``measure`` lines left out here):
+
+.. code-block:: text
+
+   $ make -C dv test BLOCKS=dec CONFIGS=small TESTS=zero_blanking_latency
+   KNOWN small/zero_blanking_latency: latency: 49.020833 line times of 288 cycles from encoder input to decoder output, target below 2
+   1 known failures, not counted below
+   0 passed, 0 failed
+
+With a data bit of the fourth encoder beat flipped (``--inject-chunk 3``,
+given to the testbench through ``PLUSARGS``) it fails the target:
+
+.. code-block:: text
+
+   $ make -C dv test BLOCKS=dec CONFIGS=small TESTS=zero_blanking_latency \
+       PLUSARGS="+verilator+rand+reset+2 +verilator+seed+7 --inject-chunk 3"
+   FAIL  small/zero_blanking_latency (listed as a known failure on latency): chunk mismatch at frame 0 line 0 slice 0 beat 3: first differing byte lane 0 (chunk bits 768..775): got 0x80 expected 0x00
+   0 known failures, not counted below
+   0 passed, 1 failed
+   make: *** [Makefile:185: test] Error 2
+
+On the RTL and testbench of that run the 14 marked tests of ``make test``
+each ended as ``KNOWN`` with the latency as their only error, at the figures
+that the README lists.
 
 The encoder's splitter checker checks its closed port only from the second
 edge of reset. Checked from the first edge, it failed on some random start
@@ -1270,7 +1307,8 @@ release 1.2, with every cover property hit (234 on the two builds):
 
 The run fails when:
 
-* a test fails that is not a listed known failure, as in ``make test``;
+* a test fails other than as a known failure on its waived check, as in
+  ``make test``;
 * a listed test wrote no data file, or a line of the data cannot be parsed;
 * a point lies outside both blocks or is of an unknown kind;
 * the lines or the branches of ``hsr_enc`` or ``hsr_dec`` are below 90 %;

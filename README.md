@@ -169,7 +169,7 @@ hit (`doc/verification.rst`, Coverage).
 Each line is a missed target, a failing test, a weakness or a check not made.
 None is a known data corruption or hang.
 
-- The 14 zero-blanking latency tests of `make test` are listed known failures (2.130 to 2.181 line times of 960 cycles in the large build's twelve `throughput_*_zero_blanking`, 2.583 and 2.524 of 288 cycles in `zero_blanking_latency` on the large and small builds), because the link's chunk order alone costs 1.875 or 1.5 line times and the line-end flush does not fit in the rest (`architecture.rst`, Budgets).
+- The 14 zero-blanking latency tests of `make test` are listed known failures (2.130 to 2.181 line times of 960 cycles in the large build's twelve `throughput_*_zero_blanking`, 2.583 and 2.524 of 288 cycles in `zero_blanking_latency` on the large and small builds), because the link's chunk order alone costs 1.875 or 1.5 line times and the line-end flush does not fit in the rest (`architecture.rst`, Budgets). Their marks waive the latency limit alone, and any other failure of these tests fails `make test` (`verification.rst`, Throughput).
 - The line-end flush of 156 to 178 cycles (`flush_*`, `make test`) is most of the zero-blanking miss above, and no stage was shortened, because the two that hold a chunk longer than their job needs (the rate buffer's descriptor wait and the packer's start, 3 cycles together) are replaced by the link clock domain (`architecture.rst`, Budgets, Line-end flush).
 - No timing miss is listed although several report slacks of `make synth` are negative, because the estimate (+44 and +89 ps) and every layout of `make pnr` meet 480 MHz (Synthesis above).
 - The registered ports add about 18 cycles to a frame's first line and one cycle to every line of the latency of `make test`, because the frame-start beat waits in the input skid buffer while its bank is prepared (`interface.rst`, Port timing).
