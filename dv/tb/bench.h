@@ -42,8 +42,9 @@ struct FrameTiming {
 
 // An engine codes one pixel per clock, so a line never takes less than 3 x G
 // cycles. Narrow or few slices are paced to that, and product timing scales
-// the same line time by the product's blanking.
-inline FrameTiming frame_timing(const hsr::Build& build, const hsr::Config& config, LineTiming timing) {
+// the same line time by the product's blanking. A test may give the line time itself.
+inline FrameTiming frame_timing(const hsr::Build& build, const hsr::Config& config, LineTiming timing,
+                                long line_cycles = 0) {
   FrameTiming result;
   result.active_beats = long(config.slices) * config.slice_width / build.pixels_per_beat;
   const long groups = (config.slice_width + 2) / 3;
@@ -56,13 +57,15 @@ inline FrameTiming frame_timing(const hsr::Build& build, const hsr::Config& conf
   } else {
     result.line_cycles = line;
   }
+  if (line_cycles > 0) result.line_cycles = line_cycles;
   return result;
 }
 
 // Extra start bits for a decoder fed by the link, when a chunk takes longer on
 // the link than the engine takes to drain it.
-inline int start_extra_bits(const hsr::Build& build, const hsr::Config& config, LineTiming timing) {
-  const FrameTiming line = frame_timing(build, config, timing);
+inline int start_extra_bits(const hsr::Build& build, const hsr::Config& config, LineTiming timing,
+                            long line_cycles = 0) {
+  const FrameTiming line = frame_timing(build, config, timing, line_cycles);
   const double budget = double(config.slice_width) * config.bpp_x16 / 16.0;
   const double link_bits_per_cycle = double(config.slices) * budget / double(line.line_cycles);
   const double behind = budget + 1 - double(config.slice_width) * link_bits_per_cycle;
@@ -71,8 +74,9 @@ inline int start_extra_bits(const hsr::Build& build, const hsr::Config& config, 
 
 // The decoder start rule's own value, max(0, B(L) - W x r) rounded up, with the
 // longest B(L) of the row and the link's exact rate.
-inline int start_extra_exact(const hsr::Build& build, const hsr::Config& config, LineTiming timing) {
-  const FrameTiming line = frame_timing(build, config, timing);
+inline int start_extra_exact(const hsr::Build& build, const hsr::Config& config, LineTiming timing,
+                             long line_cycles = 0) {
+  const FrameTiming line = frame_timing(build, config, timing, line_cycles);
   const long long width = config.slice_width;
   const long long longest = (width * config.bpp_x16 + 15) / 16;
   const long long scale = 16LL * line.line_cycles;
@@ -83,8 +87,9 @@ inline int start_extra_exact(const hsr::Build& build, const hsr::Config& config,
 // START_BITS for a link that sends each chunk at r = S x B / T bits per cycle, as the decoder
 // start rule with START_BITS gives it: the front's fill, a beat, and the largest lead of the
 // front's worst consumption min(n X, M - I + D(n-1)) over the 3 n r bits the link brings.
-inline int start_bits_for_link(const hsr::Build& build, const hsr::Config& config, LineTiming timing) {
-  const FrameTiming line = frame_timing(build, config, timing);
+inline int start_bits_for_link(const hsr::Build& build, const hsr::Config& config, LineTiming timing,
+                               long line_cycles = 0) {
+  const FrameTiming line = frame_timing(build, config, timing, line_cycles);
   const double rate = double(config.slices) * config.slice_width * config.bpp_x16 / 16.0 / double(line.line_cycles);
   const long long worst = hsr::worst_group(config);
   const long long groups = (config.slice_width + 2) / 3;
@@ -264,11 +269,14 @@ class Bench : public BenchCore<Enc, Dec> {
     for (int f = 0; f < frames; ++f) {
       FramePlan frame;
       frame.config = test_.configs[f];
-      frame.config.start_extra = test_.exact_start_extra ? start_extra_exact(build_, frame.config, test_.timing)
-                                                         : start_extra_bits(build_, frame.config, test_.timing);
-      frame.config.start_bits = test_.link_start_bits ? start_bits_for_link(build_, frame.config, test_.timing)
-                                                      : test_.start_bits;
-      frame.timing = frame_timing(build_, frame.config, test_.timing);
+      const long line_cycles = test_.line_cycles;
+      frame.config.start_extra = test_.exact_start_extra
+                                     ? start_extra_exact(build_, frame.config, test_.timing, line_cycles)
+                                     : start_extra_bits(build_, frame.config, test_.timing, line_cycles);
+      frame.config.start_bits = test_.link_start_bits
+                                    ? start_bits_for_link(build_, frame.config, test_.timing, line_cycles)
+                                    : test_.start_bits;
+      frame.timing = frame_timing(build_, frame.config, test_.timing, line_cycles);
       frame.refusal = frame.config.refusal(build_);
       if (frame.refusal != 0 && !test_.expect_refusal) {
         fail("frame " + std::to_string(f) + " has a configuration the build refuses");
@@ -923,7 +931,7 @@ class Bench : public BenchCore<Enc, Dec> {
       drive_source();
     }
     if (dec_link) drive_link();
-    if (enc_link) enc_.m_axis_tready = enc_ready_;
+    if (enc_link) enc_.m_axis_tready = test_.link_buffer_bits > 0 ? link_buffer_room() : enc_ready_;
     if (core) dec_.m_axis_tready = dec_ready_;
 
     Core::fall(edges);
@@ -1109,6 +1117,7 @@ class Bench : public BenchCore<Enc, Dec> {
     if (trace_ && source_beat_ == 0)
       printf("trace cycle %ld source line start: frame %d line %d\n", cycle_, source_frame_, source_line_);
     if (source_beat_ == 0 && source_line_ == 0) enc_frame_started_ = source_frame_ + 1;
+    if (source_beat_ == 0 && source_line_ == 0 && test_.slots_from_frame_start) line_slot_ = cycle_;
     if (test_.timing == LineTiming::kEngineRate) source_next_beat_ = cycle_ + build_.pixels_per_beat;
     if (test_.flush_bound > 0) {
       const long slice_beats = frame.config.slice_width / build_.pixels_per_beat;
@@ -1166,12 +1175,32 @@ class Bench : public BenchCore<Enc, Dec> {
       printf("trace cycle %ld chunk complete: frame %d line %d slice %d, %u bits, link end %llu\n", cycle_,
              enc_frame_, chunk.line, chunk.slice, chunk.bits, (unsigned long long)link.link_end);
     }
+    if (test_.link_from_first_beat && enc_beat_ == 0 && link_start_[enc_frame_] < 0)
+      link_start_[enc_frame_] = link_now_ + link_offset();
+    if (chunk_start) measure_link_margin(frame);
     if (want.last && frame.beat_chunk[enc_beat_] == 0 && link_start_[enc_frame_] < 0)
       link_start_[enc_frame_] = link_now_ + 1 + link_offset();
     if (++enc_beat_ == int(frame.beats.size())) {
       enc_beat_ = 0;
       ++enc_frame_;
     }
+  }
+
+  // Link cycles from the edge at which a chunk's first beat moves to the one by which the link
+  // carries the chunk's first bit, for every chunk of a frame after its first. A negative figure
+  // is an underflow.
+  void measure_link_margin(const FramePlan& frame) {
+    const long start = link_start_[enc_frame_];
+    if (start < 0 || enc_beat_ == 0 || test_.backpressure || link_greedy() || frame.refusal != 0) return;
+    const unsigned __int128 numerator =
+        (unsigned __int128)frame.config.slices * frame.config.slice_width * frame.config.bpp_x16 * link_model_period();
+    const unsigned __int128 denominator = (unsigned __int128)16 * frame.timing.line_cycles * ClockPlan::kCorePeriod;
+    const uint64_t first_bit = frame.beat_link_end[enc_beat_ - 1] + 1;
+    const long needed = start + long((first_bit * denominator + numerator - 1) / numerator);
+    const long margin = needed - link_now_;
+    if (margin >= link_margin_.least) return;
+    const hsr::Chunk& chunk = frame.expected.chunks[frame.beat_chunk[enc_beat_]];
+    link_margin_ = {margin, enc_frame_, chunk.line, chunk.slice};
   }
 
   // After rst_n of the encoder alone, frame 0 goes on up to a chunk end and frame 1 follows. A
@@ -1421,10 +1450,20 @@ class Bench : public BenchCore<Enc, Dec> {
       }
       if (link_start_[f] < 0 || link_now_ < link_start_[f]) return;
       const uint64_t sent = delivered(f);
+      if (sent > produced_[f]) {
+        const long missing = long(sent - produced_[f]);
+        ++underflow_.cycles;
+        if (missing > underflow_.most_bits) {
+          underflow_.most_bits = missing;
+          underflow_.most_cycle = cycle_;
+          underflow_.most_frame = f;
+        }
+      }
       if (sent > produced_[f] && !underflow_reported_) {
         underflow_reported_ = true;
         fail("link underflow in frame " + std::to_string(f) + " at cycle " + std::to_string(cycle_) + ": bit " +
-             std::to_string(sent) + " is due, the encoder has sent " + std::to_string(produced_[f]));
+             std::to_string(sent) + " is due, the encoder has sent " + std::to_string(produced_[f]) + " (" +
+             std::to_string(sent - produced_[f]) + " bits short)");
       }
       if (sent > accepted_[f] + kDecoderSlack && !overrun_reported_) {
         overrun_reported_ = true;
@@ -1446,6 +1485,18 @@ class Bench : public BenchCore<Enc, Dec> {
       if (link_frame_ < int(frames_.size()) && link_start_[link_frame_] >= 0)
         link_start_[link_frame_] = std::max(link_start_[link_frame_], link_now_ + 1);
     }
+  }
+
+  // The link buffer takes the encoder's next beat only while the beat fits beside the bits that
+  // the link has not carried yet.
+  bool link_buffer_room() const {
+    if (enc_frame_ >= int(frames_.size()) || frames_[enc_frame_].refusal != 0) return true;
+    long held = 0;
+    for (int f = 0; f < int(frames_.size()); ++f) held += std::max(0L, long(produced_[f]) - long(delivered(f)));
+    const FramePlan& frame = frames_[enc_frame_];
+    const long beat =
+        long(frame.beat_link_end[enc_beat_]) - (enc_beat_ > 0 ? long(frame.beat_link_end[enc_beat_ - 1]) : 0);
+    return held + beat <= test_.link_buffer_bits;
   }
 
   // The encoder's own rate buffers, 8 KB for each slice.
@@ -2057,6 +2108,12 @@ class Bench : public BenchCore<Enc, Dec> {
              frames_[0].timing.line_cycles, double(test_.link_offset) / double(frames_[0].timing.line_cycles));
     if (!test_.backpressure)
       printf("measure link_buffer_peak_bits %ld (bound %ld)\n", measurements_.link_buffer_peak, link_bound());
+    if (link_margin_.frame >= 0)
+      printf("measure link_margin least %ld cycles at frame %d line %d slice %d\n", link_margin_.least,
+             link_margin_.frame, link_margin_.line, link_margin_.slice);
+    if (underflow_.cycles)
+      printf("measure link_underflow %ld cycles, most %ld bits short at cycle %ld in frame %d\n", underflow_.cycles,
+             underflow_.most_bits, underflow_.most_cycle, underflow_.most_frame);
     if (quantization_checked_)
       printf("quantization checked %ld samples, %ld exempt at a clamped RGB rail\n", quantization_checked_,
              quantization_clamped_);
@@ -2136,6 +2193,14 @@ class Bench : public BenchCore<Enc, Dec> {
   FlushWatch flush_;
   bool trace_ = false;
   bool underflow_reported_ = false, overflow_reported_ = false, overrun_reported_ = false;
+  struct LinkUnderflow {
+    long cycles = 0, most_bits = 0, most_cycle = -1;
+    int most_frame = -1;
+  } underflow_;
+  struct LinkMargin {
+    long least = std::numeric_limits<long>::max();
+    int frame = -1, line = -1, slice = -1;
+  } link_margin_;
 
   int out_frame_ = 0, out_line_ = 0, out_beat_ = 0;
   long out_line_first_ = 0;

@@ -43,8 +43,12 @@ struct TestCase {
   bool upper_junk = false;           // random bits above the sample depth
 
   LineTiming timing = LineTiming::kZeroBlanking;
+  long line_cycles = 0;       // line time of the source and the link in place of the timing's, when set
+  bool slots_from_frame_start = false;  // line y of a frame starts y line times after its first beat moved
   bool backpressure = false;  // random stalls, link bypassed
   int link_offset = 256;      // cycles after the first chunk of a frame is complete
+  bool link_from_first_beat = false;  // link_offset counts from the edge at which the frame's first chunk beat moves
+  int link_buffer_bits = 0;   // encoder output ready only while its beat fits this link buffer, always ready at 0
   uint32_t seed = 1;
 
   bool expect_refusal = false;  // frames the build refuses are dropped by both blocks

@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
+#include <functional>
 #include <random>
 #include <sstream>
 #include <stdexcept>
@@ -188,6 +189,46 @@ void make_ich_thrash(Canvas& canvas, std::mt19937& random) {
     for (int x = 0; x < canvas.width(); ++x) canvas.set(x, y, palette[(x + 7 * y) % palette.size()]);
 }
 
+// Smooth shading with detail at every scale, the 1/f spectrum of a photograph, and a grain of a
+// few codes. The colour channels share most of their structure, as they do in camera images.
+void make_natural(Canvas& canvas, std::mt19937& random) {
+  const int width = canvas.width(), height = canvas.height(), top = canvas.top();
+  std::vector<double> light(size_t(width) * height, 0.0), tint_red(light.size(), 0.0), tint_blue(light.size(), 0.0);
+  auto add_octave = [&](std::vector<double>& field, int cell, double amplitude) {
+    const int columns = width / cell + 2, rows = height / cell + 2;
+    std::vector<double> lattice(size_t(columns) * rows);
+    for (double& value : lattice) value = amplitude * (double(random() % 2001) / 1000.0 - 1.0);
+    for (int y = 0; y < height; ++y)
+      for (int x = 0; x < width; ++x) {
+        const int i = x / cell, j = y / cell;
+        double u = double(x % cell) / cell, v = double(y % cell) / cell;
+        u = u * u * (3 - 2 * u);
+        v = v * v * (3 - 2 * v);
+        auto at = [&](int a, int b) { return lattice[size_t(b) * columns + a]; };
+        const double upper = at(i, j) * (1 - u) + at(i + 1, j) * u;
+        const double lower = at(i, j + 1) * (1 - u) + at(i + 1, j + 1) * u;
+        field[size_t(y) * width + x] += upper * (1 - v) + lower * v;
+      }
+  };
+  for (int cell = 256, octave = 0; cell >= 2; cell /= 2, ++octave) {
+    const double amplitude = 0.28 / double(1 << octave);
+    add_octave(light, cell, amplitude);
+    add_octave(tint_red, cell, 0.3 * amplitude);
+    add_octave(tint_blue, cell, 0.3 * amplitude);
+  }
+  const int grain = std::max(1, top / 128);
+  for (int y = 0; y < height; ++y)
+    for (int x = 0; x < width; ++x) {
+      const size_t i = size_t(y) * width + x;
+      const double level = 0.5 + light[i];
+      auto sample = [&](double value) {
+        const int code = int(std::lround(value * top)) + int(random() % uint32_t(2 * grain + 1)) - grain;
+        return std::clamp(code, 0, top);
+      };
+      canvas.set(x, y, {sample(level + tint_red[i]), sample(level), sample(level + tint_blue[i])});
+    }
+}
+
 // SLICE-ALIGNED CONTENT
 void make_flat(Canvas& canvas) {
   canvas.fill(0, 0, canvas.width(), canvas.height(), canvas.scale(128, 128, 128));
@@ -280,6 +321,26 @@ void make_line_colours(Canvas& canvas, std::mt19937& random, int slice_width) {
       previous = colours;
     }
   }
+}
+
+// Line 0 natural. On the later lines every slice starts with one flat colour and ends in a tail of
+// tail_pixels(y), white noise or a second flat colour, so that the words of each line's last groups
+// follow the line.
+void make_line_tails(Canvas& canvas, std::mt19937& random, int slice_width,
+                     const std::function<int(int)>& tail_pixels, const std::function<bool(int)>& noise_tail) {
+  make_natural(canvas, random);
+  const Rgb head = canvas.scale(96, 140, 72), flat_tail = canvas.scale(200, 180, 150);
+  for (int y = 1; y < canvas.height(); ++y)
+    for (int left = 0; left < canvas.width(); left += slice_width) {
+      const int tail_start = left + slice_width - tail_pixels(y);
+      canvas.fill(left, y, tail_start, y + 1, head);
+      for (int x = tail_start; x < left + slice_width; ++x) {
+        const uint32_t bits = random();
+        canvas.set(x, y, noise_tail(y) ? Rgb{int(bits & canvas.top()), int((bits >> 12) & canvas.top()),
+                                             int((random() >> 4) & canvas.top())}
+                                       : flat_tail);
+      }
+    }
 }
 
 // RENDERED IMAGES
@@ -400,6 +461,13 @@ hsr::Frame make_image(const ImageSpec& spec, int width, int height, int bit_dept
   else if (spec.kind == "bp_edge") make_bp_edge(canvas, random, slice);
   else if (spec.kind == "bp_far") make_bp_far(canvas, random, slice);
   else if (spec.kind == "line_colours") make_line_colours(canvas, random, slice);
+  else if (spec.kind == "natural") make_natural(canvas, random);
+  else if (spec.kind == "noise_tail")
+    make_line_tails(canvas, random, slice, [&](int) { return 3 * slice / 8; }, [](int) { return true; });
+  else if (spec.kind == "tail_alternate")
+    make_line_tails(
+        canvas, random, slice, [&](int y) { return slice * (2 + (y - 1) / 2 % 3) / 8; },
+        [](int y) { return y % 2 == 1; });
   else if (is_rendered(spec.kind)) render(canvas, spec.kind, bit_depth);
   else throw std::invalid_argument("unknown image kind " + spec.kind);
 

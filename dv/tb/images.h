@@ -11,8 +11,8 @@ namespace tb {
 // IMAGE SOURCES
 // Kinds: text, ui, pq_text, gradient, noise, ich_thrash, and the rendered
 // testsrc2, smptehdbars and mandelbrot. Directed tests also use near_white,
-// saturated, flat, front_loaded, edge_text, bp_edge, bp_far and line_colours,
-// which follow the slice grid.
+// saturated, flat, natural, and front_loaded, edge_text, bp_edge, bp_far,
+// line_colours, noise_tail and tail_alternate, which follow the slice grid.
 struct ImageSpec {
   std::string kind = "text";
   uint32_t seed = 1;

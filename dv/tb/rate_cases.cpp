@@ -73,6 +73,78 @@ TestCase long_fraction_row(LineTiming timing) {
   return test;
 }
 
+// LINK STARTED BY THE FIRST CHUNK
+// The link drains at the exact rate from the edge at which the frame's first chunk beat moves, into
+// a buffer of two beats, so every later chunk must be at least as early against its line as the
+// first one was.
+constexpr int kLinkBufferBits = 512;
+
+TestCase first_chunk_link(const std::string& name, const std::string& purpose, const hsr::Config& config,
+                          const std::string& image, LineTiming timing, uint32_t seed) {
+  TestCase test;
+  test.name = name;
+  test.purpose = purpose + "; link at the exact rate from the edge at which the first chunk beat moves, into a " +
+                 std::to_string(kLinkBufferBits) + "-bit buffer, chunks and pixels bit-exact, no link underflow";
+  test.configs = {config};
+  test.images = {{image, seed}};
+  test.seed = seed;
+  test.timing = timing;
+  test.slots_from_frame_start = true;
+  test.link_offset = 0;
+  test.link_from_first_beat = true;
+  test.link_buffer_bits = kLinkBufferBits;
+  test.link_start_bits = true;
+  return test;
+}
+
+// 12-bit RGB at 18 bpp with a large rate model and every RC_OFS at -8, other tables at their reset
+// values. The flat start of each later line leaves the fullness low, so the noise at its end is
+// coded finely and its last groups ask for many words.
+hsr::Config noise_tail_config(const hsr::Build& build) {
+  hsr::Config config;
+  config.bit_depth = 12;
+  config.slices = build.num_slices;
+  config.slice_width = build.max_slice_width;
+  config.slice_height = 3;
+  config.frame_height = 3;
+  config.bpp_x16 = 288;
+  config.model_size = 32767;
+  config.init_offset = 12000;
+  config.qp_base = 5;
+  config.flat_delta = 0;
+  config.act_delta = 0;
+  config.act_th = 36;
+  config.ich_shift = 1;
+  for (int& offset : config.rc_ofs) offset = -8;
+  return config;
+}
+
+void add_first_chunk_links(std::vector<TestCase>& cases, const hsr::Build& build) {
+  const bool small = build.max_slice_width >= 1280;
+
+  TestCase noise_tail = first_chunk_link(
+      "link_start_first_chunk_12b_noise_tail",
+      std::to_string(build.num_slices) + " slices of " + std::to_string(build.max_slice_width) +
+          ", 12-bit RGB at 18 bpp, M 32767, I 12000, RC_OFS -8; line 0 natural, later lines flat over the first 5/8 "
+          "of every slice and noise over the rest, line time 1389",
+      noise_tail_config(build), "noise_tail", LineTiming::kProduct, 620);
+  // the large build's product line time on both builds
+  noise_tail.line_cycles = 1389;
+  cases.push_back(noise_tail);
+
+  if (!small) {
+    hsr::Config natural = hsr::Config::defaults(8, false, 288);
+    natural.slices = build.num_slices;
+    natural.slice_width = build.max_slice_width;
+    natural.slice_height = 4;
+    natural.frame_height = 4;
+    cases.push_back(first_chunk_link("link_start_first_chunk_18bpp_zero_blanking",
+                                     "product slices, 8-bit RGB at 18 bpp with the default tables, a natural image "
+                                     "with no blanking",
+                                     natural, "natural", LineTiming::kZeroBlanking, 621));
+  }
+}
+
 }  // namespace
 
 std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& build) {
@@ -87,6 +159,7 @@ std::vector<TestCase> rate_cases(const std::string& suite, const hsr::Build& bui
   if (suite == "test") {
     add_product_points(cases, build, kShortLines, 600);
     if (small) cases.push_back(fraction_row);
+    add_first_chunk_links(cases, build);
   } else if (suite == "long") {
     add_product_points(cases, build, full_height, 700);
     for (TestCase& test : cases) test.name += "_full";
