@@ -143,6 +143,23 @@ void add_first_chunk_links(std::vector<TestCase>& cases, const hsr::Build& build
                                      "with no blanking",
                                      natural, "natural", LineTiming::kZeroBlanking, 621));
   }
+
+  // Tails alternate between noise and flat from line to line, a quarter to half a slice long.
+  uint32_t seed = 630;
+  for (const int rate : {128, 288})
+    for (const LineTiming timing : {LineTiming::kProduct, LineTiming::kZeroBlanking}) {
+      hsr::Config config = hsr::Config::defaults(8, false, rate);
+      config.slices = build.num_slices;
+      config.slice_width = build.max_slice_width;
+      config.slice_height = 7;
+      config.frame_height = 7;
+      const bool at_product = timing == LineTiming::kProduct;
+      cases.push_back(first_chunk_link(
+          "link_start_tail_sweep_" + std::to_string(rate / 16) + "bpp_" + (at_product ? "product" : "zero_blanking"),
+          "product slices, 8-bit RGB at " + std::to_string(rate / 16) + " bpp, line 0 natural, then line tails "
+              "alternating between noise and flat, " + (at_product ? "product line timing" : "no blanking"),
+          config, "tail_alternate", timing, seed++));
+    }
 }
 
 }  // namespace
