@@ -27,6 +27,28 @@ inline hsr::Config make_config(int bit_depth, bool ycbcr, int bpp_x16, int slice
   return config;
 }
 
+// 12-bit RGB at 18 bpp with a large rate model and every RC_OFS at -8, other tables at their reset
+// values. On the noise_tail image the flat start of each later line leaves the fullness low, so the
+// noise at its end is coded finely and its last groups ask for many words.
+inline hsr::Config noise_tail_config(const hsr::Build& build, int lines) {
+  hsr::Config config;
+  config.bit_depth = 12;
+  config.slices = build.num_slices;
+  config.slice_width = build.max_slice_width;
+  config.slice_height = lines;
+  config.frame_height = lines;
+  config.bpp_x16 = 288;
+  config.model_size = 32767;
+  config.init_offset = 12000;
+  config.qp_base = 5;
+  config.flat_delta = 0;
+  config.act_delta = 0;
+  config.act_th = 36;
+  config.ich_shift = 1;
+  for (int& offset : config.rc_ofs) offset = -8;
+  return config;
+}
+
 // A throughput point: the link starts at the exact rate with the first complete chunk, and the
 // test checks input ready, gapless output and the latency bound.
 inline void check_throughput_point(TestCase& test) {

@@ -101,6 +101,27 @@ TestCase flush_point(const hsr::Build& build, const std::string& content, int bp
   return test;
 }
 
+// The line-end runs with the most words of any test, on the registers of link_start_first_chunk_*.
+TestCase flush_noise_tail(const hsr::Build& build, uint32_t seed) {
+  const hsr::Config config = noise_tail_config(build, kChunks / build.num_slices);
+  const int bound = flush_bound(build, config);
+  TestCase test;
+  test.name = "flush_noise_tail_12b_18";
+  test.purpose = "product slices, 12-bit RGB at 18 bpp, M 32767, I 12000, RC_OFS -8, lines ending in noise after a "
+                 "flat start, one beat every " + std::to_string(build.pixels_per_beat) + " cycles; every chunk's "
+                 "first beat within " + std::to_string(bound) + " cycles of its slice line's last input beat, " +
+                 std::to_string(first_line_backlog(build)) + " more for slice 0 of the frame's first line, plus the "
+                 "cycles that the model's word requests add to the chunk's line-end run (at most " +
+                 std::to_string(run_phase_cycles(config)) + ")";
+  test.configs = {config};
+  test.images = {{"noise_tail", seed}};
+  test.seed = seed;
+  test.timing = LineTiming::kEngineRate;
+  test.flush_bound = bound;
+  test.flush_run_worst = run_phase_cycles(config);
+  return test;
+}
+
 }  // namespace
 
 int flush_bound(const hsr::Build& build, const hsr::Config& config) {
@@ -130,6 +151,7 @@ std::vector<TestCase> flush_cases(const hsr::Build& build) {
   uint32_t seed = 900;
   for (const char* content : kContents)
     for (const int rate : kRates) cases.push_back(flush_point(build, content, rate, seed++));
+  cases.push_back(flush_noise_tail(build, seed++));
   for (const TestCase& test : cases)
     for (const hsr::Config& config : test.configs)
       if (config.refusal(build) != 0) throw std::logic_error("test " + test.name + " has a configuration the build refuses");

@@ -94,29 +94,11 @@ TestCase first_chunk_link(const std::string& name, const std::string& purpose, c
   test.link_from_first_beat = true;
   test.link_buffer_bits = kLinkBufferBits;
   test.link_start_bits = true;
+  if (timing == LineTiming::kProduct) {
+    test.check_latency = true;
+    test.purpose += ", latency below two line times";
+  }
   return test;
-}
-
-// 12-bit RGB at 18 bpp with a large rate model and every RC_OFS at -8, other tables at their reset
-// values. The flat start of each later line leaves the fullness low, so the noise at its end is
-// coded finely and its last groups ask for many words.
-hsr::Config noise_tail_config(const hsr::Build& build) {
-  hsr::Config config;
-  config.bit_depth = 12;
-  config.slices = build.num_slices;
-  config.slice_width = build.max_slice_width;
-  config.slice_height = 3;
-  config.frame_height = 3;
-  config.bpp_x16 = 288;
-  config.model_size = 32767;
-  config.init_offset = 12000;
-  config.qp_base = 5;
-  config.flat_delta = 0;
-  config.act_delta = 0;
-  config.act_th = 36;
-  config.ich_shift = 1;
-  for (int& offset : config.rc_ofs) offset = -8;
-  return config;
 }
 
 void add_first_chunk_links(std::vector<TestCase>& cases, const hsr::Build& build) {
@@ -127,9 +109,13 @@ void add_first_chunk_links(std::vector<TestCase>& cases, const hsr::Build& build
       std::to_string(build.num_slices) + " slices of " + std::to_string(build.max_slice_width) +
           ", 12-bit RGB at 18 bpp, M 32767, I 12000, RC_OFS -8; line 0 natural, later lines flat over the first 5/8 "
           "of every slice and noise over the rest, line time 1389",
-      noise_tail_config(build), "noise_tail", LineTiming::kProduct, 620);
-  // the large build's product line time on both builds
+      noise_tail_config(build, 3), "noise_tail", LineTiming::kProduct, 620);
+  // the large build's product line time on both builds, which is not the small build's product timing
   noise_tail.line_cycles = 1389;
+  if (small) {
+    noise_tail.check_latency = false;
+    noise_tail.purpose.erase(noise_tail.purpose.rfind(", latency below"));
+  }
   cases.push_back(noise_tail);
 
   if (!small) {
