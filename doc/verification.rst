@@ -86,7 +86,10 @@ An engine codes one pixel per clock, so a line of a slice needs at least
 
 The source starts a line every ``T`` cycles, or as soon as the previous line
 has been taken if that is later, and the link runs at the rate of one line of
-chunks per ``T``.
+chunks per ``T``. The slots count from the start of the run, so when frame 0
+waits for its configuration writes, its line 1 follows line 0 with no
+blanking. The ``link_start_*`` tests count them from the frame's first beat
+instead, and line ``y`` starts ``y x T`` cycles after that beat moved.
 
 Link model
 ~~~~~~~~~~
@@ -118,6 +121,17 @@ long stall of the encoder output (``tready`` low for ``N`` cycles, then ``N``
 cycles of random stalls, repeated). It can also hold the decoder output off
 in turns of holds and runs, of fixed or random length, with the random
 ``tready`` inside the runs (Decoder input backpressure below).
+
+The ``link_start_*`` tests start the link at the edge at which the frame's
+first chunk beat moves, a whole chunk earlier than the throughput tests, so
+that the frame's first chunk sets the slot of every later one. The link
+drains into a buffer of 512 bits, and the encoder's ``m_axis_tready`` is high
+while the beat it offers fits beside the bits not yet carried. A chunk whose
+first beat comes later against its line than the frame's first chunk did then
+underflows the link. Every test prints the least margin of a chunk's first
+beat (``measure link_margin``, from the frame's second chunk on) and, after an
+underflow, the cycles short and the most bits missing
+(``measure link_underflow``).
 
 ``one_slice_line_timing`` programs ``START_EXTRA`` exactly as the decoder
 start rule gives it, ``ceil(max(0, B - W x r))`` with the longest ``B(L)`` of
@@ -792,7 +806,32 @@ test                                  checks
                                       lines of 328 pixels at 129/16 bpp with
                                       no blanking; every chunk ``B(L)`` long
                                       and no link drift at the end
+``link_start_first_chunk_*``          ``_12b_noise_tail``: ``MAX_SLICE_WIDTH``
+                                      slices, 3 lines of 12-bit RGB at 18
+                                      bpp, ``M = 32767``, ``I = 12000``,
+                                      ``RC_QP`` 0x10240005, every ``RC_OFS``
+                                      at -8, ``T = 1389`` on both builds,
+                                      image ``noise_tail``, latency below two
+                                      line times on the large build;
+                                      ``_18bpp_zero_blanking``, large build:
+                                      4 lines of 8-bit RGB at 18 bpp, default
+                                      tables, image ``natural``, no
+                                      blanking; link from the first chunk
+                                      beat, no underflow
+``link_start_tail_sweep_*``           7 lines of 8-bit RGB at 8 and 18 bpp,
+                                      default tables, image
+                                      ``tail_alternate``, at product timing
+                                      and with no blanking; the same link,
+                                      latency below two line times at
+                                      product timing
 ====================================  ========================================
+
+The ``link_start_*`` tests check every chunk and pixel as the other tests do.
+On the RTL of release 1.2 they fail with a link underflow, except
+``link_start_tail_sweep_8bpp_product`` on both builds and
+``link_start_tail_sweep_18bpp_product`` on the small one, where the model's
+word requests add at most about 30 cycles to a line-end run. With the link
+started 110 cycles later (``--link-offset 110``) every one of them passes.
 
 A test that fails on the RTL is marked as a known failure. Such a test runs
 and its result is listed, but it does not fail ``make test``. A known failure
@@ -904,19 +943,23 @@ fails the test, as does a chunk left unmeasured. With the stand-in encoder
 (``BLOCKS=dec``) the figure is printed and the bound is not checked, because
 the stand-in sends a frame's chunks only after its last beat.
 
-=======================  ======================================================
-test                     checks
-=======================  ======================================================
-``flush_text_8``,        8-bit RGB text at 8 or 18 bpp, every slice at
-``flush_text_18``        ``MAX_SLICE_WIDTH``, BP and ICH on, 32 slice lines
-                         (4 lines on the large build, 16 on the small), input
-                         at the engine rate; every chunk's flush within its
-                         own bound
-``flush_gradient_8``,    the same on the gradient
+===========================  ==================================================
+test                         checks
+===========================  ==================================================
+``flush_text_8``,            8-bit RGB text at 8 or 18 bpp, every slice at
+``flush_text_18``            ``MAX_SLICE_WIDTH``, BP and ICH on, 32 slice
+                             lines (4 lines on the large build, 16 on the
+                             small), input at the engine rate; every chunk's
+                             flush within its own bound
+``flush_gradient_8``,        the same on the gradient
 ``flush_gradient_18``
-``flush_noise_8``,       the same on noise
+``flush_noise_8``,           the same on noise
 ``flush_noise_18``
-=======================  ======================================================
+``flush_noise_tail_12b_18``  the same with the registers and image of
+                             ``link_start_first_chunk_12b_noise_tail``, whose
+                             line-end runs ask for more words (the model's
+                             run extra reaches 76 cycles)
+===========================  ==================================================
 
 test                     large            small
 =======================  ===============  ===============
@@ -1155,6 +1198,14 @@ near_white      samples within a sixth of the top of the range, a quarter of
                 them at the top
 saturated       runs of corners of the colour cube, each sample up to an
                 eighth of the range away from the corner
+natural         value noise with octaves from 256 pixels down to 2 at halving
+                amplitude (a 1/f spectrum), the colour channels sharing most
+                of it, and a grain of a few codes
+noise_tail      line 0 natural; every later line flat over the first 5/8 of
+                each slice and white noise over the rest
+tail_alternate  line 0 natural; every later line flat up to a tail of W/4,
+                3W/8 or W/2 (changing every two lines), which is noise on odd
+                lines and flat on even ones
 testsrc2        ffmpeg ``testsrc2``
 smptehdbars     ffmpeg ``smptehdbars``
 mandelbrot      ffmpeg ``mandelbrot``
