@@ -550,6 +550,14 @@ test                                  checks
 ``err_short_frame_mid_chunk``         chunk boundary or inside a chunk;
                                       ``SHORT_FRAME``, whole lines out, cut
                                       chunk not flagged
+``err_short_frame_behind_output``     frame 1 ends a beat into its fourth
+                                      chunk, and frame 2 starts while the
+                                      whole frame 0 still leaves the output
+                                      under ``tready`` in one cycle of
+                                      twenty; frame 0 exact, ``FRAME_DONE``
+                                      and ``FRAME_COUNT`` 1 at its last beat,
+                                      nothing of frame 1, ``SHORT_FRAME``,
+                                      frame 2 exact
 ``err_extra_chunks``,                 chunk beats after a frame's last chunk
 ``err_chunks_before_start``           or before the first frame start
 ``err_enc_short_line`` ..             every encoder input error of the table

@@ -46,6 +46,12 @@ class ApbPort {
     queue_.push_back(op);
   }
 
+  // done runs at the edge that ends the write's access cycle
+  void write_then(uint32_t address, uint32_t data, const std::string& what, std::function<void()> done) {
+    write(address, data, what);
+    queue_.back().done = [done](uint32_t) { done(); };
+  }
+
   void expect(uint32_t address, uint32_t data, uint32_t mask, const std::string& what) {
     Operation op;
     op.address = address;

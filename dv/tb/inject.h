@@ -82,6 +82,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     else if (plan_.directed == "register_access") register_access();
     else if (plan_.directed.rfind("reset_", 0) == 0) block_reset();
     else if (plan_.directed == "slice_error_meet") slice_error_meet();
+    else if (plan_.directed.rfind("decoder_", 0) == 0) decoder_sequence();
     else loop();
     if (errors_.empty()) close_out();
     printf("cycles %ld\n", cycle_);
@@ -310,6 +311,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     if (source_fire || link_fire || enc_output_fire_ || dec_output_fire_) last_progress_ = cycle_;
     schedule_writes();
     choose_ready();
+    if (link_started_) link_credit_ += plan_.link_bits;
     ++cycle_;
   }
 
@@ -428,6 +430,11 @@ class StreamBench : public BenchCore<Enc, Dec> {
       if (beat.user && !boundary_checked()) return;
       if (beat.user && !(dec_configured_ >= dec_started_ && (dec_apb_.idle() || dec_apb_free_running_))) return;
       if (beat.user && cycle_ - dec_last_beat_ < plan_.frame_gap) return;
+      if (hold_beat_ && hold_beat_(dec_next_)) return;
+      if (plan_.link_bits > 0) {
+        link_started_ = true;
+        if (link_credit_ < plan_.beat_bits.at(dec_next_)) return;
+      }
       if (!dec_offer_) return;
       dec_presenting_ = true;
     }
@@ -447,6 +454,8 @@ class StreamBench : public BenchCore<Enc, Dec> {
       const uint32_t bit = 1u << plan_.event_slice;
       dec_apb_.expect(kSliceErr, bit, bit, "SLICE_ERR after the damaged chunk's event beat");
     }
+    if (moved_beat_) moved_beat_(dec_next_);
+    if (plan_.link_bits > 0) link_credit_ -= plan_.beat_bits.at(dec_next_);
     const bool user = plan_.dec_from_encoder ? pipe_.front().user : plan_.dec_script[dec_next_].user;
     if (dec_start_pending_) ++dec_starts_taken_;
     dec_start_pending_ = user;
@@ -545,6 +554,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     line_.clear();
     out_beat_ = 0;
     ++out_line_;
+    if (out_line_ == frame.config.frame_height && frame_out_) frame_out_(out_frame_);
     if (out_line_ == frame.config.frame_height || (frame.full_lines < frame.config.frame_height &&
                                                    out_line_ == frame.full_lines + (frame.partial_line ? 1 : 0)))
       next_frame();
@@ -711,6 +721,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
       fail("decoder irq high in cycle " + std::to_string(cycle_) + ", before the damaged chunk's event beat moved");
     }
     if (!irq_checks_.empty()) irq_history_[cycle_] = levels;
+    follow_irq();
     watch_irq(levels);
     for (const IrqCheck& check : irq_checks_)
       if (check.cycle == cycle_) judge_irq(check, levels);
@@ -1127,6 +1138,192 @@ class StreamBench : public BenchCore<Enc, Dec> {
     run_until_idle();
     dec_status_ = 0;
   }
+
+  // DIRECTED: DECODER SEQUENCES
+  // A sequence names each change of the decoder's irq once the event or write that causes it has
+  // happened, and irq must hold its level in every other cycle.
+  void irq_change(long cycle, bool level, const std::string& why) {
+    if (cycle <= cycle_) fail("irq change scheduled for a cycle that has passed: " + why);
+    irq_changes_[cycle] = {level, why};
+  }
+
+  void follow_irq() {
+    const auto found = irq_changes_.find(cycle_);
+    if (found != irq_changes_.end()) {
+      irq_level_ = found->second.level;
+      irq_why_ = found->second.why;
+      irq_changes_.erase(found);
+    }
+    if (!irq_follow_ || irq_follow_failed_ || bool(dec_.irq) == irq_level_) return;
+    irq_follow_failed_ = true;
+    fail("decoder irq " + std::to_string(int(dec_.irq)) + " in cycle " + std::to_string(cycle_) + ", expected " +
+         std::to_string(int(irq_level_)) + " (" + irq_why_ + ")");
+    irq_watch_ = {cycle_, 2, dec_.irq ? 2 : 0};
+  }
+
+  // FRAME_DONE raises irq two edges after the frame's last pixel beat, and the write that clears it
+  // lowers irq at the edge after its access cycle.
+  void frame_done_pulse(size_t frame) {
+    const std::string name = "frame " + std::to_string(frame);
+    irq_change(cycle_ + 3, true, "FRAME_DONE of " + name + ", second edge after its last pixel beat");
+    dec_apb_.write_then(kStatus, kFrameDone, "clear FRAME_DONE of " + name, [this, name] {
+      irq_change(cycle_ + 2, false, "FRAME_DONE of " + name + " cleared");
+    });
+  }
+
+  void decoder_sequence() {
+    const std::string name = plan_.directed.substr(std::string("decoder_").size());
+    if (plan_.irq_enable != 0) {
+      dec_apb_.write(kIrqEnable, plan_.irq_enable, "IRQ_ENABLE of the sequence");
+      irq_follow_ = true;
+    }
+    long mark = -1, other = -1;
+    bool done = false;
+
+    if (name == "short_frame_behind_output") {
+      // frame 2's start waits until 28 of the 72 beats of frame 0's line 0 have left (large build)
+      const int line_beats = outputs_[0].model.width / build_.pixels_per_beat;
+      const int sent = line_beats * 28 / 72;
+      outputs_.erase(outputs_.begin() + plan_.cut_frame);
+      gate_ = [this] { dec_ready_ = chance(5); };
+      hold_beat_ = [this, sent](size_t index) {
+        return plan_.dec_script[index].user && dec_started_ == 2 && out_frame_ == 0 && out_line_ == 0 &&
+               out_beat_ < sent;
+      };
+      moved_beat_ = [&, this](size_t index) {
+        if (!plan_.dec_script[index].user || dec_started_ != 2) return;
+        mark = cycle_;
+        printf("frame 2 start moved at cycle %ld with frame 0's output at line %d beat %d\n", cycle_, out_line_,
+               out_beat_);
+        if (out_frame_ != 0 || out_line_ != 0)
+          fail("frame 2's start moved after frame 0's line 0 had left the output; the abort no longer meets it");
+      };
+      frame_out_ = [&, this](size_t frame) {
+        if (frame != 0) return;
+        done = true;
+        dec_apb_.expect(kStatus, kFrameDone | kShortFrame, kStatusAll,
+                        "FRAME_DONE of frame 0 and SHORT_FRAME of frame 1 after frame 0's last pixel beat");
+        dec_apb_.expect(kFrameCount, 1, ~0u, "FRAME_COUNT after frame 0");
+        dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after frame 0");
+        dec_apb_.write(kStatus, kFrameDone, "clear FRAME_DONE of frame 0");
+      };
+      loop();
+      if (mark < 0) fail("frame 2's start never moved");
+      if (errors_.empty() && !done) fail("frame 0 never completed");
+    } else if (name == "damaged_chunk_once") {
+      // mark: beat 6 moved; other: beat 1 moved
+      hold_beat_ = [&, this](size_t index) { return index == 7 && (mark < 0 || cycle_ < mark + 300); };
+      moved_beat_ = [&, this](size_t index) {
+        if (index == 1) {
+          other = cycle_;
+          irq_change(cycle_ + 3, true, "SLICE_ERROR, second edge after beat 1, the chunk's first disagreeing beat");
+          dec_apb_.expect(kSliceErr, 1, ~0u, "SLICE_ERR after beat 1");
+          dec_apb_.expect(kStatus, kStatusSliceErrorBit, kStatusAll, "STATUS after beat 1");
+        } else if (index == 6) {
+          mark = cycle_;
+          dec_apb_.write(kSliceErr, ~0u, "ones to SLICE_ERR");
+          dec_apb_.write_then(kStatus, ~0u, "ones to STATUS", [&, this] {
+            irq_change(cycle_ + 2, false, "STATUS written with ones");
+            done = true;
+          });
+          dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR cleared before beat 7");
+          dec_apb_.expect(kStatus, 0, kStatusAll, "STATUS cleared before beat 7");
+        } else if (index == 7) {
+          printf("beat 7 moved at cycle %ld, %ld cycles after beat 6\n", cycle_, cycle_ - mark);
+          if (!done) fail("beat 7 moved before the writes that clear SLICE_ERR and STATUS");
+          dec_apb_.pause(4);
+          dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after beat 7, the damaged chunk's second disagreeing beat");
+          dec_apb_.expect(kStatus, 0, kStatusAll, "STATUS after beat 7, the damaged chunk's second disagreeing beat");
+        }
+      };
+      frame_out_ = [this](size_t) { irq_change(cycle_ + 3, true, "FRAME_DONE, second edge after the last pixel beat"); };
+      loop();
+      if (other < 0 || mark < 0) fail("beats 1 and 6 of chunk 0 did not both move");
+      dec_slice_err_ = 0;
+      dec_status_ &= ~kStatusSliceErrorBit;
+    } else if (name == "enable_clear_start_held") {
+      // mark: access cycle of CTRL = 0; other: that of CTRL = 1
+      bool ready = false;
+      gate_ = [&, this] {
+        ready = dec_.s_axis_tready;
+        if (mark >= 0 && other < 0 && ready && !done) {
+          done = true;
+          fail("s_axis_tready high in cycle " + std::to_string(cycle_) + " while ENABLE is clear");
+        }
+      };
+      moved_beat_ = [&, this](size_t index) {
+        if (index != 0) {
+          if (other < 0) fail("beat " + std::to_string(index) + " moved while ENABLE was clear");
+          return;
+        }
+        dec_apb_.write_then(kCtrl, 0, "clear ENABLE while the frame-start beat is held", [&, this] {
+          mark = cycle_;
+          if (ready) fail("cover point missed: the frame-start beat had left the skid register when ENABLE cleared");
+        });
+        dec_apb_.pause(28);
+        dec_apb_.write_then(kCtrl, 1, "set ENABLE", [&, this] { other = cycle_; });
+      };
+      frame_out_ = [this](size_t) { irq_change(cycle_ + 3, true, "FRAME_DONE, second edge after the last pixel beat"); };
+      loop();
+      if (mark < 0 || other != mark + 30)
+        fail("ENABLE writes at access cycles " + std::to_string(mark) + " and " + std::to_string(other) +
+             ", expected 30 cycles apart");
+    } else if (name == "slice_err_meets_crc") {
+      size_t last = 0;
+      while (!plan_.dec_script[last].last) ++last;
+      moved_beat_ = [&, this, last](size_t index) {
+        if (index != last) return;
+        // the chunk's last beat moved at edge t, the end of this cycle
+        const long t = cycle_;
+        mark = t;
+        if (!dec_apb_.idle()) fail("the decoder's APB port was busy at the chunk's last beat");
+        dec_apb_.write_then(kSliceErr, 1, "W1C of SLICE_ERR[0] whose access cycle ends at edge t + 2", [&, this, t] {
+          other = cycle_;
+          if (cycle_ != t + 2) fail("the W1C write's access cycle ended at edge t + " + std::to_string(cycle_ - t));
+        });
+        irq_change(t + 4, true, "CRC_ERROR set at edge t + 2, t the edge of the chunk's last beat");
+        dec_apb_.expect(kSliceErr, 1, ~0u, "SLICE_ERR[0] after its W1C write met the CRC failure, the event wins");
+        dec_apb_.expect(kCrcErr, 1, ~0u, "CRC_ERR[0] after the CRC failure");
+        dec_apb_.expect(kStatus, kStatusSliceErrorBit | kCrcError, kStatusAll, "STATUS after the CRC failure");
+      };
+      loop();
+      if (mark < 0 || other < 0) fail("the chunk's last beat or the W1C write never came");
+    } else if (name == "back_to_back" || name == "slow_link") {
+      moved_beat_ = [this](size_t index) {
+        if (index == 0 && plan_.link_bits > 0) dec_apb_free_running_ = true;
+      };
+      frame_out_ = [this](size_t frame) { frame_done_pulse(frame); };
+      loop();
+      dec_status_ &= ~kFrameDone;
+    } else {
+      fail("unknown decoder sequence " + name);
+    }
+
+    for (int i = 0; i < 4 && errors_.empty(); ++i) step();
+    hold_beat_ = nullptr;
+    moved_beat_ = nullptr;
+    frame_out_ = nullptr;
+    gate_ = nullptr;
+    run_until_idle();
+    for (int i = 0; i < 4; ++i) step();
+    irq_follow_ = false;
+    dec_apb_free_running_ = false;
+    if (plan_.irq_enable != 0) dec_apb_.write(kIrqEnable, 0, "IRQ_ENABLE off");
+    run_until_idle();
+  }
+
+  struct IrqChange {
+    bool level = false;
+    std::string why;
+  };
+  std::map<long, IrqChange> irq_changes_;
+  bool irq_follow_ = false, irq_level_ = false, irq_follow_failed_ = false;
+  std::string irq_why_ = "low from reset";
+  std::function<bool(size_t)> hold_beat_;   // holds the decoder input beat of this index
+  std::function<void(size_t)> moved_beat_;  // after the decoder input beat of this index moved
+  std::function<void(size_t)> frame_out_;   // after the last pixel beat of a whole frame
+  bool link_started_ = false;
+  long link_credit_ = 0;  // link bits brought and not yet taken
 
   bool dec_apb_free_running_ = false;  // frame starts do not wait for the decoder's APB queue
 

@@ -311,6 +311,90 @@ struct Scenario {
     });
   }
 
+  // DIRECTED DECODER SEQUENCES
+  // The stream bench runs these with the decoder's irq followed in every cycle.
+  void decoder_sequence(const std::string& name) {
+    const hsr::Config& c = config();
+    plan.directed = "decoder_" + name;
+    plan.irq_enable = 0x7f;
+    if (name == "short_frame_behind_output") {
+      // B ends one beat into its fourth chunk and C's start follows while A still leaves the output
+      const std::vector<hsr::Chunk> cut = chunks_of(test, c, 1);
+      if (cut.size() < 4) throw std::runtime_error("the frame has fewer than four chunks");
+      std::vector<hsr::StreamBeat> beats = hsr::stream_beats({cut[0], cut[1], cut[2], cut[3]});
+      beats.resize(beats.size() - size_t(hsr::chunk_beats(cut[3].bits)) + 1);
+      append(plan.dec_script, hsr::stream_beats(chunks_of(test, c, 0)));
+      append(plan.dec_script, beats);
+      append(plan.dec_script, hsr::stream_beats(chunks_of(test, c, 2)));
+      plan.dec_banks = {c, c, c};
+      plan.cut_frame = 1;
+      plan.irq_enable = 0;
+      plan.description = "frame 0 whole, frame 1 ends after three chunks and one beat, frame 2 starts while frame "
+                         "0's line 0 leaves the output, m_axis_tready high in one cycle of twenty";
+    } else if (name == "damaged_chunk_once") {
+      std::vector<hsr::Chunk> chunks = chunks_of(test, c, 0);
+      if (hsr::chunk_beats(chunks[0].bits) < 9) throw std::runtime_error("chunk 0 has fewer than nine beats");
+      plan.dec_script = hsr::stream_beats(chunks);
+      for (size_t beat : {1, 7}) plan.dec_script[beat].keep = 0x0000ffffu;
+      plan.dec_banks = {c};
+      plan.description = "beats 1 and 7 of chunk 0 with tkeep 0x0000ffff, beat 7 offered 300 cycles after beat 6, "
+                         "SLICE_ERR and STATUS written with ones between them";
+    } else if (name == "enable_clear_start_held") {
+      plan.dec_script = hsr::stream_beats(chunks_of(test, c, 0));
+      plan.dec_banks = {c};
+      plan.description = "CTRL = 0 while the frame-start beat waits for its bank, CTRL = 1 30 cycles later";
+    } else if (name == "slice_err_meets_crc") {
+      std::vector<hsr::Chunk> chunks = chunks_of(test, c, 0);
+      const hsr::DecodeResult traced = hsr::decode(c, chunks, true);
+      uint32_t end = chunks[0].bits - hsr::kCrcBits;
+      for (const hsr::FieldBits& field : traced.fields)
+        if (field.kind == hsr::kFieldPadding && field.line == 0 && field.slice == 0 && !field.bits.empty())
+          end = std::min(end, field.bits.front());
+      std::mt19937 random(test.seed);
+      int tries = 0;
+      for (;;) {
+        if (++tries > 2000) throw std::runtime_error("no flip in chunk 0 that only the CRC finds");
+        const uint32_t bit = random() % end;
+        std::vector<hsr::Chunk> damaged = chunks;
+        flip(damaged[0], bit);
+        const hsr::DecodeResult result = hsr::decode(c, damaged);
+        if (result.crc_failures.size() != 1 || result.faults.empty()) continue;
+        if (std::any_of(result.faults.begin(), result.faults.end(),
+                        [](const hsr::SliceFault& fault) { return fault.reason != "CRC mismatch"; }))
+          continue;
+        chunks = damaged;
+        plan.description = "bit " + std::to_string(bit) + " of chunk 0 flipped, which only the CRC finds, and a "
+                           "W1C write of SLICE_ERR[0] whose access cycle ends at the edge of the CRC failure";
+        break;
+      }
+      plan.dec_script = hsr::stream_beats(chunks);
+      plan.dec_banks = {c};
+      plan.irq_enable = hsr::kStatusCrcError;
+    } else if (name == "back_to_back") {
+      for (size_t f = 0; f < test.configs.size(); ++f) {
+        append(plan.dec_script, hsr::stream_beats(chunks_of(test, test.configs[f], int(f))));
+        plan.dec_banks.push_back(test.configs[f]);
+      }
+      plan.back_to_back = true;
+      plan.description = "frames of different geometry back to back, a beat a cycle";
+    } else if (name == "slow_link") {
+      constexpr int kFrames = 12;
+      for (int f = 0; f < kFrames; ++f) {
+        const std::vector<hsr::Chunk> chunks = chunks_of(test, c, f);
+        append(plan.dec_script, hsr::stream_beats(chunks));
+        for (const hsr::Chunk& chunk : chunks)
+          for (uint32_t at = 0; at < chunk.bits; at += 256) plan.beat_bits.push_back(int(std::min(256u, chunk.bits - at)));
+        plan.dec_banks.push_back(c);
+      }
+      plan.back_to_back = true;
+      plan.link_bits = 9;
+      plan.description = std::to_string(kFrames) + " frames, each chunk beat offered once a link of 9 bits a cycle "
+                         "has brought it";
+    } else {
+      throw std::invalid_argument("unknown decoder sequence " + name);
+    }
+  }
+
   bool row_end = false;
 
   void make() {
@@ -445,6 +529,10 @@ struct Scenario {
       append(plan.dec_script, hsr::stream_beats(chunks));
       append(plan.dec_script, hsr::stream_beats(chunks_of(test, c, 1)));
       plan.dec_banks = {c, c};
+    } else if (name == "short_frame_behind_output" || name == "damaged_chunk_once" ||
+               name == "enable_clear_start_held" || name == "slice_err_meets_crc" || name == "back_to_back" ||
+               name == "slow_link") {
+      decoder_sequence(name);
     } else if (name.rfind("enc_", 0) == 0) {
       encoder(name);
     } else if (name == "frame_sequence" || name == "update_hold_edges") {
@@ -851,6 +939,15 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "decoder reset alone mid-frame: ports closed, registers at reset, EXTRA_CHUNKS, APB access and beat in the "
       "first open cycle, next frame exact",
       tall, "text", 682);
+
+  // directed decoder sequences
+  hsr::Config two_slices;
+  two_slices.slices = 2;
+  two_slices.slice_height = two_slices.frame_height = 4;
+  add("err_short_frame_behind_output", "short_frame_behind_output",
+      "frame 1 abandoned while frame 0 still leaves the output under m_axis_tready in one cycle of twenty: frame 0 "
+      "whole with FRAME_DONE, frame 1 nothing and SHORT_FRAME, frame 2 exact",
+      two_slices, "ui", 700);
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, std::string> known = {};
