@@ -518,6 +518,15 @@ test                                  checks
 ``err_tlast_missing_height_3``        a missing ``tlast`` on line 0 of
                                       three-line slice rows; fill over lines
                                       1 and 2, next row exact
+``err_damaged_chunk_once``            ``tkeep`` 0x0000FFFF on beats 1 and 7
+                                      of a chunk, beat 7 offered 300 cycles
+                                      after beat 6 and after ones were
+                                      written to ``SLICE_ERR`` and
+                                      ``STATUS``; ``SLICE_ERR``,
+                                      ``SLICE_ERROR`` and ``irq`` set at
+                                      beat 1 and never again by beat 7, with
+                                      every event enabled and ``irq`` checked
+                                      in every cycle
 ``err_tlast_missing_abort``           a missing ``tlast`` on a chunk of line
                                       0, and the next frame start right after
                                       line 0, before the slice's next line

@@ -1157,7 +1157,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     if (!irq_follow_ || irq_follow_failed_ || bool(dec_.irq) == irq_level_) return;
     irq_follow_failed_ = true;
     fail("decoder irq " + std::to_string(int(dec_.irq)) + " in cycle " + std::to_string(cycle_) + ", expected " +
-         std::to_string(int(irq_level_)) + " (" + irq_why_ + ")");
+         std::to_string(int(irq_level_)) + " since: " + irq_why_);
     irq_watch_ = {cycle_, 2, dec_.irq ? 2 : 0};
   }
 

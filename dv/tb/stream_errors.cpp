@@ -948,6 +948,13 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "frame 1 abandoned while frame 0 still leaves the output under m_axis_tready in one cycle of twenty: frame 0 "
       "whole with FRAME_DONE, frame 1 nothing and SHORT_FRAME, frame 2 exact",
       two_slices, "ui", 700);
+  hsr::Config one_slice;
+  one_slice.slice_height = one_slice.frame_height = 2;
+  one_slice.crc_en = false;
+  add("err_damaged_chunk_once", "damaged_chunk_once",
+      "two beats of one chunk with a wrong tkeep, the bits cleared between them: one slice error, set at the first "
+      "beat, irq checked in every cycle; CRC_EN = 0",
+      one_slice, "text", 701);
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, std::string> known = {};
