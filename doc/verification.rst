@@ -593,6 +593,13 @@ test                                  checks
                                       pulse of one cycle, or of two where it
                                       met a write and won (cover: at least
                                       one such meeting)
+``err_enable_clear_start_held``       ``CTRL = 0`` while the frame-start
+                                      beat waits in the skid register for
+                                      its bank, and ``CTRL = 1`` 30 cycles
+                                      later; ``s_axis_tready`` low up to the
+                                      second write, the frame exact, no RTL
+                                      assertion, ``irq`` checked in every
+                                      cycle
 ``err_register_access``               read-only registers, byte strobes,
                                       ``paddr[1:0]``, unmapped addresses and
                                       ``prdata`` outside read accesses

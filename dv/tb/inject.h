@@ -1258,6 +1258,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
         }
         dec_apb_.write_then(kCtrl, 0, "clear ENABLE while the frame-start beat is held", [&, this] {
           mark = cycle_;
+          printf("CTRL = 0 in access cycle %ld, s_axis_tready %d\n", cycle_, int(ready));
           if (ready) fail("cover point missed: the frame-start beat had left the skid register when ENABLE cleared");
         });
         dec_apb_.pause(28);

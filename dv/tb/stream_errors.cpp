@@ -955,6 +955,11 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "two beats of one chunk with a wrong tkeep, the bits cleared between them: one slice error, set at the first "
       "beat, irq checked in every cycle; CRC_EN = 0",
       one_slice, "text", 701);
+  two_slices.slice_height = two_slices.frame_height = 2;
+  add("err_enable_clear_start_held", "enable_clear_start_held",
+      "ENABLE cleared while the frame-start beat is held in the skid register and set 30 cycles later: the beat "
+      "stays held, the frame exact, irq checked in every cycle",
+      two_slices, "text", 702);
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, std::string> known = {};
