@@ -593,6 +593,15 @@ test                                  checks
                                       pulse of one cycle, or of two where it
                                       met a write and won (cover: at least
                                       one such meeting)
+``err_slice_err_meets_crc``           a flip in chunk 0 that only the CRC
+                                      finds, and a W1C write of
+                                      ``SLICE_ERR[0]`` whose access cycle
+                                      ends at the edge at which the CRC
+                                      failure sets the bit, two edges after
+                                      the chunk's last beat; the bit stays
+                                      set, ``irq`` of ``CRC_ERROR`` alone
+                                      rises at the next edge, no RTL
+                                      assertion
 ``err_enable_clear_start_held``       ``CTRL = 0`` while the frame-start
                                       beat waits in the skid register for
                                       its bank, and ``CTRL = 1`` 30 cycles

@@ -1280,6 +1280,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
         if (!dec_apb_.idle()) fail("the decoder's APB port was busy at the chunk's last beat");
         dec_apb_.write_then(kSliceErr, 1, "W1C of SLICE_ERR[0] whose access cycle ends at edge t + 2", [&, this, t] {
           other = cycle_;
+          printf("chunk 0's last beat moved at the end of cycle %ld, W1C of SLICE_ERR[0] in access cycle %ld\n", t, cycle_);
           if (cycle_ != t + 2) fail("the W1C write's access cycle ended at edge t + " + std::to_string(cycle_ - t));
         });
         irq_change(t + 4, true, "CRC_ERROR set at edge t + 2, t the edge of the chunk's last beat");

@@ -960,6 +960,11 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "ENABLE cleared while the frame-start beat is held in the skid register and set 30 cycles later: the beat "
       "stays held, the frame exact, irq checked in every cycle",
       two_slices, "text", 702);
+  one_slice.crc_en = true;
+  add("err_slice_err_meets_crc", "slice_err_meets_crc",
+      "a W1C write of SLICE_ERR[0] whose access cycle ends at the edge at which a CRC failure sets it: the event "
+      "wins, irq of CRC_ERROR two edges after that edge",
+      one_slice, "text", 703);
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, std::string> known = {};
