@@ -612,6 +612,17 @@ test                                  checks
 ``err_register_access``               read-only registers, byte strobes,
                                       ``paddr[1:0]``, unmapped addresses and
                                       ``prdata`` outside read accesses
+``dec_front_back_to_back``            a frame at the reset values and right
+                                      behind it two slices of 288 with
+                                      ``M - I = X``, a beat a cycle; every
+                                      pixel exact, no RTL assertion, every
+                                      event enabled, and each ``FRAME_DONE``
+                                      pulse on ``irq`` to the cycle
+``dec_front_slow_link``               twelve frames of four slices of 288 at
+                                      ``RATE`` 149 with ``START_BITS`` 355
+                                      and noise, each beat offered once a
+                                      link of 9 bits a cycle has brought it
+                                      (large build); as above
 ``err_reset_*``                       a reset of the encoder alone (with and
                                       without the decoder) or the decoder alone
                                       in the middle of a frame; ports closed,

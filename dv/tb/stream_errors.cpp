@@ -965,6 +965,27 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "a W1C write of SLICE_ERR[0] whose access cycle ends at the edge at which a CRC failure sets it: the event "
       "wins, irq of CRC_ERROR two edges after that edge",
       one_slice, "text", 703);
+  hsr::Config next_geometry;
+  next_geometry.slices = 2;
+  next_geometry.model_size = 508;
+  next_geometry.init_offset = 353;
+  TestCase& back_to_back = add("dec_front_back_to_back", "back_to_back",
+                               "a frame at the reset values and, right behind it, two slices with M - I = X, a "
+                               "beat a cycle: every pixel, STATUS bit and irq cycle exact",
+                               hsr::Config(), "text", 704);
+  back_to_back.configs.push_back(next_geometry);
+  back_to_back.images.push_back({"ui", 705});
+  if (all >= 4) {
+    hsr::Config slow;
+    slow.bpp_x16 = 149;
+    slow.slices = 4;
+    slow.slice_height = slow.frame_height = 2;
+    slow.start_bits = 355;
+    add("dec_front_slow_link", "slow_link",
+        "twelve frames of four slices at 9.3 bpp over a link of 9 bits a cycle with START_BITS 355: every pixel, "
+        "STATUS bit and irq cycle exact",
+        slow, "noise", 706);
+  }
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, std::string> known = {};
