@@ -1177,141 +1177,169 @@ class StreamBench : public BenchCore<Enc, Dec> {
       dec_apb_.write(kIrqEnable, plan_.irq_enable, "IRQ_ENABLE of the sequence");
       irq_follow_ = true;
     }
-    long mark = -1, other = -1;
-    bool done = false;
-
-    if (name == "short_frame_behind_output") {
-      // frame 2's start waits until 28 of the 72 beats of frame 0's line 0 have left (large build)
-      const int line_beats = outputs_[0].model.width / build_.pixels_per_beat;
-      const int sent = line_beats * 28 / 72;
-      outputs_.erase(outputs_.begin() + plan_.cut_frame);
-      gate_ = [this] { dec_ready_ = chance(5); };
-      hold_beat_ = [this, sent](size_t index) {
-        return plan_.dec_script[index].user && dec_started_ == 2 && out_frame_ == 0 && out_line_ == 0 &&
-               out_beat_ < sent;
-      };
-      moved_beat_ = [&, this](size_t index) {
-        if (!plan_.dec_script[index].user || dec_started_ != 2) return;
-        mark = cycle_;
-        printf("frame 2 start moved at cycle %ld with frame 0's output at line %d beat %d\n", cycle_, out_line_,
-               out_beat_);
-        if (out_frame_ != 0 || out_line_ != 0)
-          fail("frame 2's start moved after frame 0's line 0 had left the output; the abort no longer meets it");
-      };
-      frame_out_ = [&, this](size_t frame) {
-        if (frame != 0) return;
-        done = true;
-        dec_apb_.expect(kStatus, kFrameDone | kShortFrame, kStatusAll,
-                        "FRAME_DONE of frame 0 and SHORT_FRAME of frame 1 after frame 0's last pixel beat");
-        dec_apb_.expect(kFrameCount, 1, ~0u, "FRAME_COUNT after frame 0");
-        dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after frame 0");
-        dec_apb_.write(kStatus, kFrameDone, "clear FRAME_DONE of frame 0");
-      };
-      loop();
-      if (mark < 0) fail("frame 2's start never moved");
-      if (errors_.empty() && !done) fail("frame 0 never completed");
-    } else if (name == "damaged_chunk_once") {
-      // mark: beat 6 moved; other: beat 1 moved
-      hold_beat_ = [&, this](size_t index) { return index == 7 && (mark < 0 || cycle_ < mark + 300); };
-      moved_beat_ = [&, this](size_t index) {
-        if (index == 1) {
-          other = cycle_;
-          irq_change(cycle_ + 3, true, "SLICE_ERROR, second edge after beat 1, the chunk's first disagreeing beat");
-          dec_apb_.expect(kSliceErr, 1, ~0u, "SLICE_ERR after beat 1");
-          dec_apb_.expect(kStatus, kStatusSliceErrorBit, kStatusAll, "STATUS after beat 1");
-        } else if (index == 6) {
-          mark = cycle_;
-          dec_apb_.write(kSliceErr, ~0u, "ones to SLICE_ERR");
-          dec_apb_.write_then(kStatus, ~0u, "ones to STATUS", [&, this] {
-            irq_change(cycle_ + 2, false, "STATUS written with ones");
-            done = true;
-          });
-          dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR cleared before beat 7");
-          dec_apb_.expect(kStatus, 0, kStatusAll, "STATUS cleared before beat 7");
-        } else if (index == 7) {
-          printf("beat 7 moved at cycle %ld, %ld cycles after beat 6\n", cycle_, cycle_ - mark);
-          if (!done) fail("beat 7 moved before the writes that clear SLICE_ERR and STATUS");
-          dec_apb_.pause(4);
-          dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after beat 7, the damaged chunk's second disagreeing beat");
-          dec_apb_.expect(kStatus, 0, kStatusAll, "STATUS after beat 7, the damaged chunk's second disagreeing beat");
-        }
-      };
-      frame_out_ = [this](size_t) { irq_change(cycle_ + 3, true, "FRAME_DONE, second edge after the last pixel beat"); };
-      loop();
-      if (other < 0 || mark < 0) fail("beats 1 and 6 of chunk 0 did not both move");
-      dec_slice_err_ = 0;
-      dec_status_ &= ~kStatusSliceErrorBit;
-    } else if (name == "enable_clear_start_held") {
-      // mark: access cycle of CTRL = 0; other: that of CTRL = 1
-      bool ready = false;
-      gate_ = [&, this] {
-        ready = dec_.s_axis_tready;
-        if (mark >= 0 && other < 0 && ready && !done) {
-          done = true;
-          fail("s_axis_tready high in cycle " + std::to_string(cycle_) + " while ENABLE is clear");
-        }
-      };
-      moved_beat_ = [&, this](size_t index) {
-        if (index != 0) {
-          if (other < 0) fail("beat " + std::to_string(index) + " moved while ENABLE was clear");
-          return;
-        }
-        dec_apb_.write_then(kCtrl, 0, "clear ENABLE while the frame-start beat is held", [&, this] {
-          mark = cycle_;
-          printf("CTRL = 0 in access cycle %ld, s_axis_tready %d\n", cycle_, int(ready));
-          if (ready) fail("cover point missed: the frame-start beat had left the skid register when ENABLE cleared");
-        });
-        dec_apb_.pause(28);
-        dec_apb_.write_then(kCtrl, 1, "set ENABLE", [&, this] { other = cycle_; });
-      };
-      frame_out_ = [this](size_t) { irq_change(cycle_ + 3, true, "FRAME_DONE, second edge after the last pixel beat"); };
-      loop();
-      if (mark < 0 || other != mark + 30)
-        fail("ENABLE writes at access cycles " + std::to_string(mark) + " and " + std::to_string(other) +
-             ", expected 30 cycles apart");
-    } else if (name == "slice_err_meets_crc") {
-      size_t last = 0;
-      while (!plan_.dec_script[last].last) ++last;
-      moved_beat_ = [&, this, last](size_t index) {
-        if (index != last) return;
-        // the chunk's last beat moved at edge t, the end of this cycle
-        const long t = cycle_;
-        mark = t;
-        if (!dec_apb_.idle()) fail("the decoder's APB port was busy at the chunk's last beat");
-        dec_apb_.write_then(kSliceErr, 1, "W1C of SLICE_ERR[0] whose access cycle ends at edge t + 2", [&, this, t] {
-          other = cycle_;
-          printf("chunk 0's last beat moved at the end of cycle %ld, W1C of SLICE_ERR[0] in access cycle %ld\n", t, cycle_);
-          if (cycle_ != t + 2) fail("the W1C write's access cycle ended at edge t + " + std::to_string(cycle_ - t));
-        });
-        irq_change(t + 4, true, "CRC_ERROR set at edge t + 2, t the edge of the chunk's last beat");
-        dec_apb_.expect(kSliceErr, 1, ~0u, "SLICE_ERR[0] after its W1C write met the CRC failure, the event wins");
-        dec_apb_.expect(kCrcErr, 1, ~0u, "CRC_ERR[0] after the CRC failure");
-        dec_apb_.expect(kStatus, kStatusSliceErrorBit | kCrcError, kStatusAll, "STATUS after the CRC failure");
-      };
-      loop();
-      if (mark < 0 || other < 0) fail("the chunk's last beat or the W1C write never came");
-    } else if (name == "back_to_back" || name == "slow_link") {
-      moved_beat_ = [this](size_t index) {
-        if (index == 0 && plan_.link_bits > 0) dec_apb_free_running_ = true;
-      };
-      frame_out_ = [this](size_t frame) { frame_done_pulse(frame); };
-      loop();
-      dec_status_ &= ~kFrameDone;
-    } else {
-      fail("unknown decoder sequence " + name);
-    }
-
-    for (int i = 0; i < 4 && errors_.empty(); ++i) step();
-    hold_beat_ = nullptr;
-    moved_beat_ = nullptr;
-    frame_out_ = nullptr;
-    gate_ = nullptr;
+    if (name == "short_frame_behind_output") short_frame_behind_output();
+    else if (name == "damaged_chunk_once") damaged_chunk_once();
+    else if (name == "enable_clear_start_held") enable_clear_start_held();
+    else if (name == "slice_err_meets_crc") slice_err_meets_crc();
+    else if (name == "back_to_back" || name == "slow_link") frames_in_a_row();
+    else fail("unknown decoder sequence " + name);
     run_until_idle();
     for (int i = 0; i < 4; ++i) step();
     irq_follow_ = false;
     dec_apb_free_running_ = false;
     if (plan_.irq_enable != 0) dec_apb_.write(kIrqEnable, 0, "IRQ_ENABLE off");
     run_until_idle();
+  }
+
+  // The hooks hold references to the sequence's own state, so they end with it.
+  void run_sequence() {
+    loop();
+    for (int i = 0; i < 4 && errors_.empty(); ++i) step();
+    run_until_idle();
+    hold_beat_ = nullptr;
+    moved_beat_ = nullptr;
+    frame_out_ = nullptr;
+    gate_ = nullptr;
+  }
+
+  // Frame 1 is abandoned while the whole frame 0 still leaves the output, so only frame 1 may be
+  // dropped. Frame 2's start waits until 28 of the 72 beats of frame 0's line 0 have left (large
+  // build), and the output takes a beat in one cycle of twenty.
+  void short_frame_behind_output() {
+    const int line_beats = outputs_[0].model.width / build_.pixels_per_beat;
+    const int sent = line_beats * 28 / 72;
+    outputs_.erase(outputs_.begin() + plan_.cut_frame);
+    long start_cycle = -1;
+    bool frame_done = false;
+    gate_ = [this] { dec_ready_ = chance(5); };
+    hold_beat_ = [this, sent](size_t index) {
+      return plan_.dec_script[index].user && dec_started_ == 2 && out_frame_ == 0 && out_line_ == 0 &&
+             out_beat_ < sent;
+    };
+    moved_beat_ = [&, this](size_t index) {
+      if (!plan_.dec_script[index].user || dec_started_ != 2) return;
+      start_cycle = cycle_;
+      printf("frame 2 start moved at cycle %ld with frame 0's output at line %d beat %d\n", cycle_, out_line_,
+             out_beat_);
+      if (out_frame_ != 0 || out_line_ != 0)
+        fail("frame 2's start moved after frame 0's line 0 had left the output; the abort no longer meets it");
+    };
+    frame_out_ = [&, this](size_t frame) {
+      if (frame != 0) return;
+      frame_done = true;
+      dec_apb_.expect(kStatus, kFrameDone | kShortFrame, kStatusAll,
+                      "FRAME_DONE of frame 0 and SHORT_FRAME of frame 1 after frame 0's last pixel beat");
+      dec_apb_.expect(kFrameCount, 1, ~0u, "FRAME_COUNT after frame 0");
+      dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after frame 0");
+      dec_apb_.write(kStatus, kFrameDone, "clear FRAME_DONE of frame 0");
+    };
+    run_sequence();
+    if (start_cycle < 0) fail("frame 2's start never moved");
+    if (errors_.empty() && !frame_done) fail("frame 0 never completed");
+  }
+
+  // Beats 1 and 7 of chunk 0 disagree with B(L). Beat 7 waits 300 cycles after beat 6, in which
+  // SLICE_ERR and STATUS are written with ones, and must set nothing.
+  void damaged_chunk_once() {
+    long first_cycle = -1, sixth_cycle = -1;
+    bool cleared = false;
+    hold_beat_ = [&, this](size_t index) { return index == 7 && (sixth_cycle < 0 || cycle_ < sixth_cycle + 300); };
+    moved_beat_ = [&, this](size_t index) {
+      if (index == 1) {
+        first_cycle = cycle_;
+        irq_change(cycle_ + 3, true, "SLICE_ERROR, second edge after beat 1, the chunk's first disagreeing beat");
+        dec_apb_.expect(kSliceErr, 1, ~0u, "SLICE_ERR after beat 1");
+        dec_apb_.expect(kStatus, kStatusSliceErrorBit, kStatusAll, "STATUS after beat 1");
+      } else if (index == 6) {
+        sixth_cycle = cycle_;
+        dec_apb_.write(kSliceErr, ~0u, "ones to SLICE_ERR");
+        dec_apb_.write_then(kStatus, ~0u, "ones to STATUS", [&, this] {
+          irq_change(cycle_ + 2, false, "STATUS written with ones");
+          cleared = true;
+        });
+        dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR cleared before beat 7");
+        dec_apb_.expect(kStatus, 0, kStatusAll, "STATUS cleared before beat 7");
+      } else if (index == 7) {
+        printf("beat 7 moved at cycle %ld, %ld cycles after beat 6\n", cycle_, cycle_ - sixth_cycle);
+        if (!cleared) fail("beat 7 moved before the writes that clear SLICE_ERR and STATUS");
+        dec_apb_.pause(4);
+        dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after beat 7, the damaged chunk's second disagreeing beat");
+        dec_apb_.expect(kStatus, 0, kStatusAll, "STATUS after beat 7, the damaged chunk's second disagreeing beat");
+      }
+    };
+    frame_out_ = [this](size_t) { irq_change(cycle_ + 3, true, "FRAME_DONE, second edge after the last pixel beat"); };
+    run_sequence();
+    if (first_cycle < 0 || sixth_cycle < 0) fail("beats 1 and 6 of chunk 0 did not both move");
+    dec_slice_err_ = 0;
+    dec_status_ &= ~kStatusSliceErrorBit;
+  }
+
+  // CTRL = 0 has its setup cycle right after the frame-start beat moved, while the beat waits in the
+  // skid register for its bank, and CTRL = 1 follows 30 cycles later.
+  void enable_clear_start_held() {
+    long clear_cycle = -1, set_cycle = -1;  // access cycles of the two writes
+    bool ready = false, reported = false;
+    gate_ = [&, this] {
+      ready = dec_.s_axis_tready;
+      if (clear_cycle >= 0 && set_cycle < 0 && ready && !reported) {
+        reported = true;
+        fail("s_axis_tready high in cycle " + std::to_string(cycle_) + " while ENABLE is clear");
+      }
+    };
+    moved_beat_ = [&, this](size_t index) {
+      if (index != 0) {
+        if (set_cycle < 0) fail("beat " + std::to_string(index) + " moved while ENABLE was clear");
+        return;
+      }
+      dec_apb_.write_then(kCtrl, 0, "clear ENABLE while the frame-start beat is held", [&, this] {
+        clear_cycle = cycle_;
+        printf("CTRL = 0 in access cycle %ld, s_axis_tready %d\n", cycle_, int(ready));
+        if (ready) fail("cover point missed: the frame-start beat had left the skid register when ENABLE cleared");
+      });
+      dec_apb_.pause(28);
+      dec_apb_.write_then(kCtrl, 1, "set ENABLE", [&, this] { set_cycle = cycle_; });
+    };
+    frame_out_ = [this](size_t) { irq_change(cycle_ + 3, true, "FRAME_DONE, second edge after the last pixel beat"); };
+    run_sequence();
+    if (clear_cycle < 0 || set_cycle != clear_cycle + 30)
+      fail("ENABLE writes in access cycles " + std::to_string(clear_cycle) + " and " + std::to_string(set_cycle) +
+           ", expected 30 cycles apart");
+  }
+
+  // The W1C write of SLICE_ERR[0] has its setup cycle right after chunk 0's last beat moved at edge
+  // t, so its access cycle ends at edge t + 2, where the CRC failure sets the bit.
+  void slice_err_meets_crc() {
+    size_t last = 0;
+    while (!plan_.dec_script[last].last) ++last;
+    long write_cycle = -1;
+    moved_beat_ = [&, this, last](size_t index) {
+      if (index != last) return;
+      const long t = cycle_;
+      if (!dec_apb_.idle()) fail("the decoder's APB port was busy at the chunk's last beat");
+      dec_apb_.write_then(kSliceErr, 1, "W1C of SLICE_ERR[0] whose access cycle ends at edge t + 2", [&, this, t] {
+        write_cycle = cycle_;
+        printf("chunk 0's last beat moved at the end of cycle %ld, W1C of SLICE_ERR[0] in access cycle %ld\n", t,
+               cycle_);
+        if (cycle_ != t + 2) fail("the W1C write's access cycle ended at edge t + " + std::to_string(cycle_ - t));
+      });
+      irq_change(t + 4, true, "CRC_ERROR set at edge t + 2, t the edge of the chunk's last beat");
+      dec_apb_.expect(kSliceErr, 1, ~0u, "SLICE_ERR[0] after its W1C write met the CRC failure, the event wins");
+      dec_apb_.expect(kCrcErr, 1, ~0u, "CRC_ERR[0] after the CRC failure");
+      dec_apb_.expect(kStatus, kStatusSliceErrorBit | kCrcError, kStatusAll, "STATUS after the CRC failure");
+    };
+    run_sequence();
+    if (write_cycle < 0) fail("the chunk's last beat or the W1C write never came");
+  }
+
+  // Frame starts follow at once. With a paced link the frame starts do not wait for the APB port,
+  // whose FRAME_DONE clears would otherwise delay them.
+  void frames_in_a_row() {
+    moved_beat_ = [this](size_t index) {
+      if (index == 0 && plan_.link_bits > 0) dec_apb_free_running_ = true;
+    };
+    frame_out_ = [this](size_t frame) { frame_done_pulse(frame); };
+    run_sequence();
+    dec_status_ &= ~kFrameDone;
   }
 
   struct IrqChange {
