@@ -451,11 +451,19 @@ and their order stay as scripted; only the frame start waits. The bits of a
 frame cut by the next start are checked with the next frame's, because its
 output ends only once that start has moved, and those of the last frame in
 the closing reads. The directed sequences (``err_register_*``,
-``err_slice_error_meet``, ``err_reset_*``) keep their own checks.
+``err_slice_error_meet``, ``err_reset_*`` and the decoder sequences
+``err_short_frame_behind_output``, ``err_damaged_chunk_once``,
+``err_enable_clear_start_held``, ``err_slice_err_meets_crc`` and
+``dec_front_*``) keep their own checks. The decoder sequences let frame starts
+follow at once, and most of them enable the decoder's events and name each
+change of ``irq``, which must hold its level in every other cycle.
 ``UNDERRUN`` must stay clear in every one of these tests, those with stalls
 included, because the encoder sends a chunk only once it is complete and the
 scripts hold whole chunks, so no chunk reaches the decoder later than its start
-rule allows.
+rule allows. ``dec_front_slow_link`` is the exception. Its link brings fewer
+bits a cycle than the engines decode, below what ``START_BITS`` assumes, so
+``UNDERRUN`` is expected there exactly when ``m_axis_tvalid`` fell inside a
+line while ``tready`` was high, and its interrupt is not enabled.
 
 ====================================  ========================================
 test                                  checks

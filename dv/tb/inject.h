@@ -1332,14 +1332,23 @@ class StreamBench : public BenchCore<Enc, Dec> {
   }
 
   // Frame starts follow at once. With a paced link the frame starts do not wait for the APB port,
-  // whose FRAME_DONE clears would otherwise delay them.
+  // whose FRAME_DONE clears would otherwise delay them. A paced link may be slower than START_BITS
+  // assumes, and then a line may leave with gaps, so UNDERRUN is expected exactly when m_axis_tvalid
+  // fell inside a line while tready was high.
   void frames_in_a_row() {
+    long gaps = 0;
+    gate_ = [&, this] {
+      if (out_frame_started_ && out_beat_ > 0 && dec_ready_ && !dec_.m_axis_tvalid) ++gaps;
+    };
     moved_beat_ = [this](size_t index) {
       if (index == 0 && plan_.link_bits > 0) dec_apb_free_running_ = true;
     };
     frame_out_ = [this](size_t frame) { frame_done_pulse(frame); };
     run_sequence();
     dec_status_ &= ~kFrameDone;
+    printf("decoder output gaps inside lines: %ld cycles\n", gaps);
+    if (gaps > 0 && plan_.link_bits == 0) fail("decoder output gaps inside lines with chunks a beat a cycle");
+    if (gaps > 0) dec_status_ |= kUnderrun;
   }
 
   struct IrqChange {

@@ -375,7 +375,6 @@ struct Scenario {
         append(plan.dec_script, hsr::stream_beats(chunks_of(test, test.configs[f], int(f))));
         plan.dec_banks.push_back(test.configs[f]);
       }
-      plan.back_to_back = true;
       plan.description = "frames of different geometry back to back, a beat a cycle";
     } else if (name == "slow_link") {
       constexpr int kFrames = 12;
@@ -386,8 +385,8 @@ struct Scenario {
           for (uint32_t at = 0; at < chunk.bits; at += 256) plan.beat_bits.push_back(int(std::min(256u, chunk.bits - at)));
         plan.dec_banks.push_back(c);
       }
-      plan.back_to_back = true;
       plan.link_bits = 9;
+      plan.irq_enable = 0x3f;  // UNDERRUN follows the output gaps, checked at the end
       plan.description = std::to_string(kFrames) + " frames, each chunk beat offered once a link of 9 bits a cycle "
                          "has brought it";
     } else {

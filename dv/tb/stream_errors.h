@@ -33,7 +33,6 @@ struct StreamPlan {
   int event_slice = 0;
 
   // Directed decoder sequences
-  bool back_to_back = false;    // no reads at frame boundaries, so that each frame start follows at once
   int link_bits = 0;            // a beat is offered once a link of this many bits a cycle has brought it
   std::vector<int> beat_bits;   // chunk bits of each dec_script beat, with link_bits
   uint32_t irq_enable = 0;      // decoder IRQ_ENABLE from the start, with irq checked in every cycle
