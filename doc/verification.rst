@@ -465,11 +465,19 @@ and their order stay as scripted; only the frame start waits. The bits of a
 frame cut by the next start are checked with the next frame's, because its
 output ends only once that start has moved, and those of the last frame in
 the closing reads. The directed sequences (``err_register_*``,
-``err_slice_error_meet``, ``err_reset_*``) keep their own checks.
+``err_slice_error_meet``, ``err_reset_*`` and the decoder sequences
+``err_short_frame_behind_output``, ``err_damaged_chunk_once``,
+``err_enable_clear_start_held``, ``err_slice_err_meets_crc`` and
+``dec_front_*``) keep their own checks. The decoder sequences let frame starts
+follow at once, and most of them enable the decoder's events and name each
+change of ``irq``, which must hold its level in every other cycle.
 ``UNDERRUN`` must stay clear in every one of these tests, those with stalls
 included, because the encoder sends a chunk only once it is complete and the
 scripts hold whole chunks, so no chunk reaches the decoder later than its start
-rule allows.
+rule allows. ``dec_front_slow_link`` is the exception. Its link brings fewer
+bits a cycle than the engines decode, below what ``START_BITS`` assumes, so
+``UNDERRUN`` is expected there exactly when ``m_axis_tvalid`` fell inside a
+line while ``tready`` was high, and its interrupt is not enabled.
 
 ====================================  ========================================
 test                                  checks
@@ -532,6 +540,15 @@ test                                  checks
 ``err_tlast_missing_height_3``        a missing ``tlast`` on line 0 of
                                       three-line slice rows; fill over lines
                                       1 and 2, next row exact
+``err_damaged_chunk_once``            ``tkeep`` 0x0000FFFF on beats 1 and 7
+                                      of a chunk, beat 7 offered 300 cycles
+                                      after beat 6 and after ones were
+                                      written to ``SLICE_ERR`` and
+                                      ``STATUS``; ``SLICE_ERR``,
+                                      ``SLICE_ERROR`` and ``irq`` set at
+                                      beat 1 and never again by beat 7, with
+                                      every event enabled and ``irq`` checked
+                                      in every cycle
 ``err_tlast_missing_abort``           a missing ``tlast`` on a chunk of line
                                       0, and the next frame start right after
                                       line 0, before the slice's next line
@@ -564,6 +581,14 @@ test                                  checks
 ``err_short_frame_mid_chunk``         chunk boundary or inside a chunk;
                                       ``SHORT_FRAME``, whole lines out, cut
                                       chunk not flagged
+``err_short_frame_behind_output``     frame 1 ends a beat into its fourth
+                                      chunk, and frame 2 starts while the
+                                      whole frame 0 still leaves the output
+                                      under ``tready`` in one cycle of
+                                      twenty; frame 0 exact, ``FRAME_DONE``
+                                      and ``FRAME_COUNT`` 1 at its last beat,
+                                      nothing of frame 1, ``SHORT_FRAME``,
+                                      frame 2 exact
 ``err_extra_chunks``,                 chunk beats after a frame's last chunk
 ``err_chunks_before_start``           or before the first frame start
 ``err_enc_short_line`` ..             every encoder input error of the table
@@ -590,9 +615,36 @@ test                                  checks
                                       pulse of one cycle, or of two where it
                                       met a write and won (cover: at least
                                       one such meeting)
+``err_slice_err_meets_crc``           a flip in chunk 0 that only the CRC
+                                      finds, and a W1C write of
+                                      ``SLICE_ERR[0]`` whose access cycle
+                                      ends at the edge at which the CRC
+                                      failure sets the bit, two edges after
+                                      the chunk's last beat; the bit stays
+                                      set, ``irq`` of ``CRC_ERROR`` alone
+                                      rises at the next edge, no RTL
+                                      assertion
+``err_enable_clear_start_held``       ``CTRL = 0`` while the frame-start
+                                      beat waits in the skid register for
+                                      its bank, and ``CTRL = 1`` 30 cycles
+                                      later; ``s_axis_tready`` low up to the
+                                      second write, the frame exact, no RTL
+                                      assertion, ``irq`` checked in every
+                                      cycle
 ``err_register_access``               read-only registers, byte strobes,
                                       ``paddr[1:0]``, unmapped addresses and
                                       ``prdata`` outside read accesses
+``dec_front_back_to_back``            a frame at the reset values and right
+                                      behind it two slices of 288 with
+                                      ``M - I = X``, a beat a cycle; every
+                                      pixel exact, no RTL assertion, every
+                                      event enabled, and each ``FRAME_DONE``
+                                      pulse on ``irq`` to the cycle
+``dec_front_slow_link``               twelve frames of four slices of 288 at
+                                      ``RATE`` 149 with ``START_BITS`` 355
+                                      and noise, each beat offered once a
+                                      link of 9 bits a cycle has brought it
+                                      (large build); as above
 ``err_reset_*``                       a reset of the encoder alone (with and
                                       without the decoder) or the decoder alone
                                       in the middle of a frame; ports closed,
