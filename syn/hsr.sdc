@@ -7,11 +7,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT BUDGETS
 # Every port is taken to come from or go to a register of a neighbouring block on clk, which keeps
-# 30% of the period for its own logic and the wire. The minimum values are that block's clock to
-# output and hold margin.
+# 30% of the period for its own logic and the wire. The minimum input delay is that block's least
+# clock to output. Its hold time h is a minimum output delay of -h, with h = 23 ps as in the
+# layout's unit constraints.
 set io_max_delay [expr {0.3 * $clk_period}]
 set input_min_delay 20
-set output_min_delay 10
+set output_min_delay -23
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 

@@ -36,11 +36,12 @@ set_max_delay $clk_period -ignore_clock_latency -from [get_cells {mem_q*}] \
 set_false_path -from [get_ports {wr_rst_n rd_rst_n}]
 
 # PORT BUDGETS
-# As in the engine units, each side keeps 30% of its period for its own logic and the wire, and
-# every port is timed from a register clock pin of its own clock.
+# As in the engine units, each side keeps 30% of its period for its own logic and the wire, a
+# neighbour's hold time of 23 ps is a minimum output delay of -23 ps, and every port is timed from a
+# register clock pin of its own clock.
 set io_max_delay [expr {0.3 * $clk_period}]
 set input_min_delay 20
-set output_min_delay 10
+set output_min_delay -23
 
 foreach {clock inputs outputs} {
   wr_clk {wr_valid wr_data*} {wr_ready wr_peer_in_reset}

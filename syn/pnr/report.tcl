@@ -69,6 +69,14 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# PORTS
+# The port budgets as applied and the registered outputs, for the crossing check of the summary.
+source [file join [file dirname [info script]] ports.tcl]
+emit "== ports"
+foreach line [port_figures $::env(REPORTS_DIR)/ports.sdc] {
+  emit $line
+}
+
 # ROUTING
 # A signal net with two or more pins and no wire is unrouted.
 emit "== routing"

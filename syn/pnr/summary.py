@@ -3,8 +3,11 @@
 
 Arguments are UNIT=REPORT_DIR or UNIT*COUNT=REPORT_DIR, where COUNT is the number of copies of the
 unit in one engine. A missing report, a missing section or key, or a line that is not understood
-stops the script with exit status 1. Negative slack, a DRC violation or an unrouted net in any unit
-gives exit status 3 after the table.
+stops the script with exit status 1. Negative slack, a DRC violation, an unrouted net or a port
+budget that fails the crossing check in any unit gives exit status 3 after the tables.
+
+With --ports, each argument is UNIT=PORT_REPORT, the port figures of a unit before layout, and
+only the crossing check runs.
 """
 
 import re
@@ -15,7 +18,60 @@ SECTIONS = {
     "design": ["name", "cells", "macros", "physical_cells"],
     "area": ["core_um2", "cell_um2", "utilization_percent"],
     "timing": None,  # setup_slack_CORNER and hold_slack_CORNER for every corner
+    "ports": None,  # clock_period, then DIRECTION_SIDE_PORT for every port
     "routing": ["unrouted_nets"],
+}
+PORT_KEY = re.compile(r"(input_max|input_min|output_max|output_min|output_registered)_(\w+)")
+
+# Every boundary between laid-out units that logic on the driving side leaves open to a path
+# through both units: driving unit and port, receiving unit and port.
+CROSSINGS = [line.split() for line in """
+    hsr_enc_infifo   in_valid          hsr_enc_core      in_valid
+    hsr_enc_core     in_ready          hsr_enc_infifo    in_ready
+    hsr_enc_core     grp               hsr_enc_ssenc     grp
+    hsr_enc_muxmodel core_stall_next   hsr_enc_core      stall_next
+    hsr_enc_balance  word_ready        hsr_enc_muxmodel  bal_ready
+    hsr_enc_balance  word_data         hsr_enc_muxmodel  bal_data
+    hsr_enc_muxmodel bal_pop           hsr_enc_balance   word_pop
+    hsr_enc_muxmodel bal_line_done     hsr_enc_balance   line_done
+    hsr_enc_ratebuf  chunk_bits        hsr_chunk_packer  chunk_bits
+    hsr_enc_ratebuf  chunk_first       hsr_chunk_packer  chunk_first
+    hsr_enc_ratebuf  chunk_bank        hsr_chunk_packer  chunk_bank
+    hsr_enc_ratebuf  beat_data         hsr_chunk_packer  beat_data
+    hsr_chunk_packer beat_req          hsr_enc_ratebuf   beat_req
+    hsr_enc_ratebuf  beat_gnt          hsr_chunk_packer  beat_gnt
+    hsr_chunk_demux  rx_valid          hsr_dec_rxbuf     wr_valid
+    hsr_chunk_demux  rx_chunk_first    hsr_dec_rxbuf     wr_chunk_first
+    hsr_dec_rxbuf    wr_ready          hsr_chunk_demux   rx_ready
+    hsr_chunk_demux  rx_data           hsr_dec_rxbuf     wr_data
+    hsr_chunk_demux  rx_line_bits      hsr_dec_rxbuf     wr_line_bits
+    hsr_chunk_demux  rx_parity         hsr_dec_rxbuf     wr_parity
+    hsr_chunk_demux  rx_row_first      hsr_dec_rxbuf     wr_row_first
+    hsr_chunk_demux  rx_frame_first    hsr_dec_rxbuf     wr_frame_first
+    hsr_dec_rxbuf    chunk_valid       hsr_dec_front     chunk_valid
+    hsr_dec_rxbuf    chunk_end_bits    hsr_dec_front     chunk_end_bits
+    hsr_dec_rxbuf    beat_avail        hsr_dec_front     beat_avail
+    hsr_dec_rxbuf    next_beat_avail   hsr_dec_front     next_beat_avail
+    hsr_dec_rxbuf    beat_data         hsr_dec_front     beat_data
+    hsr_dec_front    beat_req          hsr_dec_rxbuf     beat_req
+    hsr_dec_front    beat_fetch        hsr_dec_rxbuf     beat_fetch
+    hsr_dec_front    chunk_done        hsr_dec_rxbuf     chunk_done
+    hsr_dec_front    grp               hsr_dec_back      grp
+    hsr_dec_front    grp_valid         hsr_dec_back      grp_valid
+    hsr_dec_back     grp_ready         hsr_dec_front     grp_ready
+""".strip().splitlines()]
+
+# Outputs through logic that go to logic of the top itself (input splitter, skid buffer, register
+# block, raster output), which no unit budget covers.
+TOP_LOGIC_OUTPUTS = {
+    ("hsr_enc_infifo", "beat_full"),
+    ("hsr_chunk_demux", "s_axis_tready"),
+    ("hsr_chunk_demux", "sof_req"),
+    ("hsr_dec_outbuf", "line_frame_first"),
+    ("hsr_dec_outbuf", "line_parity"),
+    ("hsr_dec_outbuf", "line_valid"),
+    ("hsr_dec_outbuf", "rd_avail"),
+    ("hsr_dec_outbuf", "rd_data"),
 }
 CORNERS = ["WC", "BC"]
 ENGINES = {"hsr_enc_": "encoder", "hsr_dec_": "decoder"}
@@ -25,7 +81,7 @@ class ReportError(Exception):
     pass
 
 
-def read_signoff(path):
+def read_signoff(path, port_report=False):
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     sections = {}
@@ -47,6 +103,9 @@ def read_signoff(path):
 
     expected = dict(SECTIONS)
     expected["timing"] = [f"{side}_slack_{corner}" for corner in CORNERS for side in ("setup", "hold")]
+    expected["ports"] = ["clock_period"] + [key for key in sections.get("ports", {}) if PORT_KEY.fullmatch(key)]
+    if port_report:
+        expected = {"design": ["name"], "ports": expected["ports"]}
     for section, keys in expected.items():
         if section not in sections:
             raise ReportError(f"{path}: section {section} missing")
@@ -58,8 +117,16 @@ def read_signoff(path):
                 raise ReportError(f"{path}: {section}.{key} not expected")
 
     figures = {}
+    ports = {}
     for section, values in sections.items():
         for key, value in values.items():
+            if section == "ports" and key != "clock_period":
+                direction_side, port = PORT_KEY.fullmatch(key).groups()
+                try:
+                    ports.setdefault(port, {})[direction_side] = float(value)
+                except ValueError:
+                    raise ReportError(f"{path}: ports.{key} is not a number: {value}") from None
+                continue
             if key == "name":
                 figures[key] = value
                 continue
@@ -67,7 +134,92 @@ def read_signoff(path):
                 figures[key] = float(value)
             except ValueError:
                 raise ReportError(f"{path}: {section}.{key} is not a number: {value}") from None
+    for port, values in ports.items():
+        kinds = {kind.split("_")[1] for kind in values}
+        direction = {kind.split("_")[0] for kind in values}
+        wanted = {"max", "min", "registered"} if direction == {"output"} else {"max", "min"}
+        if len(direction) != 1 or kinds != wanted:
+            raise ReportError(f"{path}: port {port} has {' '.join(sorted(values))}")
+    figures["ports"] = ports
     return figures
+
+
+def check_crossings(units):
+    """The crossing check: lines of a table and the failures.
+
+    Every crossing whose units are both given has its output and input budgets add up to at
+    least one period, so the driver's and receiver's shares fit in one, and the receiver's
+    minimum input delay is no later than the hold time that the driver keeps. Every minimum
+    output delay is a hold requirement (negative). An output that leaves through logic has to
+    be a crossing, or go to the top's own logic.
+    """
+    by_name = {unit["name"]: unit for unit in units}
+    failures = []
+    rows = [["driver", "receiver", "out_max", "in_max", "shares", "period", "out_min", "in_min", "result"]]
+    for driver, driver_port, receiver, receiver_port in CROSSINGS:
+        if driver not in by_name and receiver not in by_name:
+            continue
+        row = [f"{driver}.{driver_port}", f"{receiver}.{receiver_port}"]
+        if driver not in by_name or receiver not in by_name:
+            missing = receiver if driver in by_name else driver
+            rows.append(row + ["-"] * 6 + [f"open, {missing} not given"])
+            continue
+        try:
+            output = by_name[driver]["ports"][driver_port]
+            receiving = by_name[receiver]["ports"][receiver_port]
+            out_max, out_min = output["output_max"], output["output_min"]
+            in_max, in_min = receiving["input_max"], receiving["input_min"]
+        except KeyError:
+            rows.append(row + ["-"] * 6 + ["FAIL, port missing"])
+            failures.append(f"{driver}.{driver_port} to {receiver}.{receiver_port}: port missing")
+            continue
+        period = min(by_name[driver]["clock_period"], by_name[receiver]["clock_period"])
+        shares = 2 * period - out_max - in_max
+        problems = []
+        if shares > period:
+            problems.append(f"shares {shares:.1f} ps exceed the period")
+        if in_min > -out_min:
+            problems.append(f"input minimum {in_min:.1f} ps is later than the hold kept ({-out_min:.1f} ps)")
+        rows.append(row + [f"{out_max:.1f}", f"{in_max:.1f}", f"{shares:.1f}", f"{period:.1f}",
+                           f"{out_min:.1f}", f"{in_min:.1f}", "FAIL" if problems else "ok"])
+        failures += [f"{driver}.{driver_port} to {receiver}.{receiver_port}: {problem}" for problem in problems]
+
+    driven = {(driver, port) for driver, port, _, _ in CROSSINGS} | TOP_LOGIC_OUTPUTS
+    for unit in units:
+        for port, values in sorted(unit["ports"].items()):
+            if "output_min" in values and values["output_min"] >= 0:
+                failures.append(f"{unit['name']}.{port}: minimum output delay {values['output_min']:.1f} ps "
+                                f"is not a hold requirement")
+            if values.get("output_registered") == 0 and (unit["name"], port) not in driven:
+                failures.append(f"{unit['name']}.{port}: leaves through logic and is no crossing")
+    return rows, failures
+
+
+def print_table(rows):
+    widths = [max(len(row[i]) for row in rows) for i in range(len(rows[0]))]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+
+
+def main_ports(arguments):
+    units = []
+    try:
+        for argument in arguments:
+            match = re.fullmatch(r"(\w+)=(.+)", argument)
+            if not match:
+                raise ReportError(f"argument not understood: {argument}")
+            figures = read_signoff(Path(match.group(2)), port_report=True)
+            if figures["name"] != match.group(1):
+                raise ReportError(f"{match.group(2)}: report is of {figures['name']}, not {match.group(1)}")
+            units.append(figures)
+    except ReportError as error:
+        print(f"FAIL  {error}", file=sys.stderr)
+        return 1
+    rows, failures = check_crossings(units)
+    print_table(rows)
+    for failure in failures:
+        print(f"FAIL  {failure}")
+    return 3 if failures else 0
 
 
 def read_drc(report_dir):
@@ -110,9 +262,11 @@ def read_route_log(report_dir):
 
 
 def main(arguments):
-    if not arguments:
-        print("usage: summary.py UNIT[*COUNT]=REPORT_DIR ...", file=sys.stderr)
+    if not arguments or arguments == ["--ports"]:
+        print("usage: summary.py UNIT[*COUNT]=REPORT_DIR ... | --ports UNIT=PORT_REPORT ...", file=sys.stderr)
         return 1
+    if arguments[0] == "--ports":
+        return main_ports(arguments[1:])
 
     units = []
     try:
@@ -161,16 +315,22 @@ def main(arguments):
                     + [f"{total[key]:.1f}" for key in slack_keys]
                     + [f"{total['drc']:.0f}", f"{total['unrouted_nets']:.0f}"])
 
-    widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
-    for row in [header] + rows:
-        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)))
+    print_table([header] + rows)
 
+    crossing_rows, crossing_failures = check_crossings(units)
+    print()
+    print_table(crossing_rows)
+
+    status = 0
     failing = [row[0] for row in rows if not row[0].endswith("engine")
                and (any(float(value) < 0 for value in row[5:9]) or row[9] != "0" or row[10] != "0")]
     if failing:
         print(f"FAIL  negative slack, DRC violations or unrouted nets in: {' '.join(failing)}")
-        return 3
-    return 0
+        status = 3
+    for failure in crossing_failures:
+        print(f"FAIL  {failure}")
+        status = 3
+    return status
 
 
 if __name__ == "__main__":
