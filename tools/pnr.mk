@@ -13,7 +13,7 @@ PNR_CORES ?= 2
 # The core is the longest layout by far. It is listed first, so that make -j starts it first, and
 # keeps two threads when PNR_CORES gives the other units one.
 PNR_CORES_hsr_enc_core ?= 2
-PNR_FLOW_FILES = $(addprefix $(PNR_FLOW_DIR)/,config.mk constraint.sdc macro_place.tcl report.tcl) \
+PNR_FLOW_FILES = $(addprefix $(PNR_FLOW_DIR)/,config.mk constraint.sdc macro_place.tcl report.tcl ports.tcl) \
   $(wildcard $(PNR_FLOW_DIR)/hsr_*.sdc)
 PNR_SYNTH_THREADS ?= 2
 PNR_STOP ?= finish
@@ -53,7 +53,7 @@ pnr_flow = $(MAKE) -j1 -S --no-print-directory -C $(PNR_DIR)/$(1) -f $(FLOW_HOME
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/$(1).v) \
   OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(or $(PNR_CORES_$(1)),$(PNR_CORES))
 
-.PHONY: pnr pnr-synth pnr-summary
+.PHONY: pnr pnr-synth pnr-summary pnr-crossings
 
 pnr: $(addprefix pnr.,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-summary
@@ -62,6 +62,10 @@ pnr-synth: $(addprefix pnr-synth.,$(PNR_UNITS))
 
 pnr-summary:
 	@$(PNR_SUMMARY) $(foreach unit,$(PNR_UNITS),$(unit)$(if $(PNR_COPIES_$(unit)),*$(PNR_COPIES_$(unit)))=$(call pnr_reports,$(unit)))
+
+# The crossing check of the summary on the synthesis netlists, before layout.
+pnr-crossings: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/synth/ports.rpt)
+	@$(PNR_SUMMARY) --ports $(foreach unit,$(PNR_UNITS),$(unit)=$(PNR_DIR)/$(unit)/synth/ports.rpt)
 
 # $(1) unit
 define pnr_rules
@@ -77,7 +81,7 @@ $(PNR_DIR)/$(1)/synth/$(1).stamp: $(foreach top,$(if $(filter $(1),$(PNR_CDC_UNI
 	@mkdir -p $(PNR_DIR)/$(1)/synth/run
 	@echo "layout: synthesis of $(1)"
 	@start=$$$$(date +%s); \
-	$(GATESYN) $(SYNTH_SCRIPT) $(call pnr_synth_args,$(1)) > $(PNR_DIR)/$(1)/synth/run/synth.log 2>&1; \
+	DESIGN_NAME=$(1) $(GATESYN) $(SYNTH_SCRIPT) $(call pnr_synth_args,$(1)) > $(PNR_DIR)/$(1)/synth/run/synth.log 2>&1; \
 	status=$$$$?; \
 	echo "wall_seconds $$$$(($$$$(date +%s) - start))" > $(PNR_DIR)/$(1)/synth/run/wall.txt; \
 	if [ $$$$status -ne 0 ] || [ ! -s $(PNR_DIR)/$(1)/synth/run/$(1).v ]; then \
@@ -111,6 +115,13 @@ $(call pnr_reports,$(1))/signoff.rpt: $(PNR_DIR)/$(1)/synth/$(1).v $(PNR_FLOW_FI
 	@echo "layout: $(1) done, $$$$(cat $(PNR_DIR)/$(1)/wall.txt)"
 
 pnr.$(1): $(call pnr_reports,$(1))/signoff.rpt
+
+$(PNR_DIR)/$(1)/synth/ports.rpt: $(PNR_DIR)/$(1)/synth/$(1).v $(call pnr_sdc,$(1)) \
+    $(PNR_FLOW_DIR)/ports.tcl $(PNR_FLOW_DIR)/unit_ports.tcl
+	@DESIGN_NAME=$(1) SDC_FILE=$(call pnr_sdc,$(1)) SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
+	  LIB_FILES='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' REPORTS_DIR=$(PNR_DIR)/$(1)/synth \
+	  $(LAYPNR_EXE) -exit -no_splash $(PNR_FLOW_DIR)/unit_ports.tcl > $(PNR_DIR)/$(1)/synth/ports.log 2>&1 \
+	  || { tail -20 $(PNR_DIR)/$(1)/synth/ports.log; echo "FAIL  port figures $(1)"; exit 1; }
 endef
 
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rules,$(unit))))
