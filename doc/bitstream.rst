@@ -459,9 +459,9 @@ A decoder that meets any of these in a slice flags a slice error:
 * a size outside ``0 .. smax_k``, a BP offset field of 9 to 15, or a coarse
   code ``10``;
 * an ICH index to an invalid entry;
-* a word request past the end of the chunk's coded data, that is past
-  ``B(L)`` (``B(L) - 32`` with ``CRC_EN = 1``) or past the bits that the chunk
-  actually carried;
+* a word request any bit of which lies past the end of the chunk's coded
+  data, that is past ``B(L)`` (``B(L) - 32`` with ``CRC_EN = 1``) or past the
+  bits that the chunk actually carried;
 * a one bit in the padding of a chunk, that is behind the last element of a
   substream (its stuffing share included) within that substream's words, or
   between the line's last word and the end of the coded data (``B(L)``, or
@@ -471,7 +471,8 @@ A decoder that meets any of these in a slice flags a slice error:
   at the first beat that disagrees, which may be the chunk's last beat and
   may come after the line's decoding has started, so the failing group is the
   first group of the slice's next line, and the damaged line itself is decoded from
-  the beats as the chunk demux placed them. A damaged chunk in the last line
+  the beats as the chunk demux placed them. Byte lanes whose ``tkeep`` bit is
+  clear are decoded as they arrived. A damaged chunk in the last line
   of a slice row, the frame's last line included, has no next line in its row
   to fail. It is flagged without fill, and the next slice row decodes normally;
 * with ``CRC_EN = 1``, a chunk whose CRC does not match its field. It is

@@ -477,10 +477,10 @@ lost, repeated or stale.
 
 ``UNDERRUN`` is set two cycles after each cycle in which the raster output
 had room to read the next word of a started line and that word was not
-written. That is one cycle later than in release 1.0, because the gap reaches
-the port through the output stage. Backpressure on ``m_axis`` alone never sets it. With
-``IRQ_ENABLE[6]`` set, ``irq`` rises one cycle after the bit, as for every
-status event.
+written. Seen at the port with ``m_axis_tready`` high, the bit is set at the
+edge that ends the first cycle of the gap. Backpressure on ``m_axis`` alone
+never sets it. With ``IRQ_ENABLE[6]`` set, ``irq`` rises one cycle after the
+bit, as for every status event.
 
 Interrupt
 ~~~~~~~~~
@@ -492,11 +492,12 @@ The output is registered, so ``irq`` in one cycle is
 
 The unit that sees an event registers it once before it reaches ``STATUS``.
 When the beat that causes an event moves at a rising edge (for
-``FRAME_DONE`` the frame's last beat), the bit is set at the next edge and
-``irq`` rises at the edge after that. For a beat of the input stream that
-waited in the skid buffer, the edge at which the block takes it counts
-instead of the edge at which it moved at the port. A W1C write meets the event when its access
-cycle ends at the edge that sets the bit. ``irq`` falls at the edge after the
+``FRAME_DONE`` the last beat of a complete frame), the bit is set at the next
+edge and ``irq`` rises at the edge after that. For a beat of the input stream
+that waited in the skid buffer, the edge at which the block takes it counts
+instead of the edge at which it moved at the port. Stream errors gives other
+edges for the events of a frame start that ends a frame early. A W1C write
+meets the event when its access cycle ends at the edge that sets the bit. ``irq`` falls at the edge after the
 one that ends the access cycle of the write that clears the last pending bit
 or its enable. ``irq`` is low during reset and in the first
 cycles after it, because ``STATUS`` and ``IRQ_ENABLE`` reset to zero.
@@ -517,7 +518,10 @@ configuration bank:
 
 The register block takes 16 cycles for these steps, and the stream unit adds
 its own request and grant cycles. The block then takes the beat from the skid
-buffer and the frame runs with that bank. A write to a shadowed register or
+buffer and the frame runs with that bank. When its bank is free and no line is
+still to be completed or frame abandoned, the block takes the frame-start beat
+18 cycles after the edge at which it moved in the encoder, and 19 in the
+decoder (18 for a refused frame). A write to a shadowed register or
 to ``UPDATE_HOLD`` reaches the frame when its access cycle ends before the
 edge at which the frame-start beat moves, and the next frame when it ends at
 that edge or later.
@@ -538,7 +542,8 @@ A frame whose configuration fails a check is refused:
 * ``CFG_REFUSED`` is set and ``CFG_REFUSAL`` is loaded with every failing
   reason of this frame.
 * The frame is dropped. Its beats, the first included, are accepted and
-  discarded up to the next frame start, and nothing of it reaches the output.
+  discarded up to the next frame start and set no other ``STATUS`` bit, and
+  nothing of it reaches the output.
 * Its bank is released at once and the bank order does not advance, so the
   next frame start loads the same bank again.
 
@@ -623,8 +628,9 @@ early frame start      ``tuser`` before the frame's last line is complete sets
                        The held beat then starts the new frame as any frame
                        start does, without waiting for the old frame to leave
                        the encoder. ``FRAME_DONE`` is set for the old frame
-                       once the last chunk of its last line has been sent, as
-                       for a complete frame. The chunk stream holds only the
+                       at the third edge after the last beat of its last chunk
+                       moves, and no earlier than the fifth edge after the
+                       frame-start beat moves. The chunk stream holds only the
                        lines coded so far, so the decoder sees a short frame.
 extra lines            beats after the frame's last line and before the next
                        frame start, and beats after reset before the first
@@ -633,8 +639,9 @@ extra lines            beats after the frame's last line and before the next
 =====================  ========================================================
 
 A beat with both ``tuser`` and ``tlast`` set is a frame start whose first line
-is short, and sets both bits. ``tuser`` on the first beat of a frame is never
-an error.
+is short. It sets ``SHORT_LINE``, and ``EARLY_SOF`` only when it ends the
+previous frame early. ``tuser`` on the first beat of a frame is never an
+error.
 
 Decoder input
 ~~~~~~~~~~~~~
@@ -669,7 +676,14 @@ short frame            ``tuser`` before the frame's last chunk sets
                        it is sending, if it has sent any beat of it, with fill
                        pixels and ``tlast``, and sends nothing more of that
                        frame. ``FRAME_DONE`` is not set for it, and its bank
-                       is released. The held beat then starts the new frame.
+                       is released. A frame whose last pixel beat was sent
+                       before the frame start keeps its ``FRAME_DONE``, and
+                       the cut sets ``SHORT_FRAME`` alone. ``SHORT_FRAME`` is
+                       set at the next edge after the frame-start beat moves.
+                       While earlier beats of the frame still wait for room in
+                       a full receive buffer, it is set once the last of them
+                       has entered it. The held beat then starts the new
+                       frame.
 extra chunks           chunk beats after the frame's last chunk and before the
                        next frame start, and beats after reset before the
                        first frame start, are accepted and discarded and set
