@@ -61,9 +61,11 @@ CROSSINGS = [line.split() for line in """
     hsr_dec_back     grp_ready         hsr_dec_front     grp_ready
 """.strip().splitlines()]
 
-# Outputs through logic that go to logic of the top itself (input splitter, skid buffer, register
-# block, raster output), which no unit budget covers.
+# Outputs through logic that go to logic outside the units (the top's input splitter, skid buffer,
+# register block and raster output, and the user of the clock-crossing FIFO), which no unit budget
+# covers.
 TOP_LOGIC_OUTPUTS = {
+    ("hsr_cdc_fifo", "wr_ready"),
     ("hsr_enc_infifo", "beat_full"),
     ("hsr_chunk_demux", "s_axis_tready"),
     ("hsr_chunk_demux", "sof_req"),
