@@ -153,7 +153,7 @@ def check_crossings(units):
     least one period, so the driver's and receiver's shares fit in one, and the receiver's
     minimum input delay is no later than the hold time that the driver keeps. Every minimum
     output delay is a hold requirement (negative). An output that leaves through logic has to
-    be a crossing, or go to the top's own logic.
+    be a crossing, or go to logic outside the units.
     """
     by_name = {unit["name"]: unit for unit in units}
     failures = []
