@@ -628,9 +628,9 @@ early frame start      ``tuser`` before the frame's last line is complete sets
                        The held beat then starts the new frame as any frame
                        start does, without waiting for the old frame to leave
                        the encoder. ``FRAME_DONE`` is set for the old frame
-                       at the third edge after the last beat of its last chunk
-                       moves, and no earlier than the fifth edge after the
-                       frame-start beat moves. The chunk stream holds only the
+                       at the second edge after the last beat of its last
+                       chunk moves, and no earlier than the fourth edge after
+                       the frame-start beat moves. The chunk stream holds only the
                        lines coded so far, so the decoder sees a short frame.
 extra lines            beats after the frame's last line and before the next
                        frame start, and beats after reset before the first
@@ -680,10 +680,11 @@ short frame            ``tuser`` before the frame's last chunk sets
                        before the frame start keeps its ``FRAME_DONE``, and
                        the cut sets ``SHORT_FRAME`` alone. ``SHORT_FRAME`` is
                        set at the next edge after the frame-start beat moves.
-                       While earlier beats of the frame still wait for room in
-                       a full receive buffer, it is set once the last of them
-                       has entered it. The held beat then starts the new
-                       frame.
+                       When an earlier beat of the frame enters its receive
+                       buffer at that edge or later, for instance after
+                       waiting for room in a full buffer, the bit is set at
+                       the second edge after the last such beat enters. The
+                       held beat then starts the new frame.
 extra chunks           chunk beats after the frame's last chunk and before the
                        next frame start, and beats after reset before the
                        first frame start, are accepted and discarded and set
