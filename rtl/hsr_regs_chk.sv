@@ -162,6 +162,11 @@ module hsr_regs_chk
     else $error("STATUS bit %0d set without an event", i);
   end
 
+  // A CRC failure sets SLICE_ERR as well.
+  logic [NUM_SLICES-1:0] slice_err_event;
+
+  assign slice_err_event = slice_err_set | crc_err_set;
+
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_err
     if (IS_DECODER) begin : g_decoder
       a_event_sets :
@@ -175,13 +180,18 @@ module hsr_regs_chk
 
     a_write_clears :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slice_err_clear[s] && !slice_err_set[s] |=> !slice_err_q[s])
+        slice_err_clear[s] && !slice_err_event[s] |=> !slice_err_q[s])
     else $error("SLICE_ERR bit %0d not cleared by a write of one", s);
 
     a_set_holds :
     assert property (@(posedge clk) disable iff (!rst_n)
         slice_err_q[s] && !slice_err_clear[s] |=> slice_err_q[s])
     else $error("SLICE_ERR bit %0d cleared without a write", s);
+
+    a_clear_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !slice_err_q[s] && !slice_err_event[s] |=> !slice_err_q[s])
+    else $error("SLICE_ERR bit %0d set without an event", s);
   end
 
   // CRC ERRORS
@@ -210,6 +220,11 @@ module hsr_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         crc_err_q[s] && !crc_err_clear[s] |=> crc_err_q[s])
     else $error("CRC_ERR bit %0d cleared without a write", s);
+
+    a_clear_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !crc_err_q[s] && !crc_err_set[s] |=> !crc_err_q[s])
+    else $error("CRC_ERR bit %0d set without an event", s);
   end
 
   // COUNTER AND INTERRUPT
