@@ -85,6 +85,8 @@ module hsr_chunk_demux
 
   logic                        err_last;
   logic                        err_keep;
+  logic                        framing_seen;  // a beat of the chunk disagreed
+  logic                        framing_earlier;  // an earlier beat of this chunk disagreed
   logic                        frame_first_beat;
   logic                        start_early;  // abort, frame start before the frame's last chunk
 
@@ -471,8 +473,21 @@ module hsr_chunk_demux
   // The event is raised in the cycle after the port accepts the beat, as for every status event.
   // The buffer's damaged flag follows in the cycle after the buffer takes the beat, when the
   // beat's chunk is that buffer's newest descriptor.
-  assign err_last  = (s_axis_tlast != beat_last);
-  assign err_keep  = (s_axis_tkeep != (beat_last ? keep_last : '1));
+  assign err_last = (s_axis_tlast != beat_last);
+  assign err_keep = (s_axis_tkeep != (beat_last ? keep_last : '1));
+
+  // A damaged chunk is one slice error, raised at its first beat that disagrees. Every such
+  // beat still marks the chunk damaged. The flag counts only from the chunk's second beat, so a
+  // chunk cut by a frame abort leaves nothing behind.
+  assign framing_earlier = framing_seen && (beat_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framing_seen <= 1'b0;
+    end else if (beat_accept) begin
+      framing_seen <= err_last || err_keep || framing_earlier;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,7 +500,7 @@ module hsr_chunk_demux
       slice_err  <= '0;
       crc_fail   <= '0;
       rx_damaged <= '0;
-      if (beat_accept && (err_last || err_keep)) begin
+      if (beat_accept && (err_last || err_keep) && !framing_earlier) begin
         slice_err[slice_index] <= 1'b1;
       end
       if (beat_take_s1 && crc_mismatch_s1) begin

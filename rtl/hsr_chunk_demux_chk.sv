@@ -33,6 +33,7 @@ module hsr_chunk_demux_chk
     input logic                    chunk_last_s1,
     input logic                    damaged_s1,
     input logic                    crc_en_s1,
+    input logic                    chunk_first,
     input logic                    beat_last,
     input logic                    second_last,
     input logic                    frame_crc_en,
@@ -122,13 +123,16 @@ module hsr_chunk_demux_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (beats_in_flight >= 0) && (beats_in_flight <= 2) && (beats_in_flight == 4'(input_count)));
 
+  // A chunk's later damaged beats mark it again, and only its first damaged flag is counted.
   logic signed [3:0] damaged_pending;
+  logic              damaged_again;  // set below, with the chunk's framing flag
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       damaged_pending <= '0;
     end else begin
-      damaged_pending <= damaged_pending + 4'(|slice_err) + 4'(|crc_fail) - 4'(|rx_damaged);
+      damaged_pending <= damaged_pending + 4'(|slice_err) + 4'(|crc_fail) -
+          4'((|rx_damaged) && !damaged_again);
     end
   end
 
@@ -141,6 +145,33 @@ module hsr_chunk_demux_chk
   // Every damaged flag of a buffer follows the event of its beat, never precedes it
   damaged_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) (damaged_pending >= 0) && (damaged_pending <= 3));
+
+  // ONE SLICE ERROR A CHUNK
+  // The event of a beat comes in the cycle after the port accepts it.
+  logic accept_q;
+  logic accept_first_q;
+  logic slice_err_seen;  // the chunk at the port has had its slice error
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q       <= 1'b0;
+      accept_first_q <= 1'b0;
+      slice_err_seen <= 1'b0;
+    end else begin
+      accept_q       <= beat_accept;
+      accept_first_q <= beat_accept && chunk_first;
+      if (accept_q) begin
+        slice_err_seen <= (|slice_err) || (slice_err_seen && !accept_first_q);
+      end
+    end
+  end
+
+  slice_err_beat_a :
+  assert property (@(posedge clk) disable iff (!rst_n) |slice_err |-> accept_q);
+
+  slice_err_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |slice_err |-> !(slice_err_seen && !accept_first_q));
 
   // CHUNK CRC
   crc_fail_a :
@@ -177,6 +208,14 @@ module hsr_chunk_demux_chk
       framing_seen <= 1'b0;
     end else if (beat_take_s1) begin
       framing_seen <= (framing_seen && !chunk_first_s1) || damaged_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      damaged_again <= 1'b0;
+    end else begin
+      damaged_again <= beat_take_s1 && damaged_s1 && framing_seen && !chunk_first_s1;
     end
   end
 
@@ -224,6 +263,7 @@ bind hsr_chunk_demux hsr_chunk_demux_chk #(
     .chunk_last_s1(beat_s1.chunk_last),
     .damaged_s1(beat_s1.damaged),
     .crc_en_s1(beat_s1.crc_en),
+    .chunk_first(beat_count == '0),
     .beat_last(beat_last),
     .second_last(beat_count == beats_line - 8'd2),
     .frame_crc_en(cfg.crc_en),
