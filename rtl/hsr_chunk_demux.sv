@@ -7,6 +7,7 @@ module hsr_chunk_demux
     input logic clk,
     input logic rst_n,
     input hsr_cfg_t cfg_bank[2],
+    input logic stream_open,  // CTRL.ENABLE set and the port out of reset
     // chunk stream
     input logic s_axis_tvalid,
     output logic s_axis_tready,
@@ -60,6 +61,7 @@ module hsr_chunk_demux
   hsr_cfg_t                    cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic                        stream_valid;  // beat offered while the stream is open
   logic                        beat_accept;
   logic                        beat_last;
   logic                        chunk_last_of_line;
@@ -144,7 +146,7 @@ module hsr_chunk_demux
     end else begin
       case (state)
         ST_IDLE: begin
-          if (s_axis_tvalid && s_axis_tuser) begin
+          if (stream_valid && s_axis_tuser) begin
             state <= ST_REQUEST;
           end
         end
@@ -171,10 +173,10 @@ module hsr_chunk_demux
           end
         end
         ST_DROP: begin
-          if (s_axis_tvalid && s_axis_tready) begin
+          if (stream_valid && s_axis_tready) begin
             drop_first <= 1'b0;
           end
-          if (s_axis_tvalid && s_axis_tuser && !drop_first) begin
+          if (stream_valid && s_axis_tuser && !drop_first) begin
             state <= ST_REQUEST;
           end
         end
@@ -186,6 +188,10 @@ module hsr_chunk_demux
   assign sof_req = (state == ST_REQUEST);
 
   // HANDSHAKE
+  // While the stream is closed a beat held in the skid stays offered, and the demux neither
+  // takes it nor acts on it.
+  assign stream_valid = s_axis_tvalid && stream_open;
+
   // A beat with tuser waits in the idle state until its bank is granted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,19 +205,22 @@ module hsr_chunk_demux
   // by it is not flagged, because all of its frame is dropped. The abort waits until every beat
   // ahead of it has entered its receive buffer, so the flush drops them there and no buffer sees
   // a beat withdrawn.
-  assign start_in_frame = (state == ST_RUN) && s_axis_tvalid && s_axis_tuser && !frame_first_beat;
+  assign start_in_frame = (state == ST_RUN) && stream_valid && s_axis_tuser && !frame_first_beat;
   assign start_early = start_in_frame && input_empty;
 
   always_comb begin
-    case (state)
-      ST_IDLE: s_axis_tready = running && !s_axis_tuser;
-      ST_RUN:  s_axis_tready = !input_full && !start_in_frame;
-      ST_DROP: s_axis_tready = drop_first || !s_axis_tuser;
-      default: s_axis_tready = 1'b0;
-    endcase
+    s_axis_tready = 1'b0;
+    if (stream_open) begin
+      case (state)
+        ST_IDLE: s_axis_tready = running && !s_axis_tuser;
+        ST_RUN:  s_axis_tready = !input_full && !start_in_frame;
+        ST_DROP: s_axis_tready = drop_first || !s_axis_tuser;
+        default: s_axis_tready = 1'b0;
+      endcase
+    end
   end
 
-  assign beat_accept = (state == ST_RUN) && s_axis_tvalid && !input_full && !start_in_frame;
+  assign beat_accept = (state == ST_RUN) && stream_valid && !input_full && !start_in_frame;
 
   // INPUT FIFO
   // Two entries with a registered full flag put flops between the link and the receive
@@ -510,7 +519,7 @@ module hsr_chunk_demux
         rx_damaged[beat_s1.slice] <= 1'b1;
       end
       frame_abort <= start_early;
-      stray_beat  <= (state == ST_IDLE) && running && s_axis_tvalid && !s_axis_tuser;
+      stray_beat  <= (state == ST_IDLE) && running && stream_valid && !s_axis_tuser;
     end
   end
 

@@ -7,6 +7,7 @@ module hsr_chunk_demux_chk
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    stream_open,
     input logic                    s_axis_tvalid,
     input logic                    s_axis_tready,
     input logic [ CHUNK_BUS_W-1:0] s_axis_tdata,
@@ -71,13 +72,19 @@ module hsr_chunk_demux_chk
   rx_one_target_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rx_valid));
 
-  // Ready is low only in the first cycle after reset, while a frame-start beat waits for its
-  // bank (the bank is loaded from the staging registers when the beat is accepted) or for the
-  // abort of a short frame, or while the input FIFO is full, which needs a refusal by the
-  // receive buffer of its oldest beat, a full buffer by that buffer's own checker.
+  // Ready is low only while the stream is closed, in the first cycle after reset, while a
+  // frame-start beat waits for its bank (the bank is loaded from the staging registers when the
+  // beat is accepted) or for the abort of a short frame, or while the input FIFO is full, which
+  // needs a refusal by the receive buffer of its oldest beat, a full buffer by that buffer's own
+  // checker.
   in_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && !s_axis_tready |-> !running || start_held || (run_state && input_full));
+      s_axis_tvalid && !s_axis_tready |-> !stream_open || !running || start_held ||
+      (run_state && input_full));
+
+  // Nothing moves while CTRL.ENABLE is clear, and a held beat stays offered.
+  in_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !stream_open |-> !s_axis_tready);
 
   input_full_a :
   assert property (@(posedge clk) disable iff (!rst_n) input_full |-> $past(
@@ -236,6 +243,7 @@ bind hsr_chunk_demux hsr_chunk_demux_chk #(
 ) u_hsr_chunk_demux_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .stream_open(stream_open),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .s_axis_tdata(s_axis_tdata),

@@ -161,7 +161,7 @@ module hsr_dec
   logic                   stray_beat;
 
   assign stream_open = port_open && ctrl_enable;
-  assign skid_ready  = demux_tready && stream_open;
+  assign skid_ready  = demux_tready;
 
   hsr_chunk_demux #(
       .NUM_SLICES(NUM_SLICES)
@@ -169,7 +169,8 @@ module hsr_dec
       .clk           (clk),
       .rst_n         (rst_sync_n),
       .cfg_bank      (cfg_bank),
-      .s_axis_tvalid (skid_valid && stream_open),
+      .stream_open   (stream_open),
+      .s_axis_tvalid (skid_valid),
       .s_axis_tready (demux_tready),
       .s_axis_tdata  (skid_data),
       .s_axis_tkeep  (skid_keep),

@@ -83,6 +83,7 @@ module tb_dec_crc
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_bank      (cfg_bank),
+      .stream_open   (1'b1),
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready),
       .s_axis_tdata  (s_axis_tdata),
