@@ -326,12 +326,12 @@ so the commit only picks one by the registered word count. The word and line
 counts change at least a cycle before any commit, so the flops always hold the
 test of the current counts.
 
-The line boundary takes no cycle of its own. The commit of a line's last group
-releases its chunk in the receive buffer and takes the first beat of the
-next chunk in the same cycle. The receive buffer reads that beat ahead into a
-register in a cycle where its bank is idle, so no RAM enable waits on the
-commit. It also decides the start rule and the complete flag of its head chunk
-a cycle ahead, in flops. That commit waits until the whole chunk has
+The line boundary normally takes no cycle of its own. The commit of a line's
+last group releases its chunk in the receive buffer and takes the first beat
+of the next chunk in the same cycle. The receive buffer reads that beat ahead
+into a register in a cycle where its bank is idle, so no RAM enable waits on
+the commit. It also decides the start rule and the complete flag of its head
+chunk a cycle ahead, in flops. That commit waits until the whole chunk has
 arrived, because the padding check reads the position of the chunk's last one
 bit, which the receive buffer records as the beats are accepted. A wrong
 ``tlast`` or ``tkeep`` that the chunk demux finds on a beat is recorded with
@@ -346,12 +346,26 @@ first decision is ready two cycles later. The report cycle of the last group
 also empties the funnels, and the next cycle is the first commit of the new
 line. Its words come from the two beats read in the release and parse cycles.
 
+The boundary costs one cycle when the next chunk's first beat has not reached
+the prefetch register by the release. The prefetch read is issued two cycles
+after the beat is written at the earliest, and later while the bank is busy,
+so a beat written just before the release is missed. The release then takes
+no beat, the first beat is read in the parse cycle and the second in the
+report, and the first commit of the new line finds five of its six words and
+waits a cycle. We count this cycle as a wait on the link, because the chunk
+met its start rule only just in time. It occurs, for example, when a frame
+follows the previous one at once.
+
 =========================================  =====================  ==========
 sequence                                   states                 cycles
 =========================================  =====================  ==========
 group inside a line                        commit, parse, report  3
 last group, next chunk meets the start     commit, parse, report  3
-rule in the parse cycle
+rule in the parse cycle, first beat
+prefetched
+last group, as above, first beat not       commit, parse,         4
+prefetched                                 report, one wait in
+                                           the first commit
 last group, start rule met later           idle (until the rule   3 + wait
                                            holds), load           + 2
 group of a slice row in error              error                  1
@@ -359,8 +373,9 @@ group of a slice row in error              error                  1
 
 A bound checker asserts the result. Two parsed records leave the front at
 most three cycles apart unless the front waited for the next chunk or its
-start rule, for words after the line start, or for room in the group FIFO, or
-the slice row is in error.
+start rule, for words after the line start, for a first beat that was not
+prefetched, or for room in the group FIFO, or the slice row is in error. A
+wait in the cycle in which a record leaves counts for the next record.
 
 In the back the pixel position sets the padding test (``x >= W``) and the left
 edge (``x = 0``). Both are registered from the next position, because the

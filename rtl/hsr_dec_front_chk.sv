@@ -37,7 +37,9 @@ module hsr_dec_front_chk
     input logic                                            past_end_exact,
     input logic       [               4:0]                 words_avail,
     input logic                                            word_wait,
+    input logic                                            first_words_wait,
     input logic                                            rc_line_start,
+    input logic                                            start_overlap,
     input logic                                            rc_drain,
     input logic                                            record_push,
     input logic                                            record_line_first,
@@ -142,14 +144,52 @@ module hsr_dec_front_chk
   // Parsed records leave at most three cycles apart, across line starts too, unless the input
   // or the back held the front: the next chunk missing or short of its start rule in the parse
   // cycle of the last group, a wait for words after the line start, a full group FIFO, a
-  // slice row in error, or a frame abort.
+  // slice row in error, or a frame abort. A first commit that waits for the chunk's first beat,
+  // which reached the receive buffer too late for its prefetch, waits on the link as well.
   logic [1:0] record_gap;  // cycles since the last parsed record, saturating at 3
   logic record_seen;
   logic record_excused;
   logic late_start;  // from a missed start up to the first record of the next line
+  logic release_unfetched;  // the release in the last cycle found no prefetched beat
+  logic line_overlap;  // the line started in the parse cycle of the last one
+  logic first_beat_late;  // and its first beat was not prefetched
+  logic first_beat_wait;
   logic record_hold;
 
-  assign record_hold = record_wait || late_start || start_missed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_unfetched <= 1'b0;
+      line_overlap      <= 1'b0;
+      first_beat_late   <= 1'b0;
+    end else begin
+      release_unfetched <= chunk_done && !beat_req;
+      if (abort_reset) begin
+        line_overlap    <= 1'b0;
+        first_beat_late <= 1'b0;
+      end else if (rc_line_start) begin
+        line_overlap    <= start_overlap;
+        first_beat_late <= start_overlap && release_unfetched;
+      end
+    end
+  end
+
+  assign first_beat_wait = first_words_wait && first_beat_late;
+
+  // A line started in overlap waits for words at its first commit only when its first beat
+  // missed the prefetch. That beat is then read in the parse cycle and the second in the
+  // report, so the wait is a single cycle.
+  overlap_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_words_wait && line_overlap |-> first_beat_late);
+
+  first_beat_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_beat_wait && !aborting |=> !first_words_wait);
+
+  // A wait in the cycle of a push delays the next record. The late start ends with the push of
+  // the line's first record.
+  assign record_hold = record_wait || start_missed || first_beat_wait ||
+      (late_start && !(record_push && record_line_first));
 
   // The front is back in its reset state within two cycles of the abort.
   abort_time_a :
@@ -173,7 +213,7 @@ module hsr_dec_front_chk
     end else if (record_push) begin
       record_gap     <= 2'd1;
       record_seen    <= 1'b1;
-      record_excused <= 1'b0;
+      record_excused <= record_hold;
     end else begin
       if (record_gap != 2'd3) begin
         record_gap <= record_gap + 1'b1;
@@ -269,7 +309,9 @@ bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
     .past_end_exact((state != ST_COMMIT) || (words_past_end_q == words_past_end_at)),
     .words_avail(words_avail),
     .word_wait(word_wait),
+    .first_words_wait((state == ST_COMMIT) && line_first_commit && !words_past_end && !words_ready),
     .rc_line_start(rc_line_start),
+    .start_overlap(start_overlap),
     .rc_drain(rc_drain),
     .record_push(fifo_push && record_pending),
     .record_line_first(group_ctx.line_first),
