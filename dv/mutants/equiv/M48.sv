@@ -236,6 +236,7 @@ module hsr_chunk_demux_miter
       a.bits_next == b.bits_next && a.beats_line == b.beats_line &&
       a.keep_last == b.keep_last && a.last_crc_bits == b.last_crc_bits &&
       a.prev_crc_bits == b.prev_crc_bits && a.crc_state == b.crc_state &&
+      a.framing_seen == b.framing_seen &&
       a.slice_err == b.slice_err && a.crc_fail == b.crc_fail &&
       a.rx_damaged == b.rx_damaged && a.frame_abort == b.frame_abort &&
       a.stray_beat == b.stray_beat));
