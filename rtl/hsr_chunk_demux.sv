@@ -7,6 +7,7 @@ module hsr_chunk_demux
     input logic clk,
     input logic rst_n,
     input hsr_cfg_t cfg_bank[2],
+    input logic stream_open,  // CTRL.ENABLE set and the port out of reset
     // chunk stream
     input logic s_axis_tvalid,
     output logic s_axis_tready,
@@ -60,6 +61,7 @@ module hsr_chunk_demux
   hsr_cfg_t                    cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic                        stream_valid;  // beat offered while the stream is open
   logic                        beat_accept;
   logic                        beat_last;
   logic                        chunk_last_of_line;
@@ -85,6 +87,8 @@ module hsr_chunk_demux
 
   logic                        err_last;
   logic                        err_keep;
+  logic                        framing_seen;  // a beat of the chunk disagreed
+  logic                        framing_earlier;  // an earlier beat of this chunk disagreed
   logic                        frame_first_beat;
   logic                        start_early;  // abort, frame start before the frame's last chunk
 
@@ -142,7 +146,7 @@ module hsr_chunk_demux
     end else begin
       case (state)
         ST_IDLE: begin
-          if (s_axis_tvalid && s_axis_tuser) begin
+          if (stream_valid && s_axis_tuser) begin
             state <= ST_REQUEST;
           end
         end
@@ -169,10 +173,10 @@ module hsr_chunk_demux
           end
         end
         ST_DROP: begin
-          if (s_axis_tvalid && s_axis_tready) begin
+          if (stream_valid && s_axis_tready) begin
             drop_first <= 1'b0;
           end
-          if (s_axis_tvalid && s_axis_tuser && !drop_first) begin
+          if (stream_valid && s_axis_tuser && !drop_first) begin
             state <= ST_REQUEST;
           end
         end
@@ -184,6 +188,10 @@ module hsr_chunk_demux
   assign sof_req = (state == ST_REQUEST);
 
   // HANDSHAKE
+  // While the stream is closed a beat held in the skid stays offered, and the demux neither
+  // takes it nor acts on it.
+  assign stream_valid = s_axis_tvalid && stream_open;
+
   // A beat with tuser waits in the idle state until its bank is granted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,19 +205,22 @@ module hsr_chunk_demux
   // by it is not flagged, because all of its frame is dropped. The abort waits until every beat
   // ahead of it has entered its receive buffer, so the flush drops them there and no buffer sees
   // a beat withdrawn.
-  assign start_in_frame = (state == ST_RUN) && s_axis_tvalid && s_axis_tuser && !frame_first_beat;
+  assign start_in_frame = (state == ST_RUN) && stream_valid && s_axis_tuser && !frame_first_beat;
   assign start_early = start_in_frame && input_empty;
 
   always_comb begin
-    case (state)
-      ST_IDLE: s_axis_tready = running && !s_axis_tuser;
-      ST_RUN:  s_axis_tready = !input_full && !start_in_frame;
-      ST_DROP: s_axis_tready = drop_first || !s_axis_tuser;
-      default: s_axis_tready = 1'b0;
-    endcase
+    s_axis_tready = 1'b0;
+    if (stream_open) begin
+      case (state)
+        ST_IDLE: s_axis_tready = running && !s_axis_tuser;
+        ST_RUN:  s_axis_tready = !input_full && !start_in_frame;
+        ST_DROP: s_axis_tready = drop_first || !s_axis_tuser;
+        default: s_axis_tready = 1'b0;
+      endcase
+    end
   end
 
-  assign beat_accept = (state == ST_RUN) && s_axis_tvalid && !input_full && !start_in_frame;
+  assign beat_accept = (state == ST_RUN) && stream_valid && !input_full && !start_in_frame;
 
   // INPUT FIFO
   // Two entries with a registered full flag put flops between the link and the receive
@@ -471,8 +482,21 @@ module hsr_chunk_demux
   // The event is raised in the cycle after the port accepts the beat, as for every status event.
   // The buffer's damaged flag follows in the cycle after the buffer takes the beat, when the
   // beat's chunk is that buffer's newest descriptor.
-  assign err_last  = (s_axis_tlast != beat_last);
-  assign err_keep  = (s_axis_tkeep != (beat_last ? keep_last : '1));
+  assign err_last = (s_axis_tlast != beat_last);
+  assign err_keep = (s_axis_tkeep != (beat_last ? keep_last : '1));
+
+  // A damaged chunk is one slice error, raised at its first beat that disagrees. Every such
+  // beat still marks the chunk damaged. The flag counts only from the chunk's second beat, so a
+  // chunk cut by a frame abort leaves nothing behind.
+  assign framing_earlier = framing_seen && (beat_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      framing_seen <= 1'b0;
+    end else if (beat_accept) begin
+      framing_seen <= err_last || err_keep || framing_earlier;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,7 +509,7 @@ module hsr_chunk_demux
       slice_err  <= '0;
       crc_fail   <= '0;
       rx_damaged <= '0;
-      if (beat_accept && (err_last || err_keep)) begin
+      if (beat_accept && (err_last || err_keep) && !framing_earlier) begin
         slice_err[slice_index] <= 1'b1;
       end
       if (beat_take_s1 && crc_mismatch_s1) begin
@@ -495,7 +519,7 @@ module hsr_chunk_demux
         rx_damaged[beat_s1.slice] <= 1'b1;
       end
       frame_abort <= start_early;
-      stray_beat  <= (state == ST_IDLE) && running && s_axis_tvalid && !s_axis_tuser;
+      stray_beat  <= (state == ST_IDLE) && running && stream_valid && !s_axis_tuser;
     end
   end
 

@@ -8,6 +8,7 @@ module hsr_chunk_demux_miter
     input logic                        rst_n,
     input hsr_cfg_t                    cfg_0,
     input hsr_cfg_t                    cfg_1,
+    input logic                        stream_open,
     input logic                        s_axis_tvalid,
     input logic     [ CHUNK_BUS_W-1:0] s_axis_tdata,
     input logic     [CHUNK_KEEP_W-1:0] s_axis_tkeep,
@@ -63,6 +64,7 @@ module hsr_chunk_demux_miter
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_bank      (cfg_bank),
+      .stream_open   (stream_open),
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready[0]),
       .s_axis_tdata  (s_axis_tdata),
@@ -96,6 +98,7 @@ module hsr_chunk_demux_miter
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_bank      (cfg_bank),
+      .stream_open   (stream_open),
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready[1]),
       .s_axis_tdata  (s_axis_tdata),
@@ -233,6 +236,7 @@ module hsr_chunk_demux_miter
       a.bits_next == b.bits_next && a.beats_line == b.beats_line &&
       a.keep_last == b.keep_last && a.last_crc_bits == b.last_crc_bits &&
       a.prev_crc_bits == b.prev_crc_bits && a.crc_state == b.crc_state &&
+      a.framing_seen == b.framing_seen &&
       a.slice_err == b.slice_err && a.crc_fail == b.crc_fail &&
       a.rx_damaged == b.rx_damaged && a.frame_abort == b.frame_abort &&
       a.stray_beat == b.stray_beat));
