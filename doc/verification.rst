@@ -467,8 +467,9 @@ output ends only once that start has moved, and those of the last frame in
 the closing reads. The directed sequences (``err_register_*``,
 ``err_slice_error_meet``, ``err_reset_*`` and the decoder sequences
 ``err_short_frame_behind_output``, ``err_damaged_chunk_once``,
-``err_enable_clear_start_held``, ``err_slice_err_meets_crc`` and
-``dec_front_*``) keep their own checks. The decoder sequences let frame starts
+``err_enable_clear_start_held``, ``err_slice_err_meets_crc``,
+``err_short_frame_edge`` and ``dec_front_*``, and the encoder sequence
+``err_enc_early_start_done_edge``) keep their own checks. The decoder sequences let frame starts
 follow at once, and most of them enable the decoder's events and name each
 change of ``irq``, which must hold its level in every other cycle.
 ``UNDERRUN`` must stay clear in every one of these tests, those with stalls
@@ -631,6 +632,23 @@ test                                  checks
                                       second write, the frame exact, no RTL
                                       assertion, ``irq`` checked in every
                                       cycle
+``err_enc_early_start_done_edge``     frames ended after 1, 72, 100 and
+                                      215 beats, and after line 0 with the
+                                      frame start from 3 edges before to 8
+                                      after the old frame's last chunk beat,
+                                      between whole frames, with only
+                                      ``FRAME_DONE`` enabled; each rise of
+                                      the encoder's ``irq`` to the cycle
+                                      that the early frame start row of
+                                      ``interface.rst`` gives
+``err_short_frame_edge``              frames ended after 64, 2, 1 and no
+                                      idle input cycles, inside a chunk, and
+                                      with the frame-start beat in the skid
+                                      buffer behind an input stalled by a
+                                      held output, with only ``SHORT_FRAME``
+                                      enabled; each rise of the decoder's
+                                      ``irq`` to the cycle, and behind the
+                                      stalled input after the output moves
 ``err_register_access``               read-only registers, byte strobes,
                                       ``paddr[1:0]``, unmapped addresses and
                                       ``prdata`` outside read accesses

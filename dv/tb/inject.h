@@ -49,6 +49,7 @@ struct ExpectedOutput {
   bool partial_line = false;   // one more line may come out, cut by fill pixels
   uint32_t slice_errors = 0;   // SLICE_ERR bits of faults in chunks that arrived
   uint32_t crc_errors = 0;     // CRC_ERR bits of CRC failures
+  bool open_end = false;       // may end after any whole line, every line exact up to fill pixels
 };
 
 // TESTBENCH OF STREAM ERRORS, REGISTERS AND RESETS
@@ -82,6 +83,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     else if (plan_.directed == "register_access") register_access();
     else if (plan_.directed.rfind("reset_", 0) == 0) block_reset();
     else if (plan_.directed == "slice_error_meet") slice_error_meet();
+    else if (plan_.directed == "encoder_done_edges") encoder_done_edges();
     else if (plan_.directed.rfind("decoder_", 0) == 0) decoder_sequence();
     else loop();
     if (errors_.empty()) close_out();
@@ -371,6 +373,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     const hsr::PixelBeat& beat = plan_.enc_script[enc_next_];
     if (!enc_presenting_) {
       if (beat.user && !(enc_configured_ >= enc_started_ && enc_apb_.idle())) return;
+      if (beat.user && hold_encoder_start_ && hold_encoder_start_()) return;
       if (!enc_offer_) return;
       enc_presenting_ = true;
     }
@@ -519,7 +522,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     const bool user = dec_.m_axis_tuser, last = dec_.m_axis_tlast;
     if (user && out_frame_started_) {
       const ExpectedOutput& current = outputs_[out_frame_];
-      if (out_beat_ != 0 || out_line_ < current.full_lines)
+      if (out_beat_ != 0 || (out_line_ < current.full_lines && !current.open_end))
         data_error("decoder started a new frame after " + std::to_string(out_line_) + " lines and " +
                    std::to_string(out_beat_) + " beats of frame " + std::to_string(out_frame_) + ", expected " +
                    std::to_string(current.full_lines) + " lines");
@@ -573,7 +576,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     const int width = frame.model.width, y = out_line_;
     const int row = y / config.slice_height;
     auto model = [&](int x) { return frame.model.pix[size_t(y) * width + x]; };
-    if (y >= frame.full_lines) {
+    if (y >= frame.full_lines || frame.open_end) {
       // the cut line: exact up to a point, fill pixels from there
       int x = 0;
       while (x < width && line_[x] == model(x)) ++x;
@@ -1182,6 +1185,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
     else if (name == "enable_clear_start_held") enable_clear_start_held();
     else if (name == "slice_err_meets_crc") slice_err_meets_crc();
     else if (name == "back_to_back" || name == "slow_link") frames_in_a_row();
+    else if (name == "short_frame_edges") short_frame_edges();
     else fail("unknown decoder sequence " + name);
     run_until_idle();
     for (int i = 0; i < 4; ++i) step();
@@ -1351,6 +1355,274 @@ class StreamBench : public BenchCore<Enc, Dec> {
     if (gaps > 0) dec_status_ |= kUnderrun;
   }
 
+  // DIRECTED: INTERRUPT EDGES OF A FRAME START
+  // A beat that moves at edge t is seen in cycle t, a bit set at edge t raises irq at edge t + 1,
+  // and irq reads high from cycle t + 2 on. A whole frame sets FRAME_DONE at the next edge after
+  // its last chunk beat, and a frame ended early at the later of these edges.
+  static constexpr long kDoneAfterLast = 2;   // after the last beat of its last chunk
+  static constexpr long kDoneAfterStart = 4;  // after the frame-start beat that ends it
+
+  static std::string close_name(int lead, long beats) {
+    if (lead == kCloseWhole) return "whole";
+    if (lead == kCloseAtOnce) return "cut after " + std::to_string(beats) + " beats";
+    if (lead == kCloseStalled) return "cut behind a stalled input";
+    return "ended after line 0, frame start planned " + std::to_string(lead) + " edges after the last chunk beat";
+  }
+
+  void encoder_done_edges() {
+    const int frames = int(plan_.close_leads.size());
+    std::vector<size_t> final_beat(frames);
+    std::vector<long> last(frames, -1), closed(frames, -1), beats(frames, 0);  // edges, input beats
+    for (int f = 0; f < frames; ++f) final_beat[f] = last_chunk_beat(f);
+    int started = -1;
+    for (const hsr::PixelBeat& beat : plan_.enc_script) {
+      started += beat.user ? 1 : 0;
+      ++beats[size_t(started)];
+    }
+    auto lead = [&](int f) { return plan_.close_leads[size_t(f)]; };
+    int waiting = 0, cleared = 0;
+    bool high = false, reported = false;
+    long rise = -1, fall = -1;  // cycles in which irq is to read high and low
+    std::vector<std::string> misses;
+    enc_apb_.write(kIrqEnable, kFrameDone, "IRQ_ENABLE of FRAME_DONE only");
+
+    // edges of each frame's last chunk beat and of the frame start after it
+    auto update = [&] {
+      for (int f = 0; f < frames; ++f)
+        if (last[f] < 0 && enc_taken_ > final_beat[f]) last[f] = cycle_ - 1;
+      if (enc_started_ >= 2 && closed[enc_started_ - 2] < 0) closed[enc_started_ - 2] = cycle_ - 1;
+    };
+
+    auto predicted = [&]() -> long {
+      if (waiting >= frames || last[waiting] < 0) return -1;
+      if (lead(waiting) == kCloseWhole) return last[waiting] + 1;
+      if (closed[waiting] < 0) return -1;
+      return std::max(last[waiting] + kDoneAfterLast, closed[waiting] + kDoneAfterStart);
+    };
+
+    hold_encoder_start_ = [&] {
+      update();
+      const int k = enc_started_;
+      if (k == 0) return false;
+      const int mode = lead(k - 1);
+      if (cleared < (mode == kCloseWhole ? k : k - 1) || high || fall >= 0) return true;
+      const bool last_next = enc_taken_ == final_beat[k - 1] && enc_.m_axis_tvalid;
+      if (mode == kCloseWhole || mode == kCloseAtOnce) return false;
+      if (mode < 0) return !last_next;
+      if (mode == 0) return !(last_next && enc_ready_ && !hold_enc_output_);
+      return last[k - 1] < 0 || cycle_ < last[k - 1] + mode;
+    };
+
+    gate_ = [&] {
+      update();
+      hold_enc_output_ = false;
+      for (int f = 0; f < frames; ++f)
+        if (lead(f) < 0 && enc_taken_ == final_beat[f])
+          hold_enc_output_ = closed[f] < 0 || cycle_ < closed[f] - lead(f);
+      const long edge = predicted();
+      if (!high && rise < 0 && edge >= 0) rise = edge + 2;
+    };
+
+    before_edge_ = [&] {
+      const bool level = enc_.irq;
+      if (!high && level) {
+        if (waiting >= frames) {
+          fail("encoder irq rose in cycle " + std::to_string(cycle_) + " after every frame's FRAME_DONE");
+          high = true;
+          return;
+        }
+        const int f = waiting;
+        const long edge = cycle_ - 1;
+        printf("enc_done_edge frame %d (%s): last chunk beat at edge %ld, frame start after it at edge %ld, "
+               "irq rose at edge %ld, %ld edges after the last chunk beat, %ld after the frame start\n",
+               f, close_name(lead(f), beats[f]).c_str(), last[f], closed[f], edge, edge - last[f],
+               closed[f] < 0 ? 0 : edge - closed[f]);
+        if (rise != cycle_)
+          misses.push_back("frame " + std::to_string(f) + " (" + close_name(lead(f), beats[f]) + ") rose at edge " +
+                           std::to_string(edge) + ", expected " +
+                           (rise < 0 ? "no rise yet" : "edge " + std::to_string(rise - 1)));
+        high = true;
+        rise = -1;
+        ++waiting;
+        enc_apb_.write_then(kStatus, kFrameDone, "clear FRAME_DONE of frame " + std::to_string(f),
+                            [&] { fall = cycle_ + 2; });
+        return;
+      }
+      if (high && fall >= 0 && cycle_ >= fall) {
+        if (level && !reported)
+          fail("encoder irq high in cycle " + std::to_string(cycle_) + " after FRAME_DONE was cleared");
+        reported = reported || level;
+        high = false;
+        fall = -1;
+        ++cleared;
+        return;
+      }
+      if (high && !level && !reported) {
+        reported = true;
+        fail("encoder irq fell in cycle " + std::to_string(cycle_) + " before FRAME_DONE was cleared");
+      }
+    };
+
+    loop();
+    for (int i = 0; i < 64 && (waiting < frames || high); ++i) step();
+    enc_apb_.write(kIrqEnable, 0, "IRQ_ENABLE off");
+    run_until_idle();
+    hold_encoder_start_ = nullptr;
+    gate_ = nullptr;
+    before_edge_ = nullptr;
+    hold_enc_output_ = false;
+    enc_status_ &= ~kFrameDone;
+
+    for (int f = 0; f < frames; ++f) {
+      const int mode = lead(f);
+      if (mode == kCloseWhole || mode == kCloseAtOnce || last[f] < 0 || closed[f] < 0) continue;
+      const long distance = closed[f] - last[f];
+      if (distance != mode)
+        fail("cover point missed: frame " + std::to_string(f) + " ended " + std::to_string(distance) +
+             " edges after its last chunk beat, planned " + std::to_string(mode));
+    }
+    if (waiting < frames)
+      fail("encoder irq rose for " + std::to_string(waiting) + " of " + std::to_string(frames) + " frames");
+    if (!misses.empty()) {
+      std::string text = "FRAME_DONE irq off its edge:";
+      for (const std::string& miss : misses) text += " " + miss + ";";
+      fail(text);
+    }
+  }
+
+  // SHORT_FRAME is set at the next edge after the frame-start beat moves, or at the second when the
+  // beat before it moved at the edge before. The frame ahead of the stalled one is whole and holds
+  // the output until the input stalls, which finds the beat that then waits in the skid buffer.
+  // The stalled frame is cut there before its first beat is offered and holds the output again,
+  // so that its frame-start beat moves while the beats ahead of it wait for room. Those enter only
+  // once the output moves, and the bit must follow them.
+  void short_frame_edges() {
+    const int frames = int(plan_.close_leads.size());
+    auto lead = [&](int f) { return plan_.close_leads[size_t(f)]; };
+    auto first_beat = [&](int f) {
+      int starts = 0;
+      for (size_t i = 0; i < plan_.dec_script.size(); ++i)
+        if (plan_.dec_script[i].user && starts++ == f) return i;
+      return plan_.dec_script.size();
+    };
+    const int stalled = int(std::find(plan_.close_leads.begin(), plan_.close_leads.end(), kCloseStalled) -
+                            plan_.close_leads.begin());
+    if (stalled < 1 || stalled + 1 >= frames || size_t(stalled) >= outputs_.size()) {
+      fail("the sequence has no whole frame before and after the stalled one");
+      return;
+    }
+    outputs_[size_t(stalled)].open_end = true;
+    std::vector<long> closed(frames, -1), before(frames, -1), rose(frames, -1);
+    int waiting = 0, held = -1;  // frame whose start holds the output until the input stalls
+    long stalled_cycles = 0, release = -1, stall_beats = -1;
+    bool high = false, cut = false;
+
+    // The beat ahead of the frame start that cuts a frame waits until the frame's whole lines have
+    // left the output, and the start after a whole frame until all of it has.
+    hold_beat_ = [&](size_t index) {
+      const int k = dec_started_;
+      if (k == stalled && !cut && plan_.dec_script[index].user) {
+        if (stall_beats < 1 || size_t(stall_beats) >= first_beat(stalled + 1) - index) {
+          fail("cover point missed: the whole frame stalled the input after " + std::to_string(stall_beats) +
+               " beats, outside the stalled frame");
+          stall_beats = long(first_beat(stalled + 1) - index) - 1;
+        }
+        plan_.dec_script.erase(plan_.dec_script.begin() + long(index) + stall_beats,
+                               plan_.dec_script.begin() + long(first_beat(stalled + 1)));
+        cut = true;
+        printf("frame %d cut after %ld beats, so that its frame-start beat waits in the skid buffer\n", stalled,
+               stall_beats);
+      }
+      if (index + 1 < plan_.dec_script.size() && plan_.dec_script[index + 1].user && k >= 1 &&
+          lead(k - 1) < kCloseWhole) {
+        const int f = k - 1;
+        if (!(out_frame_ > size_t(f) ||
+              (out_frame_ == size_t(f) && out_line_ >= outputs_[size_t(f)].full_lines && out_beat_ == 0)))
+          return true;
+      }
+      if (!plan_.dec_script[index].user || k == 0) return false;
+      if (lead(k - 1) == kCloseWhole && out_frame_ < size_t(k)) return true;
+      while (waiting < k - 1 && lead(waiting) == kCloseWhole) ++waiting;
+      if (waiting < k - 1 || high || irq_level_ || !irq_changes_.empty()) return true;
+      const int mode = lead(k - 1) < kCloseWhole ? lead(k - 1) : 0;
+      return cycle_ < dec_last_beat_ + 1 + mode;
+    };
+
+    moved_beat_ = [&](size_t index) {
+      const int k = dec_started_;
+      if (!plan_.dec_script[index].user) return;
+      if (k == stalled - 1 || k == stalled) {
+        held = k;
+        stalled_cycles = 0;
+      }
+      if (k == 0 || lead(k - 1) == kCloseWhole) return;
+      const int f = k - 1;
+      closed[f] = cycle_;
+      before[f] = dec_last_beat_;
+      if (f == stalled) return;
+      const std::string name = "SHORT_FRAME of frame " + std::to_string(f);
+      if (dec_last_beat_ == cycle_ - 1)
+        irq_change(cycle_ + 4, true, name + ", second edge after its frame-start beat, right behind the beat before");
+      else
+        irq_change(cycle_ + 3, true, name + ", next edge after its frame-start beat");
+    };
+
+    gate_ = [&] {
+      if (held >= 0) {
+        stalled_cycles = dec_.s_axis_tvalid && !dec_.s_axis_tready ? stalled_cycles + 1 : 0;
+        if (stalled_cycles >= 32) {
+          const size_t start = first_beat(held);
+          printf("decoder output released at edge %ld, input stalled for 32 cycles at beat %zu of frame %d\n", cycle_,
+                 dec_next_ - start, held);
+          if (held == stalled - 1) stall_beats = long(dec_next_ - start) - 1;
+          else if (!plan_.dec_script[dec_next_ - 1].user)
+            fail("cover point missed: the input stalled with a beat other than the frame start in the skid buffer");
+          release = cycle_;
+          held = -1;
+        }
+      }
+      hold_dec_output_ = held >= 0;
+    };
+
+    before_edge_ = [&] {
+      if (!dec_.irq) {
+        high = false;
+        return;
+      }
+      if (high) return;
+      high = true;
+      while (waiting < frames && lead(waiting) == kCloseWhole) ++waiting;
+      if (waiting >= frames || closed[waiting] < 0) return;  // judged by the irq follow
+      const int f = waiting++;
+      rose[f] = cycle_ - 1;
+      const std::string how = f == stalled ? "stalled input" : std::to_string(lead(f)) + " idle cycles ahead";
+      printf("short_frame_edge frame %d (%s): beat before the frame start at edge %ld, frame start at edge "
+             "%ld, irq rose at edge %ld, %ld edges after the frame start\n",
+             f, how.c_str(), before[f], closed[f], rose[f], rose[f] - closed[f]);
+      if (f == stalled) {
+        printf("short_frame_edge frame %d: irq rose %ld edges after the output was released\n", f,
+               rose[f] - release);
+        if (rose[f] <= release)
+          fail("SHORT_FRAME behind beats that wait for room raised irq at edge " + std::to_string(rose[f]) +
+               ", before the output that makes room was released at edge " + std::to_string(release));
+        irq_level_ = true;
+        irq_why_ = "SHORT_FRAME behind beats that wait for room";
+      }
+      dec_apb_.write_then(kStatus, kShortFrame, "clear SHORT_FRAME of frame " + std::to_string(f), [this, f] {
+        irq_change(cycle_ + 2, false, "SHORT_FRAME of frame " + std::to_string(f) + " cleared");
+      });
+    };
+
+    run_sequence();
+    for (int i = 0; i < 64 && irq_level_; ++i) step();
+    before_edge_ = nullptr;
+    hold_dec_output_ = false;
+    dec_status_ &= ~kShortFrame;
+    while (waiting < frames && lead(waiting) == kCloseWhole) ++waiting;
+    if (waiting < frames)
+      fail("decoder irq rose for the short frames before frame " + std::to_string(waiting) + " only");
+  }
+
   struct IrqChange {
     bool level = false;
     std::string why;
@@ -1361,6 +1633,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
   std::function<bool(size_t)> hold_beat_;   // holds the decoder input beat of this index
   std::function<void(size_t)> moved_beat_;  // after the decoder input beat of this index moved
   std::function<void(size_t)> frame_out_;   // after the last pixel beat of a whole frame
+  std::function<bool()> hold_encoder_start_;  // holds the encoder's frame-start beat
   bool link_started_ = false;
   long link_credit_ = 0;  // link bits brought and not yet taken
 

@@ -532,6 +532,10 @@ struct Scenario {
                name == "enable_clear_start_held" || name == "slice_err_meets_crc" || name == "back_to_back" ||
                name == "slow_link") {
       decoder_sequence(name);
+    } else if (name == "encoder_done_edges") {
+      encoder_done_edges();
+    } else if (name == "short_frame_edges") {
+      short_frame_edges();
     } else if (name.rfind("enc_", 0) == 0) {
       encoder(name);
     } else if (name == "frame_sequence" || name == "update_hold_edges") {
@@ -629,6 +633,55 @@ struct Scenario {
     }
     append(plan.enc_script, lines);
     append(plan.enc_script, next);
+  }
+
+  // INTERRUPT EDGES OF A FRAME START
+  // Encoder frames ended after 1, 72, 100 and 215 beats of line 0, and after line 0 at set
+  // distances from their last chunk beat, between two whole frames.
+  void encoder_done_edges() {
+    const hsr::Config& c = config();
+    plan.directed = "encoder_done_edges";
+    plan.description = "frames ended after 1, 72, 100 and 215 beats of line 0, and after line 0 with the frame "
+                       "start 8, 2, 1 and 0 edges after the last chunk beat and 1, 2 and 3 edges before it";
+    const std::vector<int> cuts = {1, 72, 100, 215};
+    const std::vector<int> leads = {8, 2, 1, 0, -1, -2, -3};
+    plan.close_leads = {kCloseWhole};
+    plan.close_leads.insert(plan.close_leads.end(), cuts.size(), kCloseAtOnce);
+    plan.close_leads.insert(plan.close_leads.end(), leads.begin(), leads.end());
+    plan.close_leads.push_back(kCloseWhole);
+    for (size_t f = 0; f < plan.close_leads.size(); ++f) {
+      auto lines = pixel_lines(build, image_of(test, c, int(f)));
+      if (f >= 1 && f <= cuts.size()) {
+        if (size_t(cuts[f - 1]) >= lines[0].size()) throw std::runtime_error("line 0 is too short for the cut");
+        lines[0].resize(size_t(cuts[f - 1]));
+      }
+      if (plan.close_leads[f] != kCloseWhole) lines.resize(1);
+      append(plan.enc_script, lines);
+    }
+    plan.enc_banks.assign(plan.close_leads.size(), c);
+  }
+
+  // Decoder frames ended after line 0 and one chunk with 64, 2, 1 and no idle input cycles ahead
+  // of the frame start, after the first beat of line 1 with none, and behind beats that wait for
+  // room after the output was held, then a whole frame. The bench cuts the stalled frame.
+  void short_frame_edges() {
+    const hsr::Config& c = config();
+    plan.directed = "decoder_short_frame_edges";
+    plan.irq_enable = kShortFrame;
+    plan.description = "frames ended after line 0 and one chunk with 64, 2, 1 and 0 idle cycles before the frame "
+                       "start, after the first beat of line 1 with none, and behind beats that wait for room";
+    plan.close_leads = {64, 2, 1, 0, 0, kCloseWhole, kCloseStalled, kCloseWhole};
+    const size_t mid_chunk = 4;
+    for (size_t f = 0; f < plan.close_leads.size(); ++f) {
+      const std::vector<hsr::Chunk> chunks = chunks_of(test, c, int(f));
+      std::vector<hsr::StreamBeat> beats = hsr::stream_beats(chunks);
+      const int lead = plan.close_leads[f];
+      if (f == mid_chunk) beats.resize(chunk_starts(chunks)[size_t(c.slices)] + 1);
+      else if (lead == kCloseStalled) beats.resize(chunk_starts(chunks).back());
+      else if (lead != kCloseWhole) beats.resize(chunk_starts(chunks)[size_t(c.slices) + 1]);
+      append(plan.dec_script, beats);
+    }
+    plan.dec_banks.assign(plan.close_leads.size(), c);
   }
 
   // FRAME SEQUENCES
@@ -985,6 +1038,19 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
         "STATUS bit and irq cycle exact",
         slow, "noise", 706);
   }
+
+  // interrupt edges of a frame start
+  add("err_enc_early_start_done_edge", "encoder_done_edges",
+      "FRAME_DONE with only it enabled and the encoder's irq followed in every cycle: frames ended after 1, 72, 100 "
+      "and 215 beats and after line 0 with the frame start from 3 edges before to 8 after the last chunk beat set "
+      "it at the second edge after that beat and no earlier than the fourth after the frame-start beat, whole "
+      "frames at the next edge after their last chunk beat",
+      input, "ui", 710);
+  add("err_short_frame_edge", "short_frame_edges",
+      "SHORT_FRAME with only it enabled and the decoder's irq followed in every cycle: set at the next edge after "
+      "the frame-start beat, at the second when the beat before it moved at the edge before, and only after the "
+      "output was released when the beats ahead of it wait for room",
+      make_config(8, false, 160, all, width, 2, 16, true), "text", 711);
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, KnownFailure> known = {};

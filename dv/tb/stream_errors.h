@@ -38,10 +38,20 @@ struct StreamPlan {
   uint32_t irq_enable = 0;      // decoder IRQ_ENABLE from the start, with irq checked in every cycle
   int cut_frame = -1;           // a frame abandoned before any of its lines reached the output
 
+  // How the frame start after each frame is offered, in the interrupt edge sequences. A lead from
+  // 0 up offers it that many cycles after the frame's last chunk beat (encoder) or beat (decoder)
+  // moved, and a negative lead holds the encoder's last chunk beat at the output until -lead edges
+  // after the frame start moved.
+  std::vector<int> close_leads;
+
   // Register writes ahead of each frame start, in place of the bank's own
   // configuration, when the bank is not what the staging copy holds.
   std::vector<std::vector<std::pair<uint32_t, uint32_t>>> frame_writes;
 };
+
+constexpr int kCloseWhole = 1 << 20;    // a whole frame, whose FRAME_DONE is cleared before the next start
+constexpr int kCloseAtOnce = 1 << 21;   // the next start as soon as the bits before it are cleared
+constexpr int kCloseStalled = 1 << 22;  // decoder output held until the input has stalled
 
 StreamPlan plan_stream_test(const TestCase& test, const hsr::Build& build);
 
