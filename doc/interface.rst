@@ -630,8 +630,9 @@ early frame start      ``tuser`` before the frame's last line is complete sets
                        the encoder. ``FRAME_DONE`` is set for the old frame
                        at the second edge after the last beat of its last
                        chunk moves, and no earlier than the fourth edge after
-                       the frame-start beat moves. The chunk stream holds only the
-                       lines coded so far, so the decoder sees a short frame.
+                       the frame-start beat moves. The chunk stream holds
+                       only the lines coded so far, so the decoder sees a
+                       short frame.
 extra lines            beats after the frame's last line and before the next
                        frame start, and beats after reset before the first
                        frame start, are accepted and discarded and set
@@ -679,11 +680,11 @@ short frame            ``tuser`` before the frame's last chunk sets
                        is released. A frame whose last pixel beat was sent
                        before the frame start keeps its ``FRAME_DONE``, and
                        the cut sets ``SHORT_FRAME`` alone. ``SHORT_FRAME`` is
-                       set at the next edge after the frame-start beat moves.
-                       When an earlier beat of the frame enters its receive
-                       buffer at that edge or later, for instance after
-                       waiting for room in a full buffer, the bit is set at
-                       the second edge after the last such beat enters. The
+                       set at the next edge after the frame-start beat moves,
+                       or at the second edge when the beat before it moved at
+                       the edge before. While earlier beats of the frame
+                       still wait for room in a full receive buffer, it is
+                       set only once the last of them has entered it. The
                        held beat then starts the new frame.
 extra chunks           chunk beats after the frame's last chunk and before the
                        next frame start, and beats after reset before the
