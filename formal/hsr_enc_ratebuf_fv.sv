@@ -14,6 +14,7 @@ module hsr_enc_ratebuf_fv
     input logic                     chunk_frame_first,
     input logic                     chunk_parity,
     input logic                     chunk_end,
+    input logic                     chunk_release,
     input logic                     beat_req
 );
 
@@ -46,7 +47,8 @@ module hsr_enc_ratebuf_fv
     cfg_bank[1].width_bpp = width_bpp_1;
   end
 
-  // The stored data plays no part in the properties, so words carry zero.
+  // The stored data plays no part in the properties, so words carry zero. Releases may come in any
+  // cycle, since they only hold chunks back from the packer.
   hsr_enc_ratebuf #(
       .LINES(LINES)
   ) u_dut (
@@ -60,6 +62,7 @@ module hsr_enc_ratebuf_fv
       .chunk_frame_first(chunk_frame_first),
       .chunk_parity     (chunk_parity),
       .chunk_end        (chunk_end),
+      .chunk_release    (chunk_release),
       .word_ready       (word_ready),
       .chunk_valid      (chunk_valid),
       .chunk_bits       (chunk_bits),

@@ -274,6 +274,7 @@ module hsr_enc
     logic                       chunk_frame_first;
     logic                       chunk_parity;
     logic                       chunk_end;
+    logic                       chunk_release;
     logic                       word_ready;
 
     hsr_enc_muxmodel u_muxmodel (
@@ -300,6 +301,7 @@ module hsr_enc
         .chunk_frame_first(chunk_frame_first),
         .chunk_parity     (chunk_parity),
         .chunk_end        (chunk_end),
+        .chunk_release    (chunk_release),
         .word_ready       (word_ready)
     );
 
@@ -314,6 +316,7 @@ module hsr_enc
         .chunk_frame_first(chunk_frame_first),
         .chunk_parity     (chunk_parity),
         .chunk_end        (chunk_end),
+        .chunk_release    (chunk_release),
         .word_ready       (word_ready),
         .chunk_valid      (chunk_valid[slice]),
         .chunk_bits       (chunk_bits[slice]),

@@ -31,6 +31,7 @@ module hsr_enc_muxmodel
     output logic                                                          chunk_frame_first,
     output logic                                                          chunk_parity,
     output logic                                                          chunk_end,
+    output logic                                                          chunk_release,
     input  logic                                                          word_ready
 );
 
@@ -276,7 +277,99 @@ module hsr_enc_muxmodel
     end
   end
 
+  // RELEASE DEADLINE
+  // Every chunk is released to the packer a fixed number of cycles after its line's last group
+  // enters the length FIFO, so that its first beat leaves at the same place relative to the line
+  // end whatever the content. The run steps the last min(G, SSM_DELAY + 1) groups in at most
+  // three cycles each, and waits for balance words, at most as many cycles as a substream's
+  // words in the run beyond its three prefetched ones and one refill a cycle. The deadline of
+  // each bank is formed from its derived values in two stages and is settled long before the
+  // bank's first line ends.
+  localparam int unsigned RUN_GROUPS = SSM_DELAY + 1;
+  localparam int unsigned DEADLINE_W = 11;
+  localparam int unsigned PRODUCT_W = 14;
+  localparam int unsigned TIME_W = DEADLINE_W;
+  localparam int unsigned RELEASE_DEPTH = 2;
+  localparam int unsigned RECIPROCAL_3 = 683;  // 2^11 / 3, exact for the quotients below 2048
+  localparam int unsigned QUEUE_LINES = 2;  // lines the rate buffer can still hold back
+
+  logic [1:0][GROUP_IDX_W-1:0] run_groups;
+  logic [1:0][ ELEM_LEN_W-1:0] run_lmax;
+  logic [1:0][GROUP_IDX_W-1:0] run_groups_q;
+  logic [1:0][  PRODUCT_W-1:0] run_bits_q;
+  logic [1:0][ DEADLINE_W-1:0] run_words;
+  logic [1:0][ DEADLINE_W-1:0] deadline_q;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      run_groups[bank] = (cfg_bank[bank].groups > GROUP_IDX_W'(RUN_GROUPS)) ?
+          GROUP_IDX_W'(RUN_GROUPS) : cfg_bank[bank].groups;
+      run_lmax[bank] = cfg_bank[bank].lmax[0];
+      for (int s = 1; s < NUM_SUBSTREAMS; s++) begin
+        if (cfg_bank[bank].lmax[s] > run_lmax[bank]) run_lmax[bank] = cfg_bank[bank].lmax[s];
+      end
+    end
+  end
+
+  // Words of one substream in the run, floor((N Lmax + 47) / 48), as a sixteenth divided by three.
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      run_words[bank] = DEADLINE_W'(((32'(run_bits_q[bank]) >> 4) * RECIPROCAL_3) >> 11);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_groups_q <= '0;
+      run_bits_q   <= '0;
+      deadline_q   <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        run_groups_q[bank] <= run_groups[bank];
+        run_bits_q[bank] <= PRODUCT_W'(run_groups[bank]) * PRODUCT_W'(run_lmax[bank])
+                          + PRODUCT_W'(MUX_WORD_W - 1);
+        deadline_q[bank] <= DEADLINE_W'(3) * DEADLINE_W'(run_groups_q[bank])
+                          + ((run_words[bank] > DEADLINE_W'(run_groups_q[bank]) + DEADLINE_W'(2)) ?
+                             run_words[bank] - DEADLINE_W'(run_groups_q[bank]) - DEADLINE_W'(2) : '0)
+                          + DEADLINE_W'(2 + QUEUE_LINES);
+      end
+    end
+  end
+
+  // Release times wait in a small queue, the next one at its head.
+  logic [                 TIME_W-1:0] now;
+  logic [                 TIME_W-1:0] release_head;
+  logic                               release_empty;
+  logic                               release_full;
+  logic [$clog2(RELEASE_DEPTH+1)-1:0] release_count;
+  logic                               release_push;
+
+  // A line shorter than the frame-start check allows could fill the queue, and its oldest release
+  // then goes at once rather than being lost.
+  assign release_push = elem_valid && elem_line_last;
+  assign chunk_release = !release_empty && ((release_head == now) || (release_push && release_full));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  hsr_fifo #(
+      .WIDTH(TIME_W),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_release_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (release_push),
+      .push_data(now + deadline_q[elem_parity]),
+      .full     (release_full),
+      .pop      (chunk_release),
+      .pop_data (release_head),
+      .empty    (release_empty),
+      .count    (release_count)
+  );
+
   logic unused_fifo;
-  assign unused_fifo = fifo_full | (|fifo_count);
+  assign unused_fifo = fifo_full | (|fifo_count) | (|release_count);
 
 endmodule

@@ -22,7 +22,10 @@ module hsr_enc_muxmodel_chk
     input logic [NUM_SUBSTREAMS-1:0][           1:0] pops,
     input logic [               1:0]                 word_count,
     input logic                                      chunk_start,
-    input logic                                      chunk_end
+    input logic                                      chunk_end,
+    input logic                                      word_ready,
+    input logic                                      release_push,
+    input logic                                      release_full
 );
 
   // LENGTH FIFO
@@ -58,6 +61,42 @@ module hsr_enc_muxmodel_chk
         lmax[1],
         lmax[2]
     );
+
+  // RELEASE DEADLINE
+  // A line end finds at most SSM_DELAY groups ahead of its last one, so the run that the deadline
+  // covers is never longer, unless the rate buffer held the model in that line. Both properties
+  // need lines of the width that the frame-start check allows.
+  localparam int unsigned MIN_GROUPS = MIN_SLICE_WIDTH / 3;
+
+  logic        held_in_line;
+  logic [31:0] line_groups;
+  logic [ 1:0] short_lines;  // the last two lines, shorter than the check allows
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_in_line <= 1'b0;
+      line_groups  <= '0;
+      short_lines  <= '0;
+    end else begin
+      if (step_done && cur_line_last) held_in_line <= 1'b0;
+      else if (cur_valid && !word_ready) held_in_line <= 1'b1;
+      if (release_push) begin
+        line_groups <= '0;
+        short_lines <= {short_lines[0], line_groups + 1 < MIN_GROUPS};
+      end else if (elem_valid) begin
+        line_groups <= line_groups + 1;
+      end
+    end
+  end
+
+  release_queue_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (release_push && short_lines == '0 && line_groups + 1 >= MIN_GROUPS) |-> !release_full);
+
+  run_within_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (release_push && !held_in_line && short_lines == '0 && line_groups + 1 >= MIN_GROUPS)
+                   |-> (group_count <= SSM_DELAY) && (last_count == 0));
 
   chunk_marks_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(chunk_start && chunk_end));
@@ -131,5 +170,8 @@ bind hsr_enc_muxmodel hsr_enc_muxmodel_chk #(
     .pops         (pops),
     .word_count   (word_count),
     .chunk_start  (chunk_start),
-    .chunk_end    (chunk_end)
+    .chunk_end    (chunk_end),
+    .word_ready   (word_ready),
+    .release_push (release_push),
+    .release_full (release_full)
 );

@@ -16,6 +16,7 @@ module hsr_enc_ratebuf
     input logic chunk_frame_first,
     input logic chunk_parity,
     input logic chunk_end,
+    input logic chunk_release,  // the deadline of the oldest chunk not yet released
     output logic word_ready,
     // complete chunks to the packer
     output logic chunk_valid,
@@ -40,6 +41,7 @@ module hsr_enc_ratebuf
   localparam int unsigned CHUNK_WORDS_W = 10;
   localparam int unsigned ROOM_MARGIN = 4;  // lines
   localparam int unsigned FRAC_W = 4;
+  localparam int unsigned RELEASE_W = 3;
 
   typedef struct packed {
     logic [LINE_BITS_W-1:0]   bits;
@@ -265,13 +267,23 @@ module hsr_enc_ratebuf
       .rdata(ram_rdata)
   );
 
+  // RELEASE
+  // The packer sees a complete chunk only once its deadline has passed. Releases count ahead of
+  // the descriptors, so a chunk that its deadline finds incomplete goes as soon as it is.
+  logic [RELEASE_W-1:0] released;  // releases of chunks not yet read
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) released <= '0;
+    else released <= released + RELEASE_W'(chunk_release) - RELEASE_W'(desc_pop);
+  end
+
   // READ SIDE
   // Beats past the chunk's data lines are the zero padding up to B(L).
   logic [CHUNK_LINES_W-1:0] beat_index;
   logic [CHUNK_LINES_W-1:0] beat_total;
   logic                     beat_zero;
 
-  assign chunk_valid = !desc_empty;
+  assign chunk_valid = !desc_empty && (released != '0);
   assign chunk_bits = head_desc.bits;
   assign chunk_first = head_desc.first;
   assign chunk_bank = head_desc.bank;

@@ -23,7 +23,11 @@ module hsr_enc_ratebuf_chk
     input logic                   beat_req,
     input logic                   beat_gnt,
     input logic                   ram_read,
-    input logic [            1:0] queue_count
+    input logic [            1:0] queue_count,
+    input logic                   word_ready,
+    input logic                   chunk_release,
+    input logic                   desc_push,
+    input logic [            2:0] released
 );
 
   logic [31:0] words_at_end;
@@ -63,6 +67,28 @@ module hsr_enc_ratebuf_chk
   at_most_two_chunks :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(desc_count) <= DESC_DEPTH);
 
+  // RELEASE
+  // At its deadline a chunk is complete, with its descriptor pushed, unless the buffer has held
+  // the model back since the last release.
+  logic held_since_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_since_release <= 1'b0;
+    else if (chunk_release) held_since_release <= !word_ready;
+    else if (!word_ready) held_since_release <= 1'b1;
+  end
+
+  complete_at_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (chunk_release && !held_since_release)
+                   |-> 32'(desc_count) + 32'(desc_push) > 32'(released));
+
+  releases_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(released) <= DESC_DEPTH + 2);
+
+  valid_only_released :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_valid |-> released != 0);
+
   // PACKER PORT
   grant_on_request :
   assert property (@(posedge clk) disable iff (!rst_n) beat_gnt |-> beat_req && chunk_valid);
@@ -91,5 +117,9 @@ bind hsr_enc_ratebuf hsr_enc_ratebuf_chk #(
     .beat_req     (beat_req),
     .beat_gnt     (beat_gnt),
     .ram_read     (ram_read),
-    .queue_count  (queue_count)
+    .queue_count  (queue_count),
+    .word_ready   (word_ready),
+    .chunk_release(chunk_release),
+    .desc_push    (desc_push),
+    .released     (3'(released))
 );

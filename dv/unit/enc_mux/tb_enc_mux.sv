@@ -31,6 +31,7 @@ module tb_enc_mux
     output logic                  chunk_frame_first,
     output logic                  chunk_parity,
     output logic                  chunk_end,
+    output logic                  chunk_release,
     input  logic                  word_ready
 );
 
@@ -94,6 +95,7 @@ module tb_enc_mux
       .chunk_frame_first(chunk_frame_first),
       .chunk_parity     (chunk_parity),
       .chunk_end        (chunk_end),
+      .chunk_release    (chunk_release),
       .word_ready       (word_ready)
   );
 
