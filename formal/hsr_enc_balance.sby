@@ -14,7 +14,7 @@ order: smtbmc --stbv bitwuzla
 
 [script]
 occupancy: read_slang hsr_pkg.sv hsr_ram_1r1w_cut.sv hsr_enc_balance.sv hsr_enc_balance_fv.sv --top hsr_enc_balance_fv -G DEPTH=192 -G ORDER=0
-order: read_slang hsr_pkg.sv hsr_ram_pkg.sv hsr_ram_1r1w.sv hsr_enc_balance.sv hsr_enc_balance_fv.sv --top hsr_enc_balance_fv -G DEPTH=2
+order: read_slang hsr_pkg.sv hsr_ram_pkg.sv hsr_ram_1r1w.sv hsr_enc_balance.sv hsr_enc_balance_fv.sv --top hsr_enc_balance_fv -G DEPTH=4
 prep -top hsr_enc_balance_fv
 
 [files]

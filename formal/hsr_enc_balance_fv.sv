@@ -22,7 +22,7 @@ module hsr_enc_balance_fv
 
   localparam int unsigned WORD_W = MUX_WORD_W;
   localparam int unsigned BITS_W = 16;  // bit positions and occupancy
-  localparam int unsigned PREFETCH = 3;
+  localparam int unsigned PREFETCH = 4;
 
   // RESET
   logic fv_first = 1'b1;
@@ -98,7 +98,7 @@ module hsr_enc_balance_fv
     end
   end
 
-  // The bit order runs on a FIFO of two words, whose capacity the environment keeps.
+  // The bit order runs on a FIFO of four words, two in each bank, whose capacity the environment keeps.
   if (ORDER) begin : g_capacity
     always_comb begin
       if (!fv_first)
@@ -164,13 +164,16 @@ module hsr_enc_balance_fv
   assert property (@(posedge clk) !(rst_n && u_dut.wr_en) || 32'(u_dut.ram_count) < DEPTH);
 
   a_ram_address :
-  assert property (@(posedge clk) !(rst_n && u_dut.wr_en && u_dut.rd_en) || u_dut.wr_ptr != u_dut.rd_ptr);
+  assert property (@(posedge clk)
+      !(rst_n && u_dut.wr_en)
+      || ((u_dut.rd_count == '0 || u_dut.wr_ptr != u_dut.rd_ptr)
+          && (u_dut.rd_count != 2'd2 || u_dut.wr_ptr != u_dut.rd_ptr_step)));
 
   a_ram_count :
   assert property (@(posedge clk) !rst_n || 32'(u_dut.ram_count) <= DEPTH);
 
   a_ram_not_empty :
-  assert property (@(posedge clk) !(rst_n && u_dut.rd_en) || u_dut.ram_count != '0);
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.rd_count) <= 32'(u_dut.ram_count));
 
   a_prefetch_room :
   assert property (@(posedge clk) !rst_n || 32'(u_dut.count_after_pop) + 32'(u_dut.landing) <= PREFETCH);
@@ -180,7 +183,7 @@ module hsr_enc_balance_fv
       !(rst_n && elem_valid) || (32'(u_dut.bits_after_write) < WORD_W && !u_dut.flush_after_write));
 
   a_pop_ready :
-  assert property (@(posedge clk) !rst_n || u_dut.prefetch_pop <= u_dut.prefetch_count);
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.prefetch_pop) <= 32'(u_dut.prefetch_count));
 
   if (!ORDER) begin : g_induction
     // Invariants that carry the occupancy proof through induction. Every held bit is in a RAM word,

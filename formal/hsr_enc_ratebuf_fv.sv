@@ -8,7 +8,7 @@ module hsr_enc_ratebuf_fv
     input logic                     rst_n,
     input logic [WIDTH_W+BPP_W-1:0] width_bpp_0,
     input logic [WIDTH_W+BPP_W-1:0] width_bpp_1,
-    input logic [              1:0] word_count,
+    input logic [              2:0] word_count,
     input logic                     chunk_start,
     input logic                     chunk_row_first,
     input logic                     chunk_frame_first,
@@ -81,7 +81,8 @@ module hsr_enc_ratebuf_fv
   // model's bound on the fullness is what keeps that stall from ever happening in a frame.
   // A chunk is one slice line of at least MIN_SLICE_WIDTH pixels, so it spans far more than the
   // CHUNK_MIN_CYCLES that the proof assumes between its start and its end.
-  localparam int unsigned CHUNK_MIN_CYCLES = 4;
+  localparam int unsigned CHUNK_MIN_CYCLES = 7;
+  localparam int unsigned CHUNK_MAX_WORDS = 480;  // B(L) of 23,040 bits at most
 
   logic ready_q;
   logic chunk_open;
@@ -103,11 +104,12 @@ module hsr_enc_ratebuf_fv
 
   always_comb begin
     if (rst_n) begin
-      assume (word_count <= 2'd2);
+      assume (word_count <= 3'd6);
       if (word_count != '0 || chunk_start || chunk_end) assume (ready_q);
       if (chunk_start) assume (!chunk_open);
       if (word_count != '0 || chunk_end) assume (chunk_open || chunk_start);
       if (chunk_end) assume (!chunk_start && 32'(chunk_age) >= CHUNK_MIN_CYCLES);
+      assume (32'(u_dut.chunk_words) + 32'(word_count) <= CHUNK_MAX_WORDS);
     end
   end
 
@@ -145,6 +147,14 @@ module hsr_enc_ratebuf_fv
     if (u_dut.pending_valid) lines_held += 32'(u_dut.pending_desc.lines);
   end
 
+  chunk_words_a :
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.chunk_words) <= CHUNK_MAX_WORDS);
+
+  // The open chunk's words fill its completed lines and the units gathered so far.
+  gather_a :
+  assert property (@(posedge clk)
+      !rst_n || 16 * 32'(u_dut.chunk_lines) + 32'(u_dut.pos) == 3 * 32'(u_dut.chunk_words));
+
   lines_held_a :
   assert property (@(posedge clk) !rst_n || 32'(u_dut.lines_used) >= lines_held);
 
@@ -158,16 +168,25 @@ module hsr_enc_ratebuf_fv
       || (32'(u_dut.pending_lines) <= 32'(u_dut.queue_count)
           && u_dut.pending_lines <= u_dut.pending_desc.lines));
 
+  // A pending chunk's lines leave the queue one a cycle, while the next chunk ages as fast.
+  pending_age_a :
+  assert property (@(posedge clk)
+      !rst_n || !(u_dut.pending_valid && chunk_open)
+      || 32'(u_dut.pending_lines) + 32'(chunk_age) <= 4);
+
   beat_index_a :
   assert property (@(posedge clk)
       !rst_n || (u_dut.desc_count == '0 ? u_dut.beat_index == '0
                  : (u_dut.beat_total == '0 || u_dut.beat_index < u_dut.beat_total)));
 
   queue_fits_a :
-  assert property (@(posedge clk) !rst_n || 32'(u_dut.queue_base) + 32'(u_dut.lines_out) <= 2);
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.queue_base) + 32'(u_dut.lines_out) <= 4);
 
   queue_max_a :
-  assert property (@(posedge clk) !rst_n || u_dut.queue_count <= 2'd2);
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.queue_count) <= 4);
+
+  ready_queue_a :
+  assert property (@(posedge clk) !rst_n || !u_dut.word_ready || 32'(u_dut.queue_count) <= 2);
 
   desc_fifo_a :
   assert property (@(posedge clk)

@@ -267,15 +267,15 @@ module hsr_enc
     end
 
     // MUX-WORD MODEL AND RATE BUFFER
-    logic [1:0]                 word_count;
-    logic [1:0][MUX_WORD_W-1:0] word_data;
-    logic                       chunk_start;
-    logic                       chunk_row_first;
-    logic                       chunk_frame_first;
-    logic                       chunk_parity;
-    logic                       chunk_end;
-    logic                       chunk_release;
-    logic                       word_ready;
+    logic [                 2:0]                 word_count;
+    logic [2*NUM_SUBSTREAMS-1:0][MUX_WORD_W-1:0] word_data;
+    logic                                        chunk_start;
+    logic                                        chunk_row_first;
+    logic                                        chunk_frame_first;
+    logic                                        chunk_parity;
+    logic                                        chunk_end;
+    logic                                        chunk_release;
+    logic                                        word_ready;
 
     hsr_enc_muxmodel u_muxmodel (
         .clk              (clk),

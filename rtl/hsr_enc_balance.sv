@@ -25,7 +25,11 @@ module hsr_enc_balance
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned ENTRY_W = WORD_W + 1;  // word and last-of-line tag
-  localparam int unsigned PREFETCH = 3;
+  localparam int unsigned PREFETCH = 4;
+  localparam int unsigned PREFETCH_W = $clog2(PREFETCH + 1);
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_W = $clog2(DEPTH / BANKS);
+  localparam int unsigned READ_W = 2;
 
   typedef struct packed {
     logic              last;
@@ -75,28 +79,45 @@ module hsr_enc_balance
   end
 
   // RAM
-  logic [ ADDR_W-1:0] rd_ptr;
-  logic               rd_en;
-  logic [ENTRY_W-1:0] rd_data;
-  logic [COUNT_W-1:0] ram_count;
+  // Even and odd words sit in two banks, so that two words can be read in one cycle.
+  logic [ ADDR_W-1:0]              rd_ptr;
+  logic [ ADDR_W-1:0]              rd_ptr_step;
+  logic [ READ_W-1:0]              rd_count;  // words read this cycle
+  logic [  BANKS-1:0]              bank_wr_en;
+  logic [  BANKS-1:0]              bank_rd_en;
+  logic [  BANKS-1:0][ BANK_W-1:0] bank_rd_addr;
+  logic [  BANKS-1:0][ENTRY_W-1:0] bank_rd_data;
+  logic [COUNT_W-1:0]              ram_count;
 
-  hsr_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(ENTRY_W)
-  ) u_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (wr_en),
-      .wr_addr(wr_ptr),
-      .wr_data(wr_entry),
-      .rd_en  (rd_en),
-      .rd_addr(rd_ptr),
-      .rd_data(rd_data)
-  );
+  assign rd_ptr_step = (rd_ptr == ADDR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_wr_en[bank] = wr_en && (wr_ptr[0] == 1'(bank));
+      bank_rd_en[bank] = (rd_ptr[0] == 1'(bank)) ? (rd_count != '0) : (rd_count == READ_W'(2));
+      bank_rd_addr[bank] = (rd_ptr[0] == 1'(bank)) ? BANK_W'(rd_ptr >> 1) : BANK_W'(rd_ptr_step >> 1);
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    hsr_ram_1r1w #(
+        .DEPTH(DEPTH / BANKS),
+        .WIDTH(ENTRY_W)
+    ) u_ram (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .wr_en  (bank_wr_en[bank]),
+        .wr_addr(BANK_W'(wr_ptr >> 1)),
+        .wr_data(wr_entry),
+        .rd_en  (bank_rd_en[bank]),
+        .rd_addr(bank_rd_addr[bank]),
+        .rd_data(bank_rd_data[bank])
+    );
+  end
 
   // PREFETCH
-  // Up to three words wait in flops so that the model can take two in one cycle. The words
-  // stay in their slots: a landing word takes the slot after the last, and a pop moves only
+  // Up to four words wait in flops so that the model can take two in every cycle. The words
+  // stay in their slots: landing words take the slots after the last, and a pop moves only
   // the one-hot head, so the pop reaches a few flops and none of the data.
   typedef logic [PREFETCH-1:0] slot_t;  // one-hot
 
@@ -118,19 +139,23 @@ module hsr_enc_balance
   endfunction
 
   entry_t [PREFETCH-1:0] prefetch;
-  slot_t                 head_slot;
-  slot_t                 land_slot;
-  entry_t                head_word;
-  entry_t                second_word;
-  logic   [         1:0] prefetch_count;
-  logic                  landing;
-  logic                  zero_mode;  // tagged word gone: the rest of the line reads zero
-  logic   [         1:0] prefetch_pop;
-  logic                  popped_last;
-  logic   [         1:0] count_after_pop;
-  logic   [         2:0] room;  // [p]: a read fits after a pop of p words
+  slot_t head_slot;
+  slot_t land_slot;
+  entry_t head_word;
+  entry_t second_word;
+  logic [PREFETCH_W-1:0] prefetch_count;
+  logic [READ_W-1:0] landing;  // words read in the cycle before
+  logic landing_bank;  // bank of the first of them
+  logic zero_mode;  // tagged word gone: the rest of the line reads zero
+  logic [1:0] prefetch_pop;
+  logic popped_last;
+  logic [PREFETCH_W-1:0] count_after_pop;
+  logic [2:0][READ_W-1:0] read_after_pop;  // [p]: words read after a pop of p words
 
-  assign head_word   = slot_read(prefetch, head_slot);
+  slot_t land_second_slot;
+
+  assign land_second_slot = slot_step(land_slot, 2'd1);
+  assign head_word = slot_read(prefetch, head_slot);
   assign second_word = slot_read(prefetch, slot_step(head_slot, 2'd1));
 
   always_comb begin
@@ -141,56 +166,60 @@ module hsr_enc_balance
     end
   end
 
+  // Reads for each pop are formed from flops, and the late pop picks one.
+  logic [2:0][PREFETCH_W:0] room;  // [p]: free slots after a pop of p words
+
   always_comb begin
     for (int popped = 0; popped < 3; popped++) begin
-      room[popped] = (3'(prefetch_count) + 3'(landing)) < 3'(PREFETCH + popped);
+      room[popped] = (PREFETCH_W + 1)'(PREFETCH + popped) - (PREFETCH_W + 1)'(prefetch_count)
+                   - (PREFETCH_W + 1)'(landing);
+      if ((room[popped] >= (PREFETCH_W + 1)'(2)) && (ram_count >= COUNT_W'(2))) begin
+        read_after_pop[popped] = READ_W'(2);
+      end else if ((room[popped] != '0) && (ram_count != '0)) begin
+        read_after_pop[popped] = READ_W'(1);
+      end else begin
+        read_after_pop[popped] = '0;
+      end
     end
   end
 
   assign popped_last = ((prefetch_pop != '0) && head_word.last)
                      || ((prefetch_pop == 2'd2) && second_word.last);
-  assign count_after_pop = prefetch_count - prefetch_pop;
-  always_comb begin
-    case (prefetch_pop)
-      2'd0: rd_en = (ram_count != '0) && room[0];
-      2'd1: rd_en = (ram_count != '0) && room[1];
-      default: rd_en = (ram_count != '0) && room[2];
-    endcase
-  end
-
-  // Both counts and the next read address are formed from flops, and the late read enable
-  // picks one.
-  logic [COUNT_W-1:0] count_if_read;
-  logic [COUNT_W-1:0] count_if_hold;
-  logic [ ADDR_W-1:0] rd_ptr_step;
-
-  assign count_if_hold = ram_count + COUNT_W'(wr_en);
-  assign count_if_read = count_if_hold - 1'b1;
-  assign rd_ptr_step   = (rd_ptr == ADDR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
+  assign count_after_pop = prefetch_count - PREFETCH_W'(prefetch_pop);
+  assign rd_count = read_after_pop[prefetch_pop];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_ptr         <= '0;
       ram_count      <= '0;
-      landing        <= 1'b0;
+      landing        <= '0;
+      landing_bank   <= 1'b0;
       prefetch_count <= '0;
       zero_mode      <= 1'b0;
       head_slot      <= slot_t'(1);
       land_slot      <= slot_t'(1);
     end else begin
-      if (rd_en) rd_ptr <= rd_ptr_step;
-      ram_count      <= rd_en ? count_if_read : count_if_hold;
-      landing        <= rd_en;
-      prefetch_count <= count_after_pop + 2'(landing);
+      case (rd_count)
+        READ_W'(1): rd_ptr <= rd_ptr_step;
+        READ_W'(2): rd_ptr <= (rd_ptr_step == ADDR_W'(DEPTH - 1)) ? '0 : rd_ptr_step + 1'b1;
+        default: rd_ptr <= rd_ptr;
+      endcase
+      ram_count      <= ram_count + COUNT_W'(wr_en) - COUNT_W'(rd_count);
+      landing        <= rd_count;
+      landing_bank   <= rd_ptr[0];
+      prefetch_count <= count_after_pop + PREFETCH_W'(landing);
       zero_mode      <= !line_done && (zero_mode || popped_last);
       head_slot      <= slot_step(head_slot, prefetch_pop);
-      if (landing) land_slot <= slot_step(land_slot, 2'd1);
+      land_slot      <= slot_step(land_slot, landing);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < PREFETCH; slot++) begin
-      if (landing && land_slot[slot]) prefetch[slot] <= rd_data;
+      if ((landing != '0) && land_slot[slot]) prefetch[slot] <= bank_rd_data[landing_bank];
+      if ((landing == READ_W'(2)) && land_second_slot[slot]) begin
+        prefetch[slot] <= bank_rd_data[!landing_bank];
+      end
     end
   end
 
@@ -198,8 +227,8 @@ module hsr_enc_balance
   always_comb begin
     if (zero_mode) word_ready = 2'd2;
     else if ((prefetch_count != '0) && head_word.last) word_ready = 2'd2;
-    else if (prefetch_count >= 2'd2) word_ready = 2'd2;
-    else word_ready = prefetch_count;
+    else if (prefetch_count >= PREFETCH_W'(2)) word_ready = 2'd2;
+    else word_ready = 2'(prefetch_count);
   end
 
   assign word_data[0] = zero_mode ? '0 : head_word.data;

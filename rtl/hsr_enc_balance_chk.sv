@@ -3,7 +3,7 @@ module hsr_enc_balance_chk
   import hsr_pkg::*;
 #(
     parameter int unsigned DEPTH    = 192,
-    parameter int unsigned PREFETCH = 3
+    parameter int unsigned PREFETCH = 4
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -11,9 +11,10 @@ module hsr_enc_balance_chk
     input logic [     ELEM_LEN_W-1:0] elem_len,
     input logic [$clog2(DEPTH+1)-1:0] ram_count,
     input logic                       wr_en,
-    input logic                       rd_en,
+    input logic [                1:0] rd_count,
     input logic [  $clog2(DEPTH)-1:0] wr_ptr,
     input logic [  $clog2(DEPTH)-1:0] rd_ptr,
+    input logic [  $clog2(DEPTH)-1:0] rd_ptr_step,
     input logic [                7:0] bits_after_write,
     input logic                       flush_after_write,
     input logic [                1:0] word_ready,
@@ -21,9 +22,9 @@ module hsr_enc_balance_chk
     input logic                       line_done,
     input logic                       zero_mode,
     input logic                       popped_last,
-    input logic [                1:0] count_after_pop,
-    input logic                       landing,
-    input logic [                1:0] prefetch_count,
+    input logic [                2:0] count_after_pop,
+    input logic [                1:0] landing,
+    input logic [                2:0] prefetch_count,
     input logic [                1:0] prefetch_pop,
     input logic [       PREFETCH-1:0] head_slot,
     input logic [       PREFETCH-1:0] land_slot
@@ -34,10 +35,15 @@ module hsr_enc_balance_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> 32'(ram_count) < DEPTH);
 
   ram_read_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> ram_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(rd_count) <= 32'(ram_count));
+
+  reads_at_most_two :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_count <= 2);
 
   ram_read_not_written_address :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_en && wr_en) |-> rd_ptr != wr_ptr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wr_en |-> (rd_count == 0 || rd_ptr != wr_ptr)
+                             && (rd_count < 2 || rd_ptr_step != wr_ptr));
 
   ram_count_max :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ram_count) <= DEPTH);
@@ -46,15 +52,16 @@ module hsr_enc_balance_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count_after_pop) + 32'(landing) <= PREFETCH);
 
   prefetch_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) prefetch_pop <= prefetch_count);
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(prefetch_pop) <= prefetch_count);
 
   // The held words run from the head slot, and a landing word takes the slot after them.
   logic [PREFETCH-1:0] chk_land_slot;
 
   always_comb begin
     chk_land_slot = head_slot;
-    for (int step = 0; step < 32'(prefetch_count); step++) begin
-      chk_land_slot = {chk_land_slot[PREFETCH-2:0], chk_land_slot[PREFETCH-1]};
+    for (int step = 0; step < PREFETCH; step++) begin
+      if (step < 32'(prefetch_count))
+        chk_land_slot = {chk_land_slot[PREFETCH-2:0], chk_land_slot[PREFETCH-1]};
     end
   end
 
@@ -89,9 +96,10 @@ bind hsr_enc_balance hsr_enc_balance_chk #(
     .elem_len         (elem_len),
     .ram_count        (ram_count),
     .wr_en            (wr_en),
-    .rd_en            (rd_en),
+    .rd_count         (rd_count),
     .wr_ptr           (wr_ptr),
     .rd_ptr           (rd_ptr),
+    .rd_ptr_step      (rd_ptr_step),
     .bits_after_write (8'(bits_after_write)),
     .flush_after_write(flush_after_write),
     .word_ready       (word_ready),
@@ -99,9 +107,9 @@ bind hsr_enc_balance hsr_enc_balance_chk #(
     .line_done        (line_done),
     .zero_mode        (zero_mode),
     .popped_last      (popped_last),
-    .count_after_pop  (count_after_pop),
+    .count_after_pop  (3'(count_after_pop)),
     .landing          (landing),
-    .prefetch_count   (prefetch_count),
+    .prefetch_count   (3'(prefetch_count)),
     .prefetch_pop     (prefetch_pop),
     .head_slot        (head_slot),
     .land_slot        (land_slot)

@@ -5,34 +5,34 @@ module hsr_enc_muxmodel
     parameter int unsigned LEN_DEPTH   = 128,
     parameter int unsigned STALL_LEVEL = SSM_DELAY + 3
 ) (
-    input  logic                                                          clk,
-    input  logic                                                          rst_n,
-    input  hsr_cfg_t                                                      cfg_bank         [2],
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  hsr_cfg_t                                                        cfg_bank         [2],
     // element lengths of each coded group, with the group markers
-    input  logic                                                          elem_valid,
-    input  logic     [NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0]                 elem_len,
-    input  logic                                                          elem_line_first,
-    input  logic                                                          elem_line_last,
-    input  logic                                                          elem_row_first,
-    input  logic                                                          elem_frame_first,
-    input  logic                                                          elem_parity,
-    output logic                                                          core_stall,
-    output logic                                                          core_stall_next,
+    input  logic                                                            elem_valid,
+    input  logic     [  NUM_SUBSTREAMS-1:0][ELEM_LEN_W-1:0]                 elem_len,
+    input  logic                                                            elem_line_first,
+    input  logic                                                            elem_line_last,
+    input  logic                                                            elem_row_first,
+    input  logic                                                            elem_frame_first,
+    input  logic                                                            elem_parity,
+    output logic                                                            core_stall,
+    output logic                                                            core_stall_next,
     // balance FIFOs
-    input  logic     [NUM_SUBSTREAMS-1:0][           1:0]                 bal_ready,
-    input  logic     [NUM_SUBSTREAMS-1:0][           1:0][MUX_WORD_W-1:0] bal_data,
-    output logic     [NUM_SUBSTREAMS-1:0][           1:0]                 bal_pop,
-    output logic                                                          bal_line_done,
-    // mux words to the rate buffer, up to two a cycle
-    output logic     [               1:0]                                 word_count,
-    output logic     [               1:0][MUX_WORD_W-1:0]                 word_data,
-    output logic                                                          chunk_start,
-    output logic                                                          chunk_row_first,
-    output logic                                                          chunk_frame_first,
-    output logic                                                          chunk_parity,
-    output logic                                                          chunk_end,
-    output logic                                                          chunk_release,
-    input  logic                                                          word_ready
+    input  logic     [  NUM_SUBSTREAMS-1:0][           1:0]                 bal_ready,
+    input  logic     [  NUM_SUBSTREAMS-1:0][           1:0][MUX_WORD_W-1:0] bal_data,
+    output logic     [  NUM_SUBSTREAMS-1:0][           1:0]                 bal_pop,
+    output logic                                                            bal_line_done,
+    // mux words to the rate buffer, up to six a cycle
+    output logic     [                 2:0]                                 word_count,
+    output logic     [2*NUM_SUBSTREAMS-1:0][MUX_WORD_W-1:0]                 word_data,
+    output logic                                                            chunk_start,
+    output logic                                                            chunk_row_first,
+    output logic                                                            chunk_frame_first,
+    output logic                                                            chunk_parity,
+    output logic                                                            chunk_end,
+    output logic                                                            chunk_release,
+    input  logic                                                            word_ready
 );
 
   localparam int unsigned COUNT_W = $clog2(LEN_DEPTH + 2);
@@ -187,71 +187,42 @@ module hsr_enc_muxmodel
   assign item_total   = plan.item_total;
 
   // EMISSION
-  // A phase emits items 2p and 2p+1 of the request list. The second of two
-  // words of one substream is word 1 of its balance FIFO, since the first has
-  // not been popped yet.
-  logic [1:0] phase;
-  logic [ITEM_W-1:0] item_a;
-  logic [ITEM_W-1:0] item_b;
-  logic emit_a;
-  logic emit_b;
-  logic last_phase;
-  logic [1:0] sub_a;
-  logic [1:0] sub_b;
+  // A group steps in one cycle with all of its requests, at most two words of each balance FIFO,
+  // once every FIFO shows the words it asks for. The words go out in request order, and the
+  // places in the list come from the registered plan.
   logic [NUM_SUBSTREAMS-1:0][1:0] pops;
   logic pops_ready;
-  logic [MUX_WORD_W-1:0] word_a;
-  logic [MUX_WORD_W-1:0] word_b;
   logic advance;
+  logic [ITEMS-1:0][MUX_WORD_W-1:0] words;
 
-  assign item_a = ITEM_W'({phase, 1'b0});
-  assign item_b = item_a + 1'b1;
-  assign emit_a = item_a < item_total;
-  assign emit_b = item_b < item_total;
-  assign last_phase = (item_b + 1'b1) >= item_total;
-  assign sub_a = (item_a < first_item_1) ? 2'd0 : (item_a < first_item_2) ? 2'd1 : 2'd2;
-  assign sub_b = (item_b < first_item_1) ? 2'd0 : (item_b < first_item_2) ? 2'd1 : 2'd2;
+  assign pops = requests;
 
   always_comb begin
     pops_ready = 1'b1;
     for (int s = 0; s < NUM_SUBSTREAMS; s++) begin
-      pops[s] = 2'(emit_a && (sub_a == 2'(s))) + 2'(emit_b && (sub_b == 2'(s)));
       if (pops[s] > bal_ready[s]) pops_ready = 1'b0;
     end
   end
 
   assign advance = step_allowed && pops_ready && word_ready;
-  assign step_done = advance && last_phase;
+  assign step_done = advance;
   assign bal_pop = advance ? pops : '0;
   assign bal_line_done = step_done && cur.line_last;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase <= '0;
-      fill  <= '0;
-    end else begin
-      if (advance) phase <= last_phase ? 2'd0 : phase + 1'b1;
-      if (step_done) fill <= fill_stepped;
+  always_comb begin
+    for (int item = 0; item < ITEMS; item++) begin
+      if (ITEM_W'(item) < first_item_1) words[item] = bal_data[0][item%2];
+      else if (ITEM_W'(item) < first_item_2) begin
+        words[item] = (ITEM_W'(item) == first_item_1) ? bal_data[1][0] : bal_data[1][1];
+      end else begin
+        words[item] = (ITEM_W'(item) == first_item_2) ? bal_data[2][0] : bal_data[2][1];
+      end
     end
   end
 
-  // Substream 2 is the default arm, so no select can reach past the three FIFOs.
-  always_comb begin
-    case (sub_a)
-      2'd0: word_a = bal_data[0][0];
-      2'd1: word_a = bal_data[1][0];
-      default: word_a = bal_data[2][0];
-    endcase
-    case ({
-      sub_b, sub_b == sub_a
-    })
-      {2'd0, 1'b1} : word_b = bal_data[0][1];
-      {2'd0, 1'b0} : word_b = bal_data[0][0];
-      {2'd1, 1'b1} : word_b = bal_data[1][1];
-      {2'd1, 1'b0} : word_b = bal_data[1][0];
-      {2'd2, 1'b1} : word_b = bal_data[2][1];
-      default: word_b = bal_data[2][0];
-    endcase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill <= '0;
+    else if (step_done) fill <= fill_stepped;
   end
 
   // OUTPUT REGISTER
@@ -261,16 +232,15 @@ module hsr_enc_muxmodel
       chunk_start <= 1'b0;
       chunk_end   <= 1'b0;
     end else begin
-      word_count  <= advance ? 2'(emit_a) + 2'(emit_b) : 2'd0;
-      chunk_start <= advance && (phase == 2'd0) && cur.line_first;
+      word_count  <= advance ? 3'(item_total) : 3'd0;
+      chunk_start <= advance && cur.line_first;
       chunk_end   <= step_done && cur.line_last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      word_data[0]      <= word_a;
-      word_data[1]      <= word_b;
+      word_data         <= words;
       chunk_row_first   <= cur.row_first;
       chunk_frame_first <= cur.frame_first;
       chunk_parity      <= cur.parity;
@@ -280,11 +250,8 @@ module hsr_enc_muxmodel
   // RELEASE DEADLINE
   // Every chunk is released to the packer a fixed number of cycles after its line's last group
   // enters the length FIFO, so that its first beat leaves at the same place relative to the line
-  // end whatever the content. The run steps the last min(G, SSM_DELAY + 1) groups in at most
-  // three cycles each, and waits for balance words, at most as many cycles as a substream's
-  // words in the run beyond its three prefetched ones and one refill a cycle. The deadline of
-  // each bank is formed from its derived values in two stages and is settled long before the
-  // bank's first line ends.
+  // end whatever the content. The deadline of each bank is formed from its derived values in two
+  // stages and is settled long before the bank's first line ends.
   localparam int unsigned RUN_GROUPS = SSM_DELAY + 1;
   localparam int unsigned DEADLINE_W = 11;
   localparam int unsigned PRODUCT_W = 14;

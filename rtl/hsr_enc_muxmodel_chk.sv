@@ -20,7 +20,7 @@ module hsr_enc_muxmodel_chk
     input logic                                      advance,
     input logic                                      step_done,
     input logic [NUM_SUBSTREAMS-1:0][           1:0] pops,
-    input logic [               1:0]                 word_count,
+    input logic [               2:0]                 word_count,
     input logic                                      chunk_start,
     input logic                                      chunk_end,
     input logic                                      word_ready,
@@ -101,8 +101,8 @@ module hsr_enc_muxmodel_chk
   chunk_marks_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(chunk_start && chunk_end));
 
-  words_at_most_two :
-  assert property (@(posedge clk) disable iff (!rst_n) word_count <= 2);
+  words_at_most_six :
+  assert property (@(posedge clk) disable iff (!rst_n) word_count <= 6);
 
   // WORDS EXIST IN MID-LINE
   // Bits pushed into each balance FIFO are counted against the words the model

@@ -9,8 +9,8 @@ module hsr_enc_ratebuf
     input logic rst_n,
     input hsr_cfg_t cfg_bank[2],
     // mux words from the model
-    input logic [1:0] word_count,
-    input logic [1:0][MUX_WORD_W-1:0] word_data,
+    input logic [2:0] word_count,
+    input logic [2*NUM_SUBSTREAMS-1:0][MUX_WORD_W-1:0] word_data,
     input logic chunk_start,
     input logic chunk_row_first,
     input logic chunk_frame_first,
@@ -32,14 +32,19 @@ module hsr_enc_ratebuf
   localparam int unsigned UNIT_W = 16;
   localparam int unsigned LINE_UNITS = CHUNK_BUS_W / UNIT_W;
   localparam int unsigned WORD_UNITS = MUX_WORD_W / UNIT_W;
-  localparam int unsigned IN_UNITS = 2 * WORD_UNITS;
+  localparam int unsigned IN_WORDS = 2 * NUM_SUBSTREAMS;
+  localparam int unsigned IN_UNITS = IN_WORDS * WORD_UNITS;
+  localparam int unsigned MERGED_LINES = 3;
   localparam int unsigned POS_W = $clog2(LINE_UNITS);
   localparam int unsigned END_W = $clog2(LINE_UNITS + IN_UNITS + 1);
+  localparam int unsigned QUEUE_DEPTH = 4;  // lines
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned ADDR_W = $clog2(LINES);
   localparam int unsigned LINE_COUNT_W = $clog2(LINES + 1);
   localparam int unsigned CHUNK_LINES_W = 8;
   localparam int unsigned CHUNK_WORDS_W = 10;
   localparam int unsigned ROOM_MARGIN = 4;  // lines
+  localparam int unsigned QUEUE_MARGIN = 2;  // lines
   localparam int unsigned FRAC_W = 4;
   localparam int unsigned RELEASE_W = 3;
 
@@ -82,22 +87,22 @@ module hsr_enc_ratebuf
 
   // GATHER
   // Words land at 16-bit unit positions of the current beat in bus order, the
-  // first bit of the stream at bit 7 of byte lane 0.
-  logic [         LINE_UNITS-1:0][UNIT_W-1:0] acc;
-  logic [              POS_W-1:0]             pos;
-  logic [           IN_UNITS-1:0][UNIT_W-1:0] in_units;
-  logic [              END_W-1:0]             in_total;
-  logic [              END_W-1:0]             end_units;
-  logic [LINE_UNITS+IN_UNITS-1:0][UNIT_W-1:0] merged;
-  logic [         LINE_UNITS-1:0][UNIT_W-1:0] line_tail;  // units past the beat end
-  logic                                       line_full;
-  logic                                       line_partial_end;
-  logic [                    1:0]             lines_out;
-  logic [      CHUNK_LINES_W-1:0]             chunk_lines;
-  logic [      CHUNK_WORDS_W-1:0]             chunk_words;
+  // first bit of the stream at bit 7 of byte lane 0. Six words can complete two
+  // lines, and a chunk end a third.
+  logic [             LINE_UNITS-1:0][UNIT_W-1:0] acc;
+  logic [                  POS_W-1:0]             pos;
+  logic [               IN_UNITS-1:0][UNIT_W-1:0] in_units;
+  logic [                  END_W-1:0]             in_total;
+  logic [                  END_W-1:0]             end_units;
+  logic [MERGED_LINES*LINE_UNITS-1:0][UNIT_W-1:0] merged;
+  logic [                        1:0]             lines_full;
+  logic                                           line_partial_end;
+  logic [                        1:0]             lines_out;
+  logic [          CHUNK_LINES_W-1:0]             chunk_lines;
+  logic [          CHUNK_WORDS_W-1:0]             chunk_words;
 
   always_comb begin
-    for (int word = 0; word < 2; word++) begin
+    for (int word = 0; word < IN_WORDS; word++) begin
       for (int unit = 0; unit < WORD_UNITS; unit++) begin
         in_units[word*WORD_UNITS+unit] = {
           word_data[word][MUX_WORD_W-1-UNIT_W*unit-8-:8],
@@ -107,12 +112,12 @@ module hsr_enc_ratebuf
     end
   end
 
-  assign in_total = (word_count == 2'd2) ? END_W'(IN_UNITS) : (word_count == 2'd1) ? END_W'(WORD_UNITS) : '0;
+  assign in_total  = END_W'(WORD_UNITS) * END_W'(word_count);
   assign end_units = END_W'(pos) + in_total;
 
   always_comb begin
+    merged = '0;
     for (int unit = 0; unit < LINE_UNITS; unit++) merged[unit] = acc[unit];
-    for (int unit = LINE_UNITS; unit < LINE_UNITS + IN_UNITS; unit++) merged[unit] = '0;
     for (int unit = 0; unit < LINE_UNITS + IN_UNITS; unit++) begin
       for (int in = 0; in < IN_UNITS; in++) begin
         if ((END_W'(pos) + END_W'(in) == END_W'(unit)) && (END_W'(in) < in_total)) begin
@@ -122,14 +127,9 @@ module hsr_enc_ratebuf
     end
   end
 
-  always_comb begin
-    for (int unit = 0; unit < IN_UNITS; unit++) line_tail[unit] = merged[LINE_UNITS+unit];
-    for (int unit = IN_UNITS; unit < LINE_UNITS; unit++) line_tail[unit] = '0;
-  end
-
-  assign line_full = end_units >= END_W'(LINE_UNITS);
-  assign line_partial_end = chunk_end && (end_units != '0) && (end_units != END_W'(LINE_UNITS));
-  assign lines_out = 2'(line_full) + 2'(line_partial_end);
+  assign lines_full = 2'(end_units >> POS_W);
+  assign line_partial_end = chunk_end && (end_units[POS_W-1:0] != '0);
+  assign lines_out = lines_full + 2'(line_partial_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,12 +141,9 @@ module hsr_enc_ratebuf
       if (chunk_end) begin
         acc <= '0;
         pos <= '0;
-      end else if (line_full) begin
-        acc <= line_tail;
-        pos <= POS_W'(end_units - END_W'(LINE_UNITS));
       end else begin
-        acc <= merged[LINE_UNITS-1:0];
-        pos <= POS_W'(end_units);
+        acc <= merged[lines_full*LINE_UNITS+:LINE_UNITS];
+        pos <= end_units[POS_W-1:0];
       end
       if (chunk_end) begin
         chunk_lines <= '0;
@@ -159,40 +156,41 @@ module hsr_enc_ratebuf
   end
 
   // WRITE QUEUE
-  // A chunk end can complete two lines in one cycle, so two lines can wait for the port.
-  logic  [       1:0][CHUNK_BUS_W-1:0] queue_data;
-  logic  [       1:0]                  queue_count;
-  logic  [       1:0]                  queue_base;
-  logic                                queue_pop;
-  logic                                produce_a;
-  logic                                produce_b;
-  logic  [ADDR_W-1:0]                  wr_line;
-  desc_t                               pending_desc;
-  logic                                pending_valid;
-  logic  [       1:0]                  pending_lines;  // lines of the ended chunk still queued
-  logic                                desc_push;
+  // The RAM writes one line a cycle ahead of any read, so the queue drains while lines arrive
+  // at under one a cycle on average, and word_ready keeps room for two more cycles of words.
+  logic  [QUEUE_DEPTH-1:0][CHUNK_BUS_W-1:0] queue_data;
+  logic  [    QUEUE_W-1:0]                  queue_count;
+  logic  [    QUEUE_W-1:0]                  queue_base;
+  logic  [    QUEUE_W-1:0]                  queue_next;
+  logic                                     queue_pop;
+  logic  [     ADDR_W-1:0]                  wr_line;
+  desc_t                                    pending_desc;
+  logic                                     pending_valid;
+  logic  [    QUEUE_W-1:0]                  pending_lines;  // lines of the ended chunk still queued
+  logic                                     desc_push;
 
-  assign produce_a  = line_full || line_partial_end;
-  assign produce_b  = line_full && line_partial_end;
   assign queue_pop  = queue_count != '0;
-  assign queue_base = queue_count - 2'(queue_pop);
+  assign queue_base = queue_count - QUEUE_W'(queue_pop);
+  assign queue_next = queue_base + QUEUE_W'(lines_out);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_count <= '0;
       wr_line     <= '0;
     end else begin
-      queue_count <= queue_base + lines_out;
+      queue_count <= queue_next;
       if (queue_pop) wr_line <= wr_line + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int slot = 0; slot < 2; slot++) begin
-      if (queue_pop && (slot == 0)) queue_data[slot] <= queue_data[1];
-      if (produce_a && (queue_base == 2'(slot))) queue_data[slot] <= merged[LINE_UNITS-1:0];
-      if (produce_b && (queue_base + 1'b1 == 2'(slot))) begin
-        queue_data[slot] <= line_tail;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (queue_pop && (slot + 1 < QUEUE_DEPTH))
+        queue_data[slot] <= queue_data[(slot+1)%QUEUE_DEPTH];
+      for (int line = 0; line < MERGED_LINES; line++) begin
+        if ((2'(line) < lines_out) && (32'(queue_base) + line == slot)) begin
+          queue_data[slot] <= merged[line*LINE_UNITS+:LINE_UNITS];
+        end
       end
     end
   end
@@ -207,7 +205,7 @@ module hsr_enc_ratebuf
       pending_lines <= '0;
     end else if (chunk_end) begin
       pending_valid <= 1'b1;
-      pending_lines <= queue_base + lines_out;
+      pending_lines <= queue_next;
     end else if (desc_push) begin
       pending_valid <= 1'b0;
     end else if (pending_valid && queue_pop) begin
@@ -314,11 +312,13 @@ module hsr_enc_ratebuf
   assign beat_data = beat_zero ? '0 : ram_rdata;
 
   // ROOM
-  // Words already on their way from the model land one cycle after word_ready.
+  // Words already on their way from the model land one cycle after word_ready. Two cycles of
+  // words complete at most four lines, because two whole lines leave at most one unit behind.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) word_ready <= 1'b0;
     else begin
       word_ready <= (32'(lines_used) + 32'(lines_out) + ROOM_MARGIN <= LINES)
+                 && (32'(queue_next) + QUEUE_MARGIN <= QUEUE_DEPTH)
                  && (32'(desc_count) + 32'(pending_valid || chunk_end) < DESC_DEPTH);
     end
   end

@@ -7,7 +7,7 @@ module hsr_enc_ratebuf_chk
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic [            1:0] word_count,
+    input logic [            2:0] word_count,
     input logic                   chunk_start,
     input logic                   chunk_end,
     input logic [            3:0] pos,
@@ -15,7 +15,7 @@ module hsr_enc_ratebuf_chk
     input logic [            7:0] chunk_lines,
     input logic [            1:0] lines_out,
     input logic [LINE_BITS_W-1:0] budget_q,
-    input logic [            1:0] queue_base,
+    input logic [            2:0] queue_base,
     input logic                   pending_valid,
     input logic [            8:0] lines_used,
     input logic [            1:0] desc_count,
@@ -23,7 +23,7 @@ module hsr_enc_ratebuf_chk
     input logic                   beat_req,
     input logic                   beat_gnt,
     input logic                   ram_read,
-    input logic [            1:0] queue_count,
+    input logic [            2:0] queue_count,
     input logic                   word_ready,
     input logic                   chunk_release,
     input logic                   desc_push,
@@ -55,7 +55,7 @@ module hsr_enc_ratebuf_chk
 
   // OCCUPANCY
   write_queue_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_base) + 32'(lines_out) <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_base) + 32'(lines_out) <= 4);
 
   ram_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(lines_used) <= LINES);

@@ -101,8 +101,10 @@ class Stimulus {
     row_line_ = (row_line_ + 1) % row_height_;
     lines_left_in_frame_--;
 
+    // A line of one group would start and end its chunk in the same cycle, which the rate buffer
+    // does not take. The product's lines hold at least 96 groups.
     int pick = Uniform(0, 19);
-    int groups = pick == 0 ? Uniform(1, 5) : pick < 4 ? 64 : Uniform(64, 427);
+    int groups = pick == 0 ? Uniform(2, 5) : pick < 4 ? 64 : Uniform(64, 427);
     int style = Uniform(0, 9);
     const int* lmax = lmax_[line.parity];
     for (int n = 0; n < groups; n++) {
@@ -285,8 +287,9 @@ int main(int argc, char** argv) {
       std::printf("cycle %ld: words outside a chunk\n", cycle);
       errors++;
     }
-    if (count >= 1) got.push_back(top->word_data0);
-    if (count >= 2) got.push_back(top->word_data1);
+    const uint64_t words_out[] = {top->word_data0, top->word_data1, top->word_data2,
+                                  top->word_data3, top->word_data4, top->word_data5};
+    for (int word = 0; word < count && word < 6; word++) got.push_back(words_out[word]);
     words_seen += count;
     idle_cycles = (count > 0 || top->chunk_end) ? 0 : idle_cycles + 1;
     if (top->chunk_end) {

@@ -23,9 +23,13 @@ module tb_enc_mux
     input  logic                  elem_frame_first,
     input  logic                  elem_parity,
     output logic                  core_stall,
-    output logic [           1:0] word_count,
+    output logic [           2:0] word_count,
     output logic [MUX_WORD_W-1:0] word_data0,
     output logic [MUX_WORD_W-1:0] word_data1,
+    output logic [MUX_WORD_W-1:0] word_data2,
+    output logic [MUX_WORD_W-1:0] word_data3,
+    output logic [MUX_WORD_W-1:0] word_data4,
+    output logic [MUX_WORD_W-1:0] word_data5,
     output logic                  chunk_start,
     output logic                  chunk_row_first,
     output logic                  chunk_frame_first,
@@ -50,12 +54,16 @@ module tb_enc_mux
   logic [NUM_SUBSTREAMS-1:0][1:0][MUX_WORD_W-1:0] bal_data;
   logic [NUM_SUBSTREAMS-1:0][1:0] bal_pop;
   logic bal_line_done;
-  logic [1:0][MUX_WORD_W-1:0] word_data;
+  logic [2*NUM_SUBSTREAMS-1:0][MUX_WORD_W-1:0] word_data;
 
   assign elem_bits  = {elem_bits2, elem_bits1, elem_bits0};
   assign elem_len   = {elem_len2, elem_len1, elem_len0};
   assign word_data0 = word_data[0];
   assign word_data1 = word_data[1];
+  assign word_data2 = word_data[2];
+  assign word_data3 = word_data[3];
+  assign word_data4 = word_data[4];
+  assign word_data5 = word_data[5];
 
   for (genvar sub = 0; sub < NUM_SUBSTREAMS; sub++) begin : g_sub
     hsr_enc_balance u_balance (
