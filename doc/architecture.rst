@@ -491,7 +491,7 @@ input FIFO         enc     120 x 288 (8 pixels a word)         ``hsr_ram_1r1w``
 line buffer        both    240 x 152 (4 pixels a word)         ``hsr_ram_sp``
 rate buffer        enc     256 x 256 (8 KB)                    ``hsr_ram_sp``
 receive buffer     dec     2 x 128 x 256 (8 KB)                ``hsr_ram_sp``
-balance FIFOs      enc     3 x 192 x 49 (a word and a tag)     ``hsr_ram_1r1w``
+balance FIFOs      enc     3 x 2 x 96 x 49 (a word and a tag)  ``hsr_ram_1r1w``
 output buffer      dec     128 x 288 (8 pixels a word)         ``hsr_ram_1r1w``
 =================  ======  ==================================  ==================
 
@@ -530,11 +530,11 @@ Flow control
   while the link drains. The mux-word model gives the core its stall one cycle
   ahead, and the core registers it, so the stall's register sits beside the
   core's loads.
-* A balance FIFO keeps its three prefetched words in fixed slots with a one-hot
+* A balance FIFO keeps its four prefetched words in fixed slots with a one-hot
   head, so a pop of the mux-word model moves the head, the counts and the RAM
   read, and never the words.
 * The chunk packer keeps strict order and starts chunk ``(L, s)`` only once
-  it is complete in the rate buffer.
+  it is complete in the rate buffer and released (Line-end flush).
 * The chunk demux passes every beat through a two-entry input FIFO, so that
   the receive buffers write from flops and their ready reaches the demux's
   input only through the FIFO's registered full flag. The FIFO
@@ -599,30 +599,25 @@ Budgets
 * Latency with zero blanking: the line time is the active time, so the sum is
   ``1 + (S - 1) / S`` line times plus ``P_enc``, ``D_dec`` and ``P_dec``,
   1.875 line times of 960 cycles on the large build, and the pipelines must
-  fit in the remaining 120 cycles. They do not. In a trace of
-  ``zero_blanking_latency`` on the small build (two 288-pixel slices, floor
-  1.5 line times), ``P_enc`` was 136 cycles from the slice's last pixel to its
-  complete chunk, most of it the mux-word model's line-end run (Line-end flush
-  below). ``D_dec`` was 116 cycles,
-  because that link brings 20 bits a cycle against a worst group of 155 bits
-  every three cycles, and ``P_dec`` with the raster start about 21 cycles. On
-  the large build ``START_BITS`` is 562 bits (three beats), which the link
-  brings in 5 to 12 cycles, against 10 beats for the release rule. The target
-  at zero blanking needs a shorter ``P_enc``.
-* A model that steps each group as soon as its words are whole was tried and
-  not kept. Its flush follows the content's lag, which changes from line to
-  line and still reaches ``SSM_DELAY`` groups on smooth or flat lines. The
-  latency tests start the link at the exact rate with the frame's first
-  complete chunk, so a line's latency fell by what that first chunk gained,
-  up to 124 cycles in ``make test``. The large build's product-timing
-  throughput tests went from 1.836 to 1.862 line times down to 1.761 to
-  1.822, and its zero-blanking points from 2.129 to 2.180 down to 2.024 to
-  2.110. A later chunk whose flush was longer than the first one's then
-  missed its slot on the link, and four of the small build's zero-blanking
-  throughput tests and two of the large build's underflowed. With the fixed
-  lag every line has the same flush. A shorter ``P_enc`` needs a shorter
-  longest flush, for example a line-end run of more than one group a cycle,
-  or a link start that waits for the longest flush.
+  fit in the remaining 120 cycles. They do not. ``P_enc`` runs from the
+  slice's last pixel to its chunk's release and is set by the line-end flush
+  (Line-end flush below), 159 cycles from the last input beat at ``W = 960``.
+  In a trace of ``zero_blanking_latency`` on the small build (two 288-pixel
+  slices, floor 1.5 line times) ``D_dec`` was 116 cycles, because that link
+  brings 20 bits a cycle against a worst group of 155 bits every three
+  cycles, and ``P_dec`` with the raster start about 21 cycles. On the large
+  build ``START_BITS`` is 562 bits (three beats), which the link brings in 5
+  to 12 cycles, against 10 beats for the release rule.
+* The link's slots are fixed by the frame's first chunk: the latency tests
+  start the link at the exact rate with the frame's first complete chunk, and
+  Verification, Link model, starts it with the first chunk beat. A chunk whose
+  first beat came later after its line end than the first chunk's would miss
+  its slot. The encoder therefore releases every chunk to the packer at a
+  fixed deadline after its line's end (Line-end flush below), so every chunk
+  has the same flush whatever its content. The deadline is the worst case of
+  the line-end run, which steps one group a cycle, so it is no later than
+  the flush of a first chunk before the release was added, except by a cycle
+  when that chunk's last words left no beat line to write.
 * Latency in release 2.0: from the crossing delays and the packer and demux
   stages counted in link cycles, we expect the link domain to add about 25
   ``clk`` cycles to each line at half of ``clk`` (0.02 product line times),
@@ -637,8 +632,10 @@ line moves on ``s_axis`` to the edge at which the chunk's first beat moves on
 ``m_axis``. The table follows the line's last group through the encoder with
 the input at the engine rate (one beat every ``PIXELS_PER_BEAT`` cycles) and
 ``m_axis_tready`` high. A stage ends at the edge at which the next one
-registers the last group, or its last pixel. Where a row gives two figures,
-they are for 8 and 18 bpp. The sum is the bound for the configuration.
+registers the last group, or its last pixel. ``N`` is the number of groups in
+the line-end run, ``min(G, SSM_DELAY + 1)``, which is 121 at the product
+widths. The sum is the flush of every chunk, and no row depends on the
+content or the rate.
 
 ========================================================  =========  =========
 stage                                                     large      small
@@ -655,14 +652,13 @@ prediction loop                                           3          3
 sizes and record                                          2          2
 substream coders                                          3          3
 length FIFO and balance FIFO write                        1          1
-mux-word model line-end run, one group a cycle            121        121
-run, groups of more than two words (worst case)           74 / 105   74 / 105
-run, waits for words (worst case)                         16         16
-rate buffer (worst case)                                  4          4
+mux-word model line-end run, one group a cycle, ``N``     121        121
+rate buffer gather and release                            3          3
 chunk packer (start, read, field stage, output register)  4          4
 transfer on ``m_axis``                                    1          1
-first line's backlog                                      7          1
-sum, the bound                                            257 / 288  246 / 277
+first line's backlog, slice 0 of a frame's first line     7          1
+sum, slice 0 of a frame's first line                      166        155
+sum, every other chunk                                    159        154
 ========================================================  =========  =========
 
 * The skid buffer hands the beat to the splitter in the cycle in which it
@@ -678,31 +674,36 @@ sum, the bound                                            257 / 288  246 / 277
   two cycles to the line's end. A last group of ``p`` pixels arrives ``p``
   cycles after the one before and waits ``3 - p`` more, one cycle at 1280
   pixels and none at 960.
-* The last group's element enters the mux-word model's length FIFO behind
-  ``SSM_DELAY`` groups, and the line end lets the model step all
-  ``SSM_DELAY + 1`` of them without waiting. A group takes one cycle for up
-  to two word requests, two for three or four and three for five or six. The
-  run is therefore 121 cycles only while no group asks for more than two
-  words, and the extra cycles are at most ``2R / 5`` for the run's ``R``
-  words.
-* ``R`` follows from the line-end bound of ``rate_control.rst``. The fullness
-  is at most ``I - f'`` after the last group and never negative, so the run's
-  groups carry at most ``I - f' + D_run`` bits, where ``D_run`` is their
-  drain. A request leaves a substream's fill below ``Lmax_s + 48`` bits, so
-  ``R <= (I - f' + D_run + Fill) / 48``, with ``Fill`` as in the decoder start
-  rule. The flush tests (RGB 8, ``I = 6144``, ``f' = 335``, ``Fill = 306``)
-  give ``R`` = 187 at 8 bpp and 263 at 18 bpp on both builds.
-* A balance FIFO holds three words and refills one a cycle, two cycles from
-  read to use. The run's first ``g`` groups take at most
-  ``(g Lmax_s + Lmax_s + 48) / 48`` words of a substream, so with 8-bit
-  samples (``Lmax_s = 54``) the words can hold the run back by 16 cycles at
-  most.
-* The rate buffer gathers the last words in the cycle after the run, writes
-  the beat lines still queued to its RAM one a cycle and then pushes the
-  chunk's descriptor. Words that fill one beat and start the next leave two
-  lines and take four cycles, and one line takes three.
-* The packer starts the chunk in the cycle after its descriptor, reads the
-  first beat, steps the CRC over it into the field stage and loads the output
+* The last group's element enters the mux-word model's length FIFO behind at
+  most ``SSM_DELAY`` groups of its line, because in mid-line the model steps a
+  group as soon as ``SSM_DELAY + 1`` are queued, and the line end lets it step
+  all ``N`` of them without waiting. A group steps in one cycle with all of its
+  word requests, at most two of each substream, so the run takes ``N`` cycles.
+* A balance FIFO keeps even and odd words in two RAM banks and holds four
+  words in flops. It reads two words a cycle, so its prefetch never falls
+  below the two words that a group can take from it. The run therefore never
+  waits for words. Its last words were written a few cycles after the line's
+  last element, long before the run reaches them.
+* The model passes a group's words (up to six, 288 bits) to the rate buffer in
+  one cycle. The rate buffer gathers them into beat lines, up to two a cycle
+  and a third at the chunk end, and writes one line a cycle to its RAM from a
+  queue of four. Over any ``k`` groups a substream takes at most
+  ``(k Lmax_s + 47) / 48`` words, because a request leaves its fill below
+  ``Lmax_s + 48`` bits. The words of ``k`` cycles thus hold at most
+  ``215 k + 141`` bits (12-bit RGB), under a line a cycle, so the queue holds
+  at most two lines at the start of a cycle and ``word_ready`` stays high.
+  Counted from the last cycle with an empty queue, a chunk end leaves at most
+  three lines queued.
+* The rate buffer pushes the chunk's descriptor at the chunk end, in the
+  cycle after the run. The model releases the chunk ``N + 3`` cycles after its
+  last group entered the length FIFO, and the packer sees it in the next
+  cycle. The RAM writes a queued line in every cycle that has one, and the
+  packer reads only in a cycle without a write, so its first read, two cycles
+  after the release, finds the chunk's three lines at most already written.
+  The checkers of the model and the rate buffer assert the run's length at the
+  line end, the queue at the chunk end and the complete chunk at the release.
+* The packer starts the chunk in the cycle after its release, reads the first
+  beat, steps the CRC over it into the field stage and loads the output
   register. The beat moves at the next edge. At the engine rate the line's
   previous chunk has long been sent, so the start does not wait.
 * The frame-start beat waits in the skid buffer for its bank, and the frame's
@@ -711,20 +712,13 @@ sum, the bound                                            257 / 288  246 / 277
   stays ``PIXELS_PER_BEAT - 1`` cycles behind for the rest of the frame's
   first line.
 
-The flush tests hold every chunk to a bound of its own. It is the sum of the
-fixed rows, the first line's backlog for slice 0 of a frame's first line only,
-and the run's extra cycles for groups of more than two words, which the
-testbench computes by the rule above from the reference model's word requests
-of the chunk's last ``SSM_DELAY + 1`` groups. The model runs the same request
-rule as the encoder, so the figure is exact for the chunk and never above the
-worst case in the table. The words-wait and rate-buffer rows stay at their
-worst case, because they depend on the state of the balance FIFOs and the
-rate buffer at the line end, which the model does not hold.
-
-We traced one flush test on each build. Every chunk spent the listed cycles
-in the fixed stages, three or four in the rate buffer and 121 to 141 in the
-run, where every extra cycle came from a group of three words. The longest
-flush in ``make test`` is 178 cycles on the large build and 174 on the small.
+When the rate buffer holds the model back (``m_axis_tready`` low for long),
+the release waits for the complete chunk, and the flush is longer. The link
+model of the throughput tests never holds the packer. The flush tests hold
+every chunk to the sum of the table, with the first line's backlog for slice
+0 of a frame's first line only. In ``make test`` every chunk of the flush
+tests took exactly that sum, 159 cycles (166 with the backlog) on the large
+build and 154 (155) on the small.
 
 In release 2.0 the table gains the crossing and the link-side stages, counted
 in link cycles (Link clock domain).

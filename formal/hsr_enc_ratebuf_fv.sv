@@ -81,7 +81,7 @@ module hsr_enc_ratebuf_fv
   // model's bound on the fullness is what keeps that stall from ever happening in a frame.
   // A chunk is one slice line of at least MIN_SLICE_WIDTH pixels, so it spans far more than the
   // CHUNK_MIN_CYCLES that the proof assumes between its start and its end.
-  localparam int unsigned CHUNK_MIN_CYCLES = 7;
+  localparam int unsigned CHUNK_MIN_CYCLES = 4;
   localparam int unsigned CHUNK_MAX_WORDS = 480;  // B(L) of 23,040 bits at most
 
   logic ready_q;
@@ -122,15 +122,15 @@ module hsr_enc_ratebuf_fv
   read_written_a :
   assert property (@(posedge clk) !rst_n || !u_dut.ram_read || 32'(u_dut.lines_used) > 32'(u_dut.queue_count));
 
-  one_pending_a :
-  assert property (@(posedge clk) !rst_n || !chunk_end || !u_dut.pending_valid);
+  chunk_end_room_a :
+  assert property (@(posedge clk) !rst_n || !chunk_end || 32'(u_dut.desc_count) < 2);
 
   // INDUCTION INVARIANTS
   // Every line of a chunk is in the RAM or the write queue until its beats are read, and the write
-  // queue holds only lines of the pending chunk and of the open one.
+  // queue holds only lines of the newest chunk and of the open one.
   logic [31:0] head_left;
   logic [31:0] second_lines;
-  logic [31:0] pending_lines;
+  logic [31:0] newest_left;
   logic [31:0] lines_held;
 
   always_comb begin
@@ -142,10 +142,12 @@ module hsr_enc_ratebuf_fv
     if (u_dut.desc_count == 2'd2) begin
       second_lines = 32'(u_dut.u_desc_fifo.mem_q[!u_dut.u_desc_fifo.rd_ptr_q][9:2]);  // lines field
     end
-    pending_lines = u_dut.pending_valid ? 32'(u_dut.pending_lines) : 0;
+    newest_left = (u_dut.desc_count == 2'd2) ? second_lines : head_left;
     lines_held = head_left + second_lines + 32'(u_dut.chunk_lines);
-    if (u_dut.pending_valid) lines_held += 32'(u_dut.pending_desc.lines);
   end
+
+  lines_held_a :
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.lines_used) >= lines_held);
 
   chunk_words_a :
   assert property (@(posedge clk) !rst_n || 32'(u_dut.chunk_words) <= CHUNK_MAX_WORDS);
@@ -155,24 +157,9 @@ module hsr_enc_ratebuf_fv
   assert property (@(posedge clk)
       !rst_n || 16 * 32'(u_dut.chunk_lines) + 32'(u_dut.pos) == 3 * 32'(u_dut.chunk_words));
 
-  lines_held_a :
-  assert property (@(posedge clk) !rst_n || 32'(u_dut.lines_used) >= lines_held);
-
   queue_owned_a :
   assert property (@(posedge clk)
-      !rst_n || 32'(u_dut.queue_count) <= pending_lines + 32'(u_dut.chunk_lines));
-
-  pending_queued_a :
-  assert property (@(posedge clk)
-      !rst_n || !u_dut.pending_valid
-      || (32'(u_dut.pending_lines) <= 32'(u_dut.queue_count)
-          && u_dut.pending_lines <= u_dut.pending_desc.lines));
-
-  // A pending chunk's lines leave the queue one a cycle, while the next chunk ages as fast.
-  pending_age_a :
-  assert property (@(posedge clk)
-      !rst_n || !(u_dut.pending_valid && chunk_open)
-      || 32'(u_dut.pending_lines) + 32'(chunk_age) <= 4);
+      !rst_n || 32'(u_dut.queue_count) <= newest_left + 32'(u_dut.chunk_lines));
 
   beat_index_a :
   assert property (@(posedge clk)

@@ -250,55 +250,23 @@ module hsr_enc_muxmodel
   // RELEASE DEADLINE
   // Every chunk is released to the packer a fixed number of cycles after its line's last group
   // enters the length FIFO, so that its first beat leaves at the same place relative to the line
-  // end whatever the content. The deadline of each bank is formed from its derived values in two
-  // stages and is settled long before the bank's first line ends.
+  // end whatever the content. The run steps the last min(G, SSM_DELAY + 1) groups one a cycle,
+  // and the chunk end reaches the rate buffer a cycle later, with at most three lines still to
+  // write. The release comes two cycles after that, so the packer's first read follows them.
   localparam int unsigned RUN_GROUPS = SSM_DELAY + 1;
-  localparam int unsigned DEADLINE_W = 11;
-  localparam int unsigned PRODUCT_W = 14;
-  localparam int unsigned TIME_W = DEADLINE_W;
+  localparam int unsigned RELEASE_LAG = 3;  // cycles from the run's last step to the release
+  localparam int unsigned TIME_W = GROUP_IDX_W;
   localparam int unsigned RELEASE_DEPTH = 2;
-  localparam int unsigned RECIPROCAL_3 = 683;  // 2^11 / 3, exact for the quotients below 2048
-  localparam int unsigned QUEUE_LINES = 2;  // lines the rate buffer can still hold back
 
-  logic [1:0][GROUP_IDX_W-1:0] run_groups;
-  logic [1:0][ ELEM_LEN_W-1:0] run_lmax;
-  logic [1:0][GROUP_IDX_W-1:0] run_groups_q;
-  logic [1:0][  PRODUCT_W-1:0] run_bits_q;
-  logic [1:0][ DEADLINE_W-1:0] run_words;
-  logic [1:0][ DEADLINE_W-1:0] deadline_q;
-
-  always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
-      run_groups[bank] = (cfg_bank[bank].groups > GROUP_IDX_W'(RUN_GROUPS)) ?
-          GROUP_IDX_W'(RUN_GROUPS) : cfg_bank[bank].groups;
-      run_lmax[bank] = cfg_bank[bank].lmax[0];
-      for (int s = 1; s < NUM_SUBSTREAMS; s++) begin
-        if (cfg_bank[bank].lmax[s] > run_lmax[bank]) run_lmax[bank] = cfg_bank[bank].lmax[s];
-      end
-    end
-  end
-
-  // Words of one substream in the run, floor((N Lmax + 47) / 48), as a sixteenth divided by three.
-  always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
-      run_words[bank] = DEADLINE_W'(((32'(run_bits_q[bank]) >> 4) * RECIPROCAL_3) >> 11);
-    end
-  end
+  logic [1:0][TIME_W-1:0] deadline_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_groups_q <= '0;
-      run_bits_q   <= '0;
-      deadline_q   <= '0;
+      deadline_q <= '0;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
-        run_groups_q[bank] <= run_groups[bank];
-        run_bits_q[bank] <= PRODUCT_W'(run_groups[bank]) * PRODUCT_W'(run_lmax[bank])
-                          + PRODUCT_W'(MUX_WORD_W - 1);
-        deadline_q[bank] <= DEADLINE_W'(3) * DEADLINE_W'(run_groups_q[bank])
-                          + ((run_words[bank] > DEADLINE_W'(run_groups_q[bank]) + DEADLINE_W'(2)) ?
-                             run_words[bank] - DEADLINE_W'(run_groups_q[bank]) - DEADLINE_W'(2) : '0)
-                          + DEADLINE_W'(2 + QUEUE_LINES);
+        deadline_q[bank] <= TIME_W'(RELEASE_LAG) + ((cfg_bank[bank].groups > GROUP_IDX_W'(RUN_GROUPS)) ?
+            TIME_W'(RUN_GROUPS) : TIME_W'(cfg_bank[bank].groups));
       end
     end
   end

@@ -158,16 +158,13 @@ module hsr_enc_ratebuf
   // WRITE QUEUE
   // The RAM writes one line a cycle ahead of any read, so the queue drains while lines arrive
   // at under one a cycle on average, and word_ready keeps room for two more cycles of words.
-  logic  [QUEUE_DEPTH-1:0][CHUNK_BUS_W-1:0] queue_data;
-  logic  [    QUEUE_W-1:0]                  queue_count;
-  logic  [    QUEUE_W-1:0]                  queue_base;
-  logic  [    QUEUE_W-1:0]                  queue_next;
-  logic                                     queue_pop;
-  logic  [     ADDR_W-1:0]                  wr_line;
-  desc_t                                    pending_desc;
-  logic                                     pending_valid;
-  logic  [    QUEUE_W-1:0]                  pending_lines;  // lines of the ended chunk still queued
-  logic                                     desc_push;
+  logic [QUEUE_DEPTH-1:0][CHUNK_BUS_W-1:0] queue_data;
+  logic [    QUEUE_W-1:0]                  queue_count;
+  logic [    QUEUE_W-1:0]                  queue_base;
+  logic [    QUEUE_W-1:0]                  queue_next;
+  logic                                    queue_pop;
+  logic [     ADDR_W-1:0]                  wr_line;
+  logic                                    desc_push;
 
   assign queue_pop  = queue_count != '0;
   assign queue_base = queue_count - QUEUE_W'(queue_pop);
@@ -195,34 +192,18 @@ module hsr_enc_ratebuf
     end
   end
 
-  // The descriptor follows the chunk's last line into the RAM. A chunk end with
-  // no words in its cycle can find that line already written.
-  assign desc_push = pending_valid && (pending_lines == '0);
+  // The descriptor is pushed at the chunk end, while its last lines may still wait in the write
+  // queue. The packer reads only in a cycle without a write, when the queue is empty, so no read
+  // can pass a line that is still queued.
+  desc_t desc_new;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_valid <= 1'b0;
-      pending_lines <= '0;
-    end else if (chunk_end) begin
-      pending_valid <= 1'b1;
-      pending_lines <= queue_next;
-    end else if (desc_push) begin
-      pending_valid <= 1'b0;
-    end else if (pending_valid && queue_pop) begin
-      pending_lines <= pending_lines - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (chunk_end) begin
-      pending_desc <= '{
+  assign desc_push = chunk_end;
+  assign desc_new = '{
           bits: budget_q,
           lines: chunk_lines + CHUNK_LINES_W'(lines_out),
           first: first_q,
           bank: bank_q
       };
-    end
-  end
 
   // DESCRIPTORS
   desc_t                            head_desc;
@@ -238,7 +219,7 @@ module hsr_enc_ratebuf
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (desc_push),
-      .push_data(pending_desc),
+      .push_data(desc_new),
       .full     (desc_full),
       .pop      (desc_pop),
       .pop_data (head_desc),
@@ -319,7 +300,7 @@ module hsr_enc_ratebuf
     else begin
       word_ready <= (32'(lines_used) + 32'(lines_out) + ROOM_MARGIN <= LINES)
                  && (32'(queue_next) + QUEUE_MARGIN <= QUEUE_DEPTH)
-                 && (32'(desc_count) + 32'(pending_valid || chunk_end) < DESC_DEPTH);
+                 && (32'(desc_count) + 32'(chunk_end) < DESC_DEPTH);
     end
   end
 

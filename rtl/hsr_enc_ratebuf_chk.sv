@@ -16,7 +16,6 @@ module hsr_enc_ratebuf_chk
     input logic [            1:0] lines_out,
     input logic [LINE_BITS_W-1:0] budget_q,
     input logic [            2:0] queue_base,
-    input logic                   pending_valid,
     input logic [            8:0] lines_used,
     input logic [            1:0] desc_count,
     input logic                   chunk_valid,
@@ -50,8 +49,8 @@ module hsr_enc_ratebuf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    chunk_end |-> lines_at_end == (MUX_WORD_W * words_at_end + CHUNK_BUS_W - 1) / CHUNK_BUS_W);
 
-  one_chunk_end_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) chunk_end |-> !pending_valid);
+  chunk_end_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_end |-> 32'(desc_count) < DESC_DEPTH);
 
   // OCCUPANCY
   write_queue_fits :
@@ -68,8 +67,9 @@ module hsr_enc_ratebuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(desc_count) <= DESC_DEPTH);
 
   // RELEASE
-  // At its deadline a chunk is complete, with its descriptor pushed, unless the buffer has held
-  // the model back since the last release.
+  // At its deadline a chunk is complete, with its descriptor pushed and at most two lines still
+  // queued, so the packer's first read two cycles later finds them written. This holds unless
+  // the buffer has held the model back since the last release.
   logic held_since_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,7 +81,13 @@ module hsr_enc_ratebuf_chk
   complete_at_deadline :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (chunk_release && !held_since_release)
-                   |-> 32'(desc_count) + 32'(desc_push) > 32'(released));
+                   |-> (32'(desc_count) + 32'(desc_push) > 32'(released)) && (queue_count <= 2));
+
+  // Lines arrive at under one a cycle over any run of groups, so a chunk end leaves at most three
+  // lines queued.
+  lines_queued_at_chunk_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (chunk_end && !held_since_release) |-> 32'(queue_base) + 32'(lines_out) <= 3);
 
   releases_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(released) <= DESC_DEPTH + 2);
@@ -110,7 +116,6 @@ bind hsr_enc_ratebuf hsr_enc_ratebuf_chk #(
     .lines_out    (lines_out),
     .budget_q     (budget_q),
     .queue_base   (queue_base),
-    .pending_valid(pending_valid),
     .lines_used   (9'(lines_used)),
     .desc_count   (2'(desc_count)),
     .chunk_valid  (chunk_valid),

@@ -22,17 +22,13 @@ constexpr int kLoopCycles = 3;
 constexpr int kSizesCycles = 2;
 constexpr int kCoderCycles = 3;
 constexpr int kLengthFifoCycles = 1;
-constexpr int kRateBufferCycles = 4;  // gather, two beat lines written, descriptor
+constexpr int kGroupCadence = 3;      // cycles between decisions
 constexpr int kPackerCycles = 4;      // start, rate buffer read, field stage, output register
 constexpr int kTransferCycles = 1;
 
-// Mux-word model
-constexpr int kGroupCadence = 3;  // cycles between decisions
-constexpr int kSsmDelay = 120;    // groups
-constexpr int kRunGroups = kSsmDelay + 1;
-constexpr int kWordBits = 48;
-constexpr int kHeldWords = 3;     // balance FIFO prefetch
-constexpr int kRefillCycles = 2;  // prefetch read and landing
+// Mux-word model and release
+constexpr int kSsmDelay = 120;      // groups
+constexpr int kReleaseCycles = 3;   // last words into the rate buffer, release two cycles later
 
 constexpr int kRates[] = {128, 288};  // 8 and 18 bpp
 const char* const kContents[] = {"text", "gradient", "noise"};
@@ -46,34 +42,11 @@ int last_beat_cycles(const hsr::Build& build) { return build.pixels_per_beat - 1
 
 int last_group_wait(const hsr::Config& config) { return kGroupCadence - last_group_pixels(config); }
 
-int longest_element(const hsr::Config& config) {
-  int longest = 0;
-  for (int substream = 0; substream < 3; ++substream) longest = std::max(longest, hsr::elem_len_max(config, substream));
-  return longest;
+// The line-end run steps the line's last min(G, SSM_DELAY + 1) groups, one a cycle.
+int run_groups(const hsr::Config& config) {
+  const int groups = (config.slice_width + 2) / 3;
+  return std::min(groups, kSsmDelay + 1);
 }
-
-// The run's groups carry at most I - f' bits beyond their drain, and each substream's fill stays
-// below Lmax_s + 48, which bounds the run's words. Every two words past a group's first two cost a
-// cycle, at most 2 / 5 of a cycle a word.
-int run_phase_cycles(const hsr::Config& config) {
-  const long pixels = long(kGroupCadence) * (kRunGroups - 1) + last_group_pixels(config);
-  const long drain = (pixels * config.bpp_x16 + 15) / 16;
-  long fill = 0;
-  for (int substream = 0; substream < 3; ++substream) fill += hsr::elem_len_max(config, substream) + kWordBits;
-  const long words = (config.init_offset - hsr::flush_bound(config) + drain + fill) / kWordBits;
-  return int(2 * words / 5);
-}
-
-// One word a cycle refills a prefetch, which falls behind a group a cycle only when elements are
-// longer than a word.
-int run_word_wait(const hsr::Config& config) {
-  const int longest = longest_element(config);
-  const int ahead = (kRunGroups * (longest - kWordBits) + longest + kWordBits) / kWordBits;
-  return std::max(0, ahead - kHeldWords + kRefillCycles);
-}
-
-// Two word requests a cycle, at least one cycle a group
-int group_cycles(int words) { return std::max(1, (words + 1) / 2); }
 
 TestCase flush_point(const hsr::Build& build, const std::string& content, int bpp_x16, uint32_t seed) {
   hsr::Config config = hsr::Config::defaults(8, false, bpp_x16);
@@ -90,14 +63,13 @@ TestCase flush_point(const hsr::Build& build, const std::string& content, int bp
                  std::to_string(build.pixels_per_beat) + " cycles so that each slice takes its pixels at the engine "
                  "rate; every chunk's first beat within " + std::to_string(bound) +
                  " cycles of its slice line's last input beat, " + std::to_string(first_line_backlog(build)) +
-                 " more for slice 0 of the frame's first line, plus the cycles that the model's word requests add "
-                 "to the chunk's line-end run (at most " + std::to_string(run_phase_cycles(config)) + ")";
+                 " more for slice 0 of the frame's first line";
   test.configs = {config};
   test.images = {{content, seed}};
   test.seed = seed;
   test.timing = LineTiming::kEngineRate;
   test.flush_bound = bound;
-  test.flush_run_worst = run_phase_cycles(config);
+  test.flush_run_worst = 0;
   return test;
 }
 
@@ -107,23 +79,16 @@ int flush_bound(const hsr::Build& build, const hsr::Config& config) {
   const int front = kSplitterCycles + kInputFifoCycles + last_beat_cycles(build) + kColorCycles + kLookaheadCycles +
                     kDecisionCycles + kMatchLagCycles + last_group_wait(config) + kLoopCycles + kSizesCycles +
                     kCoderCycles + kLengthFifoCycles;
-  const int run = kRunGroups + run_word_wait(config);
-  const int back = kRateBufferCycles + kPackerCycles + kTransferCycles;
+  const int run = run_groups(config) + kReleaseCycles;
+  const int back = kPackerCycles + kTransferCycles;
   return front + run + back;
 }
 
 // The frame's second beat moves one cycle after the held first beat is taken.
 int first_line_backlog(const hsr::Build& build) { return build.pixels_per_beat - 1; }
 
-int run_extra_cycles(const hsr::EncodeResult& encoded, int line, int slice) {
-  std::vector<int> words;
-  for (const hsr::GroupInfo& group : encoded.groups)
-    if (group.line == line && group.slice == slice) words.push_back(group.words);
-  const size_t first = words.size() > size_t(kRunGroups) ? words.size() - size_t(kRunGroups) : 0;
-  int extra = 0;
-  for (size_t n = first; n < words.size(); ++n) extra += group_cycles(words[n]) - 1;
-  return extra;
-}
+// The release is at a fixed deadline, so a chunk's word requests add nothing to its flush.
+int run_extra_cycles(const hsr::EncodeResult& encoded, int line, int slice) { return 0; }
 
 std::vector<TestCase> flush_cases(const hsr::Build& build) {
   std::vector<TestCase> cases;
