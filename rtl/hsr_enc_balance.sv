@@ -186,7 +186,13 @@ module hsr_enc_balance
   assign popped_last = ((prefetch_pop != '0) && head_word.last)
                      || ((prefetch_pop == 2'd2) && second_word.last);
   assign count_after_pop = prefetch_count - PREFETCH_W'(prefetch_pop);
-  assign rd_count = read_after_pop[prefetch_pop];
+  always_comb begin
+    case (prefetch_pop)
+      2'd0: rd_count = read_after_pop[0];
+      2'd1: rd_count = read_after_pop[1];
+      default: rd_count = read_after_pop[2];
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -142,7 +142,11 @@ module hsr_enc_ratebuf
         acc <= '0;
         pos <= '0;
       end else begin
-        acc <= merged[lines_full*LINE_UNITS+:LINE_UNITS];
+        case (lines_full)
+          2'd0: acc <= merged[0+:LINE_UNITS];
+          2'd1: acc <= merged[LINE_UNITS+:LINE_UNITS];
+          default: acc <= merged[2*LINE_UNITS+:LINE_UNITS];
+        endcase
         pos <= end_units[POS_W-1:0];
       end
       if (chunk_end) begin
