@@ -761,7 +761,7 @@ Mux-word model
 The mux-word model and its three balance FIFOs are also tested alone by
 ``make -C dv/unit/enc_mux run``, which ``make test-unit`` runs. Each of eight
 seeds sends 300 lines of random elements through a three-cycle coder
-pipeline, with lines of 1 to 427 groups, element lengths from one bit to
+pipeline, with lines of 2 to 427 groups, element lengths from one bit to
 ``Lmax_s`` in runs of short, long and mixed lengths, frame and slice-row
 marks, a random format in each bank and random rate-buffer backpressure.
 Every line's words must equal those of a C++ request model written from
@@ -774,15 +774,24 @@ The model's checker asserts in every simulation of the model:
   line's last element is whole, counted as bits pushed against words
   requested in the line;
 * the queue stays within one group of the stall level, at most
-  ``SSM_DELAY + 4`` groups.
+  ``SSM_DELAY + 4`` groups;
+* a line's last group finds at most ``SSM_DELAY`` groups ahead of it and no
+  other line end, so the line-end run that the release deadline covers is
+  never longer, and the queue of release times never overflows (both on lines
+  of at least 96 groups, unless the rate buffer held the model in the line).
+
+The rate buffer's checker asserts that a chunk end leaves at most three lines
+queued and that a chunk is complete at its release, with at most two lines
+still queued, unless the rate buffer has held the model since the last
+release.
 
 The proof ``enc_balance.occupancy`` of ``make formal`` takes the last bound
 as its environment. It allows any timing of the pops of ready words, lets the
 model step its oldest queued element only when the FIFO holds no bit of it,
 and queues at most ``SSM_DELAY + 4`` elements and two line ends. The FIFO's
 capacity then follows from these rules instead of being assumed.
-``enc_balance.order`` runs on a FIFO of two words and keeps the capacity as an
-assumption.
+``enc_balance.order`` runs on a FIFO of four words, two in each bank, and
+keeps the capacity as an assumption.
 
 Throughput
 ~~~~~~~~~~
@@ -912,9 +921,9 @@ figure would be mostly that backlog. At the engine rate the figure contains:
   colour transform, lookahead, decision and prediction loop of the line's last
   group;
 * the substream coders and balance FIFOs;
-* the mux-word model's line-end run through the ``SSM_DELAY + 1`` groups it
-  holds at the line end, a cycle for each group and more for a group that
-  requests more than two words;
+* the mux-word model's line-end run through the ``min(G, SSM_DELAY + 1)``
+  groups it holds at the line end, one group a cycle, and the release of the
+  chunk at its fixed deadline;
 * the rate buffer's last writes, and the chunk packer's start, rate buffer
   read with the CRC step, field stage and output register, which drives
   ``m_axis``.
@@ -927,16 +936,12 @@ Slice 0 of a frame's first line therefore reaches its engine
 ``PIXELS_PER_BEAT - 1`` cycles behind the engine rate, and its flush is longer
 by that backlog.
 
-The tests hold every chunk to its own bound from the flush table in the
-architecture notes (Budgets, Line-end flush). The fixed rows come to 176
-cycles on the large build and 171 on the small, with the worst case of the
-words-wait and rate-buffer rows. Slice 0 of the frame's first line adds the
-backlog of ``PIXELS_PER_BEAT - 1`` cycles. The run's extra cycles for groups
-of more than two words are computed for each chunk from the reference model's
-word requests of its last ``SSM_DELAY + 1`` groups (one cycle for up to two
-requests, two for three or four, three for five or six). A test also fails if
-that figure ever exceeds the table's worst case of 74 cycles at 8 bpp or 105
-at 18 bpp.
+The tests hold every chunk to the sum of the flush table in the architecture
+notes (Budgets, Line-end flush), 159 cycles on the large build and 154 on the
+small at ``MAX_SLICE_WIDTH``. Slice 0 of the frame's first line adds the
+backlog of ``PIXELS_PER_BEAT - 1`` cycles. No row of the table depends on the
+content, because the encoder releases every chunk at a fixed deadline after
+its line end.
 
 A chunk whose first beat moves before the last input beat of its slice line
 fails the test, as does a chunk left unmeasured. With the stand-in encoder
@@ -957,45 +962,14 @@ test                         checks
 ``flush_noise_18``
 ``flush_noise_tail_12b_18``  the same with the registers and image of
                              ``link_start_first_chunk_12b_noise_tail``, whose
-                             line-end runs ask for more words (the model's
-                             run extra reaches 76 cycles)
+                             line-end runs ask for the most words
 ===========================  ==================================================
 
-test                     large            small
-=======================  ===============  ===============
-``flush_text_8``         166 (159.2)      161 (155.5)
-``flush_text_18``        178 (173.5)      174 (162.8)
-``flush_gradient_8``     165 (159.1)      156 (154.2)
-``flush_gradient_18``    170 (164.4)      163 (160.2)
-``flush_noise_8``        174 (160.0)      156 (153.6)
-``flush_noise_18``       176 (164.4)      164 (159.6)
-=======================  ===============  ===============
-
-The figures are the largest flush and, in parentheses, the mean over the 32
-chunks, in cycles, as ``make test`` measured them in the CI run that the
-README reports.
-=======
-Every flush test passes on both builds, and every chunk is 16 to 18 cycles
-under its bound whatever its run's extra cycles (0 to 20 in these tests). The
-run rows therefore match the design chunk by chunk. The spare cycles are
-the words-wait row (16), which the traced runs never waited for, and one or
-two more, among them the rate buffer's fourth cycle where only one beat line
-is left.
-
-=======================  ==============  ======  ==============  ======
-test                     large           margin  small           margin
-=======================  ==============  ======  ==============  ======
-``flush_text_8``         166 (159.2)     17      161 (155.5)     16
-``flush_text_18``        178 (173.5)     16      174 (162.8)     17
-``flush_gradient_8``     165 (159.1)     17      156 (154.2)     16
-``flush_gradient_18``    170 (164.4)     16      163 (160.2)     17
-``flush_noise_8``        174 (160.0)     16      156 (153.6)     16
-``flush_noise_18``       176 (164.4)     17      164 (159.6)     16
-=======================  ==============  ======  ==============  ======
-
-The flush figures are the largest and, in parentheses, the mean over the 32
-chunks, in cycles. The margin is the least over the chunks of the bound less
-the flush.
+Every flush test passes on both builds in ``make test``, and every chunk's
+flush equals its bound, so no content moves it. Each of the seven tests
+measures a largest flush of 166 cycles (mean 159.2 over its 32 chunks) on
+the large build and 155 (154.0) on the small, with a least margin of 0 at
+slice 0 of the frame's first line.
 
 Decoder input backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1796,7 +1770,7 @@ lanes, on the RTL of release 1.2 less its ``VERSION`` value. A run fails past
      - unbounded
      - pass (1 s, 2 s)
    * - ``enc_ratebuf``
-     - ``hsr_enc_ratebuf``: lines held within the macro's words, no read of an unwritten line, one chunk end pending
+     - ``hsr_enc_ratebuf``: lines held within the macro's words, no read of an unwritten line, room for the descriptor at a chunk end, the write queue within its four lines
      - k-induction
      - unbounded
      - pass (23 s)
