@@ -8,12 +8,13 @@ module hsr_enc_ratebuf_fv
     input logic                     rst_n,
     input logic [WIDTH_W+BPP_W-1:0] width_bpp_0,
     input logic [WIDTH_W+BPP_W-1:0] width_bpp_1,
-    input logic [              1:0] word_count,
+    input logic [              2:0] word_count,
     input logic                     chunk_start,
     input logic                     chunk_row_first,
     input logic                     chunk_frame_first,
     input logic                     chunk_parity,
     input logic                     chunk_end,
+    input logic                     chunk_release,
     input logic                     beat_req
 );
 
@@ -46,7 +47,8 @@ module hsr_enc_ratebuf_fv
     cfg_bank[1].width_bpp = width_bpp_1;
   end
 
-  // The stored data plays no part in the properties, so words carry zero.
+  // The stored data plays no part in the properties, so words carry zero. Releases may come in any
+  // cycle, since they only hold chunks back from the packer.
   hsr_enc_ratebuf #(
       .LINES(LINES)
   ) u_dut (
@@ -60,6 +62,7 @@ module hsr_enc_ratebuf_fv
       .chunk_frame_first(chunk_frame_first),
       .chunk_parity     (chunk_parity),
       .chunk_end        (chunk_end),
+      .chunk_release    (chunk_release),
       .word_ready       (word_ready),
       .chunk_valid      (chunk_valid),
       .chunk_bits       (chunk_bits),
@@ -79,6 +82,7 @@ module hsr_enc_ratebuf_fv
   // A chunk is one slice line of at least MIN_SLICE_WIDTH pixels, so it spans far more than the
   // CHUNK_MIN_CYCLES that the proof assumes between its start and its end.
   localparam int unsigned CHUNK_MIN_CYCLES = 4;
+  localparam int unsigned CHUNK_MAX_WORDS = 480;  // B(L) of 23,040 bits at most
 
   logic ready_q;
   logic chunk_open;
@@ -100,11 +104,12 @@ module hsr_enc_ratebuf_fv
 
   always_comb begin
     if (rst_n) begin
-      assume (word_count <= 2'd2);
+      assume (word_count <= 3'd6);
       if (word_count != '0 || chunk_start || chunk_end) assume (ready_q);
       if (chunk_start) assume (!chunk_open);
       if (word_count != '0 || chunk_end) assume (chunk_open || chunk_start);
       if (chunk_end) assume (!chunk_start && 32'(chunk_age) >= CHUNK_MIN_CYCLES);
+      assume (32'(u_dut.chunk_words) + 32'(word_count) <= CHUNK_MAX_WORDS);
     end
   end
 
@@ -117,15 +122,15 @@ module hsr_enc_ratebuf_fv
   read_written_a :
   assert property (@(posedge clk) !rst_n || !u_dut.ram_read || 32'(u_dut.lines_used) > 32'(u_dut.queue_count));
 
-  one_pending_a :
-  assert property (@(posedge clk) !rst_n || !chunk_end || !u_dut.pending_valid);
+  chunk_end_room_a :
+  assert property (@(posedge clk) !rst_n || !chunk_end || 32'(u_dut.desc_count) < 2);
 
   // INDUCTION INVARIANTS
   // Every line of a chunk is in the RAM or the write queue until its beats are read, and the write
-  // queue holds only lines of the pending chunk and of the open one.
+  // queue holds only lines of the newest chunk and of the open one.
   logic [31:0] head_left;
   logic [31:0] second_lines;
-  logic [31:0] pending_lines;
+  logic [31:0] newest_left;
   logic [31:0] lines_held;
 
   always_comb begin
@@ -137,23 +142,24 @@ module hsr_enc_ratebuf_fv
     if (u_dut.desc_count == 2'd2) begin
       second_lines = 32'(u_dut.u_desc_fifo.mem_q[!u_dut.u_desc_fifo.rd_ptr_q][9:2]);  // lines field
     end
-    pending_lines = u_dut.pending_valid ? 32'(u_dut.pending_lines) : 0;
+    newest_left = (u_dut.desc_count == 2'd2) ? second_lines : head_left;
     lines_held = head_left + second_lines + 32'(u_dut.chunk_lines);
-    if (u_dut.pending_valid) lines_held += 32'(u_dut.pending_desc.lines);
   end
 
   lines_held_a :
   assert property (@(posedge clk) !rst_n || 32'(u_dut.lines_used) >= lines_held);
 
+  chunk_words_a :
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.chunk_words) <= CHUNK_MAX_WORDS);
+
+  // The open chunk's words fill its completed lines and the units gathered so far.
+  gather_a :
+  assert property (@(posedge clk)
+      !rst_n || 16 * 32'(u_dut.chunk_lines) + 32'(u_dut.pos) == 3 * 32'(u_dut.chunk_words));
+
   queue_owned_a :
   assert property (@(posedge clk)
-      !rst_n || 32'(u_dut.queue_count) <= pending_lines + 32'(u_dut.chunk_lines));
-
-  pending_queued_a :
-  assert property (@(posedge clk)
-      !rst_n || !u_dut.pending_valid
-      || (32'(u_dut.pending_lines) <= 32'(u_dut.queue_count)
-          && u_dut.pending_lines <= u_dut.pending_desc.lines));
+      !rst_n || 32'(u_dut.queue_count) <= newest_left + 32'(u_dut.chunk_lines));
 
   beat_index_a :
   assert property (@(posedge clk)
@@ -161,10 +167,13 @@ module hsr_enc_ratebuf_fv
                  : (u_dut.beat_total == '0 || u_dut.beat_index < u_dut.beat_total)));
 
   queue_fits_a :
-  assert property (@(posedge clk) !rst_n || 32'(u_dut.queue_base) + 32'(u_dut.lines_out) <= 2);
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.queue_base) + 32'(u_dut.lines_out) <= 4);
 
   queue_max_a :
-  assert property (@(posedge clk) !rst_n || u_dut.queue_count <= 2'd2);
+  assert property (@(posedge clk) !rst_n || 32'(u_dut.queue_count) <= 4);
+
+  ready_queue_a :
+  assert property (@(posedge clk) !rst_n || !u_dut.word_ready || 32'(u_dut.queue_count) <= 2);
 
   desc_fifo_a :
   assert property (@(posedge clk)

@@ -7,7 +7,7 @@ module hsr_enc_ratebuf_chk
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic [            1:0] word_count,
+    input logic [            2:0] word_count,
     input logic                   chunk_start,
     input logic                   chunk_end,
     input logic [            3:0] pos,
@@ -15,15 +15,18 @@ module hsr_enc_ratebuf_chk
     input logic [            7:0] chunk_lines,
     input logic [            1:0] lines_out,
     input logic [LINE_BITS_W-1:0] budget_q,
-    input logic [            1:0] queue_base,
-    input logic                   pending_valid,
+    input logic [            2:0] queue_base,
     input logic [            8:0] lines_used,
     input logic [            1:0] desc_count,
     input logic                   chunk_valid,
     input logic                   beat_req,
     input logic                   beat_gnt,
     input logic                   ram_read,
-    input logic [            1:0] queue_count
+    input logic [            2:0] queue_count,
+    input logic                   word_ready,
+    input logic                   chunk_release,
+    input logic                   desc_push,
+    input logic [            2:0] released
 );
 
   logic [31:0] words_at_end;
@@ -46,12 +49,12 @@ module hsr_enc_ratebuf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    chunk_end |-> lines_at_end == (MUX_WORD_W * words_at_end + CHUNK_BUS_W - 1) / CHUNK_BUS_W);
 
-  one_chunk_end_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) chunk_end |-> !pending_valid);
+  chunk_end_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_end |-> 32'(desc_count) < DESC_DEPTH);
 
   // OCCUPANCY
   write_queue_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_base) + 32'(lines_out) <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_base) + 32'(lines_out) <= 4);
 
   ram_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(lines_used) <= LINES);
@@ -62,6 +65,35 @@ module hsr_enc_ratebuf_chk
 
   at_most_two_chunks :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(desc_count) <= DESC_DEPTH);
+
+  // RELEASE
+  // At its deadline a chunk is complete, with its descriptor pushed and at most two lines still
+  // queued, so the packer's first read two cycles later finds them written. This holds unless
+  // the buffer has held the model back since the last release.
+  logic held_since_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_since_release <= 1'b0;
+    else if (chunk_release) held_since_release <= !word_ready;
+    else if (!word_ready) held_since_release <= 1'b1;
+  end
+
+  complete_at_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (chunk_release && !held_since_release)
+                   |-> (32'(desc_count) + 32'(desc_push) > 32'(released)) && (queue_count <= 2));
+
+  // Lines arrive at under one a cycle over any run of groups, so a chunk end leaves at most three
+  // lines queued.
+  lines_queued_at_chunk_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (chunk_end && !held_since_release) |-> 32'(queue_base) + 32'(lines_out) <= 3);
+
+  releases_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(released) <= DESC_DEPTH + 2);
+
+  valid_only_released :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_valid |-> released != 0);
 
   // PACKER PORT
   grant_on_request :
@@ -84,12 +116,15 @@ bind hsr_enc_ratebuf hsr_enc_ratebuf_chk #(
     .lines_out    (lines_out),
     .budget_q     (budget_q),
     .queue_base   (queue_base),
-    .pending_valid(pending_valid),
     .lines_used   (9'(lines_used)),
     .desc_count   (2'(desc_count)),
     .chunk_valid  (chunk_valid),
     .beat_req     (beat_req),
     .beat_gnt     (beat_gnt),
     .ram_read     (ram_read),
-    .queue_count  (queue_count)
+    .queue_count  (queue_count),
+    .word_ready   (word_ready),
+    .chunk_release(chunk_release),
+    .desc_push    (desc_push),
+    .released     (3'(released))
 );
