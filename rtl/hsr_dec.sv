@@ -109,9 +109,19 @@ module hsr_dec
 
   // FRAME ABORT
   // Raised by the chunk demux for a short frame and answered by the raster output once the
-  // back half has dropped the frame.
+  // back half has dropped the frame. Only the frame in the demux is dropped, and its bank
+  // parity tells its chunks, groups and lines from those of an older frame.
   logic frame_abort;
   logic abort_done;
+  logic abort_parity;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      abort_parity <= 1'b0;
+    end else if (sof_ack) begin
+      abort_parity <= sof_parity;
+    end
+  end
 
   // INPUT SKID BUFFER
   // s_axis_tready comes from a register. The demux sees an accepted beat in the same cycle, or
@@ -220,6 +230,7 @@ module hsr_dec
     logic                           chunk_pad_any;
     logic         [LINE_BITS_W-1:0] chunk_pad_last;
     logic                           chunk_damaged;
+    logic                           chunk_drop;
     logic                           chunk_done;
     logic                           beat_avail;
     logic                           next_beat_avail;
@@ -241,6 +252,7 @@ module hsr_dec
         .rst_n            (rst_sync_n),
         .cfg_bank         (cfg_bank),
         .flush            (frame_abort),
+        .flush_parity     (abort_parity),
         .wr_valid         (rx_valid[s]),
         .wr_ready         (rx_ready[s]),
         .wr_data          (rx_data),
@@ -261,6 +273,7 @@ module hsr_dec
         .chunk_pad_any    (chunk_pad_any),
         .chunk_pad_last   (chunk_pad_last),
         .chunk_damaged    (chunk_damaged),
+        .chunk_drop       (chunk_drop),
         .chunk_done       (chunk_done),
         .beat_avail       (beat_avail),
         .next_beat_avail  (next_beat_avail),
@@ -275,6 +288,7 @@ module hsr_dec
         .rst_n            (rst_sync_n),
         .cfg_bank         (cfg_bank),
         .flush            (frame_abort),
+        .flush_parity     (abort_parity),
         .chunk_valid      (chunk_valid),
         .chunk_end_bits   (chunk_end_bits),
         .chunk_row_first  (chunk_row_first),
@@ -286,6 +300,7 @@ module hsr_dec
         .chunk_pad_any    (chunk_pad_any),
         .chunk_pad_last   (chunk_pad_last),
         .chunk_damaged    (chunk_damaged),
+        .chunk_drop       (chunk_drop),
         .chunk_done       (chunk_done),
         .beat_avail       (beat_avail),
         .next_beat_avail  (next_beat_avail),
@@ -308,6 +323,7 @@ module hsr_dec
         .rst_n          (rst_sync_n),
         .cfg_bank       (cfg_bank),
         .frame_abort    (frame_abort),
+        .abort_parity   (abort_parity),
         .grp_valid      (grp_valid),
         .grp            (grp),
         .grp_ready      (grp_ready),
@@ -317,6 +333,7 @@ module hsr_dec
         .out_frame_first(out_frame_first),
         .out_parity     (out_parity),
         .out_release    (buf_rd_en[s]),
+        .out_level      (buf_level[s]),
         .slice_err      (back_slice_err[s])
     );
 
@@ -328,6 +345,7 @@ module hsr_dec
         .clk             (clk),
         .rst_n           (rst_sync_n),
         .frame_abort     (frame_abort),
+        .abort_parity    (abort_parity),
         .wr_en           (out_valid),
         .wr_pix          (out_pix),
         .wr_line_first   (out_line_first),
@@ -368,6 +386,7 @@ module hsr_dec
       .rst_n               (rst_sync_n),
       .cfg_bank            (cfg_bank),
       .frame_abort         (frame_abort),
+      .abort_parity        (abort_parity),
       .bank_take           (bank_take),
       .abort_done          (abort_done),
       .buf_rd_en           (buf_rd_en),

@@ -6,23 +6,25 @@ module hsr_dec_back
     parameter int unsigned PIXELS_PER_BEAT = 8,
     parameter int unsigned OUT_DEPTH = 128  // output buffer words
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  hsr_cfg_t     cfg_bank       [2],
-    input  logic         frame_abort,         // back to the reset state, the frame is dropped
+    input logic clk,
+    input logic rst_n,
+    input hsr_cfg_t cfg_bank[2],
+    input logic frame_abort,  // drops the abandoned frame
+    input logic abort_parity,
     // parsed groups
-    input  logic         grp_valid,
-    input  hsr_group_t   grp,
-    output logic         grp_ready,
+    input logic grp_valid,
+    input hsr_group_t grp,
+    output logic grp_ready,
     // decoded pixels to the output buffer
-    output logic         out_valid,
+    output logic out_valid,
     output hsr_bus_pix_t out_pix,
-    output logic         out_line_first,
-    output logic         out_frame_first,
-    output logic         out_parity,
-    input  logic         out_release,         // one word of the output buffer was read
+    output logic out_line_first,
+    output logic out_frame_first,
+    output logic out_parity,
+    input logic out_release,  // one word of the output buffer was read
+    input logic [$clog2(OUT_DEPTH*PIXELS_PER_BEAT+1)-1:0] out_level,  // pixels in the buffer
     // ICH index to an invalid entry
-    output logic         slice_err
+    output logic slice_err
 );
 
   localparam int unsigned COMP_W = CHROMA_W;
@@ -57,20 +59,24 @@ module hsr_dec_back
   endfunction
 
   // FRAME ABORT
-  // The state is cleared in the abort cycle and in the one after it, so that a group the front
-  // still offers in that cycle is dropped as well.
+  // Groups of the abandoned frame are dropped in the abort cycle and in the one after it, so
+  // that a group the front still offers in that cycle is dropped as well. The pipeline holds
+  // one frame at a time, because a frame's first line waits for it to empty. If it holds the
+  // abandoned frame, it is cleared in the same two cycles. Older lines in the output buffer
+  // stay, so the credit is then taken from the buffer's level after its own drop.
   logic abort_q;
-  logic flush;
+  logic drop_parity;  // frame dropped in the two cycles
+  logic abort_parity_q;
+  logic line_parity_q;  // frame of the last line started
+  logic flush_start;
+  logic flush_q;
+  logic flush;  // the pipeline holds the abandoned frame
+  logic credit_reload;  // the buffer may have dropped pixels issued here
+  logic grp_drop;
+  logic grp_take_drop;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      abort_q <= 1'b0;
-    end else begin
-      abort_q <= frame_abort;
-    end
-  end
-
-  assign flush = frame_abort || abort_q;
+  assign drop_parity = frame_abort ? abort_parity : abort_parity_q;
+  assign flush = flush_start || flush_q;
 
   // GROUP REGISTER
   // The rate and syntax fields of the record are not needed here.
@@ -84,8 +90,10 @@ module hsr_dec_back
   logic group_done;
 
   assign group_start = issue && (pix_idx == 2'd0);
-  assign group_done  = issue && (pix_idx == 2'(GROUP_PIXELS - 1));
-  assign grp_ready   = !grp_held || group_done;
+  assign group_done = issue && (pix_idx == 2'(GROUP_PIXELS - 1));
+  assign grp_ready = !grp_held || group_done;
+  assign grp_drop = (frame_abort || abort_q) && grp_held && (grp_q.parity == drop_parity);
+  assign grp_take_drop = (frame_abort || abort_q) && (grp.parity == drop_parity);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,7 +104,9 @@ module hsr_dec_back
       pix_idx  <= '0;
     end else begin
       if (grp_ready) begin
-        grp_held <= grp_valid;
+        grp_held <= grp_valid && !grp_take_drop;
+      end else if (grp_drop) begin
+        grp_held <= 1'b0;
       end
       if (group_done) begin
         pix_idx <= '0;
@@ -131,12 +141,13 @@ module hsr_dec_back
   logic pad;  // x_q >= width_q, registered
 
   assign pipe_empty = (inflight == '0);
-  assign line_end   = group_done && grp_q.line_last;
-  assign line_open  = !line_run && grp_held && !lb_wr_drop && (pipe_empty || !grp_q.frame_first);
-  assign line_chain = line_end && grp_valid && grp.line_first && !grp.frame_first;
+  assign line_end = group_done && grp_q.line_last;
+  assign line_open  = !line_run && grp_held && !grp_drop && !lb_wr_drop &&
+      (pipe_empty || !grp_q.frame_first);
+  assign line_chain = line_end && grp_valid && grp.line_first && !grp.frame_first && !grp_take_drop;
   assign line_start = line_open || line_chain;
-  assign row_open   = (line_open && grp_q.row_first) || (line_chain && grp.row_first);
-  assign cfg_load   = line_open && pipe_empty;
+  assign row_open = (line_open && grp_q.row_first) || (line_chain && grp.row_first);
+  assign cfg_load = line_open && pipe_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,6 +163,31 @@ module hsr_dec_back
         line_run <= 1'b0;
       end
       line_start_q <= line_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_parity_q <= 1'b0;
+    end else if (line_start) begin
+      line_parity_q <= line_open ? grp_q.parity : grp.parity;
+    end
+  end
+
+  // Abort state
+  assign flush_start = frame_abort && (line_parity_q == abort_parity) && (line_run || !pipe_empty);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+      abort_parity_q <= 1'b0;
+      flush_q <= 1'b0;
+      credit_reload <= 1'b0;
+    end else begin
+      abort_q <= frame_abort;
+      abort_parity_q <= abort_parity;
+      flush_q <= flush_start;
+      credit_reload <= frame_abort && (line_parity_q == abort_parity);
     end
   end
 
@@ -227,6 +263,9 @@ module hsr_dec_back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit <= CREDIT_W'(CREDIT_MAX);
+    end else if (credit_reload) begin
+      credit <= CREDIT_W'(CREDIT_MAX) - CREDIT_W'(out_level) - CREDIT_W'(issue && !pad) +
+          (out_release ? CREDIT_W'(PIXELS_PER_BEAT) : '0);
     end else if (flush) begin
       credit <= CREDIT_W'(CREDIT_MAX);
     end else begin

@@ -33,16 +33,23 @@ module hsr_dec_back_chk
     input logic                      pad_s2,
     input logic                      out_valid,
     input logic                      grp_held,
-    input logic                      abort_q
+    input logic                      grp_parity,
+    input logic                      abort_q,
+    input logic                      abort_window,
+    input logic                      abort_parity_q,
+    input logic                      flush_q,
+    input logic                      credit_reload,
+    input logic       [CREDIT_W-1:0] out_level
 );
 
   // GROUP HANDSHAKE
-  // A frame abort drops the head group on both sides of the handshake.
+  // A frame abort may drop the head group on both sides of the handshake, in the abort cycle or
+  // the one after it.
   a_grp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grp_valid && !grp_ready |=> abort_q || (grp_valid && $stable(
+                   grp_valid && !grp_ready && !abort_window |=> grp_valid && $stable(
       grp
-  )))
+  ))
   else $error("hsr_dec_back: group record changed or dropped before it was taken");
 
   a_grp_known :
@@ -123,12 +130,29 @@ module hsr_dec_back_chk
   else $error("hsr_dec_back: pixel issued without output room");
 
   // FRAME ABORT
-  // In the cycle after an abort the back end is empty and sends nothing more of the frame.
+  // In the cycle after an abort that finds the abandoned frame in the pipeline, the back end is
+  // empty and sends nothing more of the frame.
   a_abort_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   abort_q |-> !grp_held && !line_run && inflight == '0 && !out_valid
-                   && credit == CREDIT_W'(CREDIT_MAX))
+                   flush_q |-> !grp_held && !line_run && inflight == '0 && !out_valid)
   else $error("hsr_dec_back: state of the dropped frame left after an abort");
+
+  // No group of the abandoned frame is held after the two cycles of the abort.
+  a_abort_no_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_q |-> !(grp_held && grp_parity == abort_parity_q) ##1
+                   !(grp_held && grp_parity == abort_parity_q))
+  else $error("hsr_dec_back: group of the abandoned frame held after the abort");
+
+  // The credit is reloaded from the output buffer's level after its drop, in a cycle without a
+  // write to the buffer, and accounts for every pixel still to be written.
+  a_abort_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   credit_reload |-> !out_valid ##1
+                   credit + CREDIT_W'(out_level) == CREDIT_W'(CREDIT_MAX) - CREDIT_W'($past(
+      issue && !pad
+  )))
+  else $error("hsr_dec_back: output credit after an abort disagrees with the output buffer");
 
   // PIXELS IN FLIGHT
   a_inflight_range :
@@ -170,5 +194,11 @@ bind hsr_dec_back hsr_dec_back_chk #(
     .pad_s2         (pad_s2),
     .out_valid      (out_valid),
     .grp_held       (grp_held),
-    .abort_q        (abort_q)
+    .grp_parity     (grp_q.parity),
+    .abort_q        (abort_q),
+    .abort_window   (frame_abort || abort_q),
+    .abort_parity_q (abort_parity_q),
+    .flush_q        (flush_q),
+    .credit_reload  (credit_reload),
+    .out_level      (out_level)
 );

@@ -5,7 +5,8 @@ module hsr_dec_front
     input  logic                         clk,
     input  logic                         rst_n,
     input  hsr_cfg_t                     cfg_bank         [2],
-    input  logic                         flush,                 // frame abort, drop the frame
+    input  logic                         flush,                 // frame abort
+    input  logic                         flush_parity,          // frame to drop
     // head chunk of the receive buffer
     input  logic                         chunk_valid,
     input  logic       [LINE_BITS_W-1:0] chunk_end_bits,        // B(L), less the CRC field
@@ -18,6 +19,7 @@ module hsr_dec_front
     input  logic                         chunk_pad_any,
     input  logic       [LINE_BITS_W-1:0] chunk_pad_last,
     input  logic                         chunk_damaged,         // tlast or tkeep against B(L)
+    input  logic                         chunk_drop,            // the abort drops the head chunk
     output logic                         chunk_done,
     // beats of the head chunk
     input  logic                         beat_avail,
@@ -96,6 +98,7 @@ module hsr_dec_front
   logic abort_hold;  // abort seen, a group is still between decision and report
   logic aborting;
   logic abort_reset;
+  logic group_keep;  // while aborting, the group between commit and record is an older frame's
 
   // FUNNELS AND WORDS
   logic [NUM_SUBSTREAMS-1:0][FUNNEL_W-1:0] funnel_head;
@@ -172,16 +175,21 @@ module hsr_dec_front
   // cycles before its first commit, which is the rate model's decision latency. A row in error
   // skips the start rule.
   assign enter_error = (state == ST_IDLE) && chunk_valid && (row_error || pad_pulse) &&
-      !chunk_row_first && !aborting;
+      !chunk_row_first && !aborting && !chunk_drop;
   assign start_idle = (state == ST_IDLE) && start_ok && !rc_drain &&
-      !((row_error || pad_pulse) && !chunk_row_first) && !aborting;
-  assign start_overlap = (state == ST_PARSE) && group_ctx.line_last && start_ok && !aborting;
+      !((row_error || pad_pulse) && !chunk_row_first) && !aborting && !chunk_drop;
+  assign start_overlap = (state == ST_PARSE) && group_ctx.line_last && start_ok && !aborting &&
+      !chunk_drop;
 
-  // A frame abort returns the front to its reset state once no group is left between the rate
-  // model's decision and report, which takes at most the parse cycle of a group. No group is
-  // committed meanwhile, so the rate model's queue of groups in flight ends empty.
-  assign aborting = flush || abort_hold;
+  // A frame abort of the frame of the last line taken returns the front to its reset state once
+  // no group is left between the rate model's decision and report, which takes at most the
+  // parse cycle of a group. No group is committed meanwhile, so the rate model's queue of
+  // groups in flight ends empty. The line taken stays that of the abandoned frame until the
+  // reset, and the last group of an older frame's line, parsed while that line started, is kept
+  // and pushed. An abort of another frame leaves the front alone.
+  assign aborting = (flush && (line_parity == flush_parity)) || abort_hold;
   assign abort_reset = aborting && (state != ST_PARSE);
+  assign group_keep = (group_ctx.parity != line_parity);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +254,7 @@ module hsr_dec_front
     if (!rst_n) begin
       pad_error <= 1'b0;
       pad_pulse <= 1'b0;
-    end else if (abort_reset) begin
+    end else if (abort_reset && !group_keep) begin
       pad_error <= 1'b0;
       pad_pulse <= 1'b0;
     end else begin
@@ -423,7 +431,7 @@ module hsr_dec_front
       .clk            (clk),
       .rst_n          (rst_n),
       .restart        (chunk_done),
-      .flush          (aborting),
+      .flush          (aborting || chunk_drop),
       .beat_avail     (beat_avail),
       .next_beat_avail(next_beat_avail),
       .beat_req       (beat_req),
@@ -619,7 +627,7 @@ module hsr_dec_front
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_pending <= 1'b0;
-    end else if (abort_reset) begin
+    end else if (abort_reset && !group_keep) begin
       record_pending <= 1'b0;
     end else if (state == ST_REPORT) begin
       record_pending <= 1'b1;
@@ -640,18 +648,36 @@ module hsr_dec_front
     record_error.error       = 1'b1;
   end
 
-  assign fifo_push = !fifo_full && !aborting && (record_pending || (state == ST_ERROR));
+  assign fifo_push = !fifo_full &&
+      (record_pending ? (!aborting || group_keep) : ((state == ST_ERROR) && !aborting));
   assign fifo_push_data = record_pending ? record_parsed : record_error;
 
-  // The group FIFO is emptied by a frame abort, so it is built here rather than on hsr_fifo.
+  // A frame abort drops the records of the abandoned frame from the group FIFO, so it is built
+  // here rather than on hsr_fifo. They are the newest ones, behind any record of an older frame.
   localparam int unsigned GROUP_PTR_W = $clog2(GROUP_FIFO_DEPTH);
+  localparam int unsigned GROUP_CNT_W = $clog2(GROUP_FIFO_DEPTH + 1);
 
-  hsr_group_t                   group_entry    [GROUP_FIFO_DEPTH];
-  logic       [GROUP_PTR_W-1:0] group_wr_index;
-  logic       [GROUP_PTR_W-1:0] group_rd_index;
-  logic                         fifo_pop;
+  hsr_group_t group_entry[GROUP_FIFO_DEPTH];
+  logic [GROUP_PTR_W-1:0] group_wr_index;
+  logic [GROUP_PTR_W-1:0] group_rd_index;
+  logic fifo_pop;
+  logic [GROUP_CNT_W-1:0] group_kept;  // records older than the abandoned frame
+  logic [GROUP_CNT_W-1:0] group_count_drop;  // count after the drop, this cycle's moves included
 
   assign fifo_pop = grp_valid && grp_ready;
+
+  always_comb begin
+    group_kept = '0;
+    for (int i = 0; i < GROUP_FIFO_DEPTH; i++) begin
+      if ((GROUP_CNT_W'(GROUP_PTR_W'(i) - group_rd_index) < fifo_count) &&
+          (group_entry[i].parity != line_parity)) begin
+        group_kept = group_kept + 1'b1;
+      end
+    end
+  end
+
+  assign group_count_drop = group_kept + GROUP_CNT_W'(fifo_push) -
+      GROUP_CNT_W'(fifo_pop && (grp.parity != line_parity));
   assign fifo_full = (fifo_count == ($clog2(GROUP_FIFO_DEPTH + 1))'(GROUP_FIFO_DEPTH));
   assign fifo_empty = (fifo_count == '0);
   assign grp = group_entry[group_rd_index];
@@ -668,9 +694,9 @@ module hsr_dec_front
       group_rd_index <= '0;
       fifo_count     <= '0;
     end else if (abort_reset) begin
-      group_wr_index <= '0;
-      group_rd_index <= '0;
-      fifo_count     <= '0;
+      group_rd_index <= group_rd_index + GROUP_PTR_W'(fifo_pop);
+      group_wr_index <= group_rd_index + GROUP_PTR_W'(fifo_pop) + GROUP_PTR_W'(group_count_drop);
+      fifo_count     <= group_count_drop;
     end else begin
       if (fifo_push) begin
         group_wr_index <= group_wr_index + 1'b1;

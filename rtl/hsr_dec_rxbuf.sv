@@ -5,7 +5,8 @@ module hsr_dec_rxbuf
     input  logic                       clk,
     input  logic                       rst_n,
     input  hsr_cfg_t                   cfg_bank         [2],
-    input  logic                       flush,                 // frame abort, drop every chunk
+    input  logic                       flush,                 // frame abort
+    input  logic                       flush_parity,          // frame to drop
     // from the chunk demultiplexer
     input  logic                       wr_valid,
     output logic                       wr_ready,
@@ -28,6 +29,7 @@ module hsr_dec_rxbuf
     output logic                       chunk_pad_any,         // a one bit below B(L) in the chunk
     output logic     [LINE_BITS_W-1:0] chunk_pad_last,        // last such bit, once all arrived
     output logic                       chunk_damaged,         // tlast or tkeep against B(L)
+    output logic                       chunk_drop,            // the abort drops the head chunk
     input  logic                       chunk_done,            // front has finished the chunk
     // beats of the head chunk, in order
     output logic                       beat_avail,
@@ -120,6 +122,24 @@ module hsr_dec_rxbuf
   logic [CHUNK_BUS_W-1:0] prefetch_data;
   logic beat_from_prefetch;
 
+  // FRAME ABORT
+  // The abandoned frame is the newest one in the buffer, so its chunks are the last ones held.
+  // If the head chunk is one of them, or no chunk is held, the buffer is emptied as at reset,
+  // which also drops the rest of a chunk that the front released before it had arrived.
+  // Otherwise the chunks from the frame's first one on are dropped and the older ones stay.
+  // Their beats were all
+  // written several cycles before the abort, because the abort waits for the demux's input
+  // FIFO to empty behind the new frame's first beats.
+  logic tail_held;  // first chunk of the newest frame, not yet released
+  logic tail_parity;
+  logic [DESC_IDX_W-1:0] tail_index;
+  logic [PTR_W-1:0] tail_base;
+  logic drop_all;
+  logic drop_tail;
+  logic drop_next;  // the chunk behind the head is dropped
+  logic drop_any;
+  logic [DESC_IDX_W-1:0] tail_kept;  // chunks kept by drop_tail, this cycle's release included
+
   // INPUT
   // The write queue drains two beats in a cycle without a read and one beside a read, so it
   // does not fill while the buffer has room. Its term in the ready only guards the data.
@@ -133,7 +153,7 @@ module hsr_dec_rxbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_count <= '0;
-    end else if (flush) begin
+    end else if (drop_any) begin
       wq_count <= '0;
     end else begin
       wq_count <= wq_count + (WQ_IDX_W + 1)'(accept) - (WQ_IDX_W + 1)'(write_first) -
@@ -204,7 +224,7 @@ module hsr_dec_rxbuf
     end else if (flush) begin
       wr_beat_count <= '0;
       pad_valid_s1  <= 1'b0;
-      pad_valid_s2  <= 1'b0;
+      pad_valid_s2  <= pad_valid_s1 && !drop_any;
     end else begin
       pad_valid_s1 <= accept;
       pad_valid_s2 <= pad_valid_s1;
@@ -295,7 +315,7 @@ module hsr_dec_rxbuf
   // with this cycle's writes to it forwarded, so the front and the rate model read it without
   // the descriptor multiplexer.
   always_comb begin
-    head_index_next = flush ? '0 : desc_rd_index + DESC_IDX_W'(chunk_done);
+    head_index_next = drop_all ? '0 : desc_rd_index + DESC_IDX_W'(chunk_done);
     head_next = desc_entry[head_index_next];
     if (desc_write && (desc_wr_index == head_index_next)) begin
       head_next = desc_new;
@@ -323,10 +343,14 @@ module hsr_dec_rxbuf
       desc_wr_index <= '0;
       desc_rd_index <= '0;
       desc_count    <= '0;
-    end else if (flush) begin
+    end else if (drop_all) begin
       desc_wr_index <= '0;
       desc_rd_index <= '0;
       desc_count    <= '0;
+    end else if (drop_tail) begin
+      desc_wr_index <= tail_index;
+      desc_rd_index <= desc_rd_index + DESC_IDX_W'(chunk_done);
+      desc_count    <= (DESC_IDX_W + 1)'(tail_kept);
     end else begin
       if (desc_push) begin
         desc_wr_index <= desc_wr_index + 1'b1;
@@ -360,17 +384,22 @@ module hsr_dec_rxbuf
       release_ptr <= '0;
       read_ptr    <= '0;
       head_end    <= '0;
-    end else if (flush) begin
+    end else if (drop_all) begin
       alloc_ptr   <= '0;
       write_ptr   <= '0;
       release_ptr <= '0;
       read_ptr    <= '0;
       head_end    <= '0;
     end else begin
-      if (accept) begin
-        alloc_ptr <= alloc_ptr + 1'b1;
+      if (drop_tail) begin
+        alloc_ptr <= tail_base;
+        write_ptr <= tail_base;
+      end else begin
+        if (accept) begin
+          alloc_ptr <= alloc_ptr + 1'b1;
+        end
+        write_ptr <= write_ptr + PTR_W'(write_first) + PTR_W'(write_second);
       end
-      write_ptr <= write_ptr + PTR_W'(write_first) + PTR_W'(write_second);
       if (chunk_done) begin
         release_ptr <= head_end + PTR_W'(beat_req);
       end else if (beat_req) begin
@@ -400,7 +429,7 @@ module hsr_dec_rxbuf
   assign chunk_damaged = desc_head.damaged;
 
   assign beat_avail = chunk_valid && (read_ptr != head_end) && (signed'(write_ptr - read_ptr) > 0);
-  assign next_beat_avail = prefetch_valid || prefetch_pending;
+  assign next_beat_avail = (prefetch_valid || prefetch_pending) && !drop_next;
 
   // The arrived bits are registered for the chunk that is the head after this cycle, so a
   // chunk released by the front shows its successor's bits in the next cycle.
@@ -477,7 +506,7 @@ module hsr_dec_rxbuf
     if (!rst_n) begin
       chunk_start_ok <= 1'b0;
       chunk_complete <= 1'b0;
-    end else if (flush) begin
+    end else if (drop_all || (chunk_done && drop_next)) begin
       chunk_start_ok <= 1'b0;
       chunk_complete <= 1'b0;
     end else if (chunk_done) begin
@@ -513,7 +542,7 @@ module hsr_dec_rxbuf
       prefetch_bank <= 1'b0;
       prefetch_addr <= '0;
     end else begin
-      prefetch_want <= next_valid && (next_arrived > 0) && !chunk_done && !flush;
+      prefetch_want <= next_valid && (next_arrived > 0) && !chunk_done && !drop_all && !drop_next;
       prefetch_bank <= next_base[0];
       prefetch_addr <= next_base[ADDR_W-1:1];
     end
@@ -527,7 +556,7 @@ module hsr_dec_rxbuf
     if (!rst_n) begin
       prefetch_pending <= 1'b0;
       prefetch_valid   <= 1'b0;
-    end else if (flush || chunk_done) begin
+    end else if (drop_all || drop_next || chunk_done) begin
       prefetch_pending <= 1'b0;
       prefetch_valid   <= 1'b0;
     end else begin
@@ -596,6 +625,32 @@ module hsr_dec_rxbuf
     end
   end
 
-  assign beat_data = beat_from_prefetch ? prefetch_data : bank_rdata[read_bank_q];
+  assign beat_data  = beat_from_prefetch ? prefetch_data : bank_rdata[read_bank_q];
+
+  // Newest frame
+  assign drop_all   = flush && (!chunk_valid || (desc_head.parity == flush_parity));
+  assign drop_tail  = flush && !drop_all && tail_held && (tail_parity == flush_parity);
+  assign drop_next  = drop_tail && (tail_index == desc_rd_index + 1'b1);
+  assign drop_any   = drop_all || drop_tail;
+  assign tail_kept  = tail_index - desc_rd_index - DESC_IDX_W'(chunk_done);
+  assign chunk_drop = drop_all;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_held   <= 1'b0;
+      tail_parity <= 1'b0;
+      tail_index  <= '0;
+      tail_base   <= '0;
+    end else if (drop_any) begin
+      tail_held <= 1'b0;
+    end else if (desc_push && wr_frame_first) begin
+      tail_held   <= 1'b1;
+      tail_parity <= wr_parity;
+      tail_index  <= desc_wr_index;
+      tail_base   <= alloc_ptr;
+    end else if (chunk_done && (desc_rd_index == tail_index)) begin
+      tail_held <= 1'b0;
+    end
+  end
 
 endmodule

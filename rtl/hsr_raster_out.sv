@@ -12,6 +12,7 @@ module hsr_raster_out
     input  hsr_cfg_t                                                        cfg_bank            [2],
     // frame abort
     input  logic                                                            frame_abort,
+    input  logic                                                            abort_parity,
     input  logic         [                        1:0]                      bank_take,
     output logic                                                            abort_done,
     // output buffers
@@ -57,8 +58,11 @@ module hsr_raster_out
   // FRAME ABORT STATE
   logic abort_run_q;
   logic abort_keep_q;  // the line in progress at the port is still being completed
-  logic abort_any;
+  logic abort_pass_q;  // the dropped frame had not reached the output
+  logic abort_here;  // the dropped frame has reached the output
+  logic abort_block;  // a line of the dropped frame must not start
   logic abort_drop;  // later beats leave the FIFO unsent
+  logic abort_flushed;  // the dropped frame has left the output FIFO
   logic abort_finish;
   logic beat_sent;
   logic frame_end_sent;
@@ -149,13 +153,13 @@ module hsr_raster_out
   assign slice_last_beat = (beat_q == slice_beats_q - 1'b1);
   assign line_last_beat = slice_last_beat && (SLICE_CNT_W'(slice_q) == slices_q - 1'b1);
   assign frame_last_line = (line_q == frame_height_q - 1'b1);
-  assign line_wait_go = (raster_state == RASTER_WAIT) && (&slice_ready) && !abort_any;
+  assign line_wait_go = (raster_state == RASTER_WAIT) && (&slice_ready) && !abort_block;
   // The next line of an open frame keeps the configuration and thresholds of the last one.
   // The frame is still open in the last beat of its last line, so a chain also checks the
   // line count.
   assign same_frame = frame_open_q && !buf_line_frame_first[0] && (buf_line_parity[0] == parity_q);
   assign line_chain = issue && line_last_beat && !frame_last_line && buf_line_valid[0]
-      && same_frame && (&chain_ready) && !abort_any;
+      && same_frame && (&chain_ready) && !abort_block;
   assign line_go = line_wait_go || line_chain;
   assign fifo_room = (fifo_count + FIFO_CNT_W'(read_pending_q)) < FIFO_CNT_W'(FIFO_DEPTH);
   assign read_issue = (raster_state == RASTER_SEND) && !abort_run_q && buf_rd_avail[slice_q]
@@ -236,14 +240,15 @@ module hsr_raster_out
       endcase
 
       // An abort lets only a line in the middle of its read run on, with fill beats, and only
-      // while the port is sending it.
-      if (frame_abort && raster_state != RASTER_SEND) begin
+      // while the port is sending it. A line of an older frame goes on unchanged.
+      if (frame_abort && raster_state != RASTER_SEND &&
+          (abort_here || (buf_line_valid[0] && buf_line_parity[0] == abort_parity))) begin
         raster_state <= RASTER_IDLE;
       end
       if (abort_run_q && !abort_keep_q) begin
         raster_state <= RASTER_IDLE;
       end
-      if (abort_finish) begin
+      if (abort_flushed) begin
         slice_q <= '0;
         beat_q <= '0;
         line_q <= '0;
@@ -330,21 +335,40 @@ module hsr_raster_out
   end
 
   // FRAME ABORT
-  // The line in progress at the port is completed, by beats already read and then by fill
-  // beats, and every later beat is dropped. Then the banks of the frames in the decoder are
-  // released without FRAME_DONE.
+  // Only the abandoned frame is dropped. Once it has reached the output, the line in progress
+  // at the port is completed, by beats already read and then by fill beats, and every later
+  // beat is dropped. A frame that has not reached the output is dropped by the output buffers
+  // alone, and the abort ends two cycles later, when the back ends have dropped it too. Either
+  // way the frame's bank is then released without FRAME_DONE.
   logic [1:0] bank_held_q;
+  logic [1:0] abort_bank_q;  // bank of the dropped frame
 
-  assign abort_any = frame_abort || abort_run_q;
+  // The dropped frame has begun at the output, or the line being set up belongs to it.
+  assign abort_here = (frame_open_q && (open_parity_q == abort_parity)) ||
+      ((raster_state != RASTER_IDLE) && (parity_q == abort_parity));
+  assign abort_block = (frame_abort && abort_here) || abort_run_q;
   assign abort_drop = abort_run_q && !abort_keep_q;
-  assign abort_finish = abort_drop && fifo_empty && !read_pending_q;
+  assign abort_flushed = abort_drop && fifo_empty && !read_pending_q;
+  assign abort_finish = abort_flushed || abort_pass_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_pass_q <= 1'b0;
+      abort_bank_q <= '0;
+    end else begin
+      abort_pass_q <= frame_abort && !abort_here;
+      if (frame_abort) begin
+        abort_bank_q <= {abort_parity, !abort_parity};
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_run_q  <= 1'b0;
       abort_keep_q <= 1'b0;
     end else begin
-      if (frame_abort) begin
+      if (frame_abort && abort_here) begin
         abort_run_q  <= 1'b1;
         abort_keep_q <= port_line_next || (m_axis_tvalid && !m_axis_tready);
       end else if (abort_finish) begin
@@ -367,9 +391,23 @@ module hsr_raster_out
   // FRAME END
   // A frame start that finds a frame still open abandons it and releases its bank.
   logic abandon;
+  logic [1:0] bank_release_next;
 
   assign abandon = line_wait_go && frame_first_q && frame_open_q;
   assign frame_end_sent = beat_sent && m_axis_frame_end;
+
+  always_comb begin
+    bank_release_next = '0;
+    if (frame_end_sent) begin
+      bank_release_next[fifo_head[DATA_W+2]] = 1'b1;
+    end
+    if (abandon) begin
+      bank_release_next[open_parity_q] = 1'b1;
+    end
+    if (abort_finish) begin
+      bank_release_next = bank_release_next | (bank_held_q & abort_bank_q & ~bank_release);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,16 +415,7 @@ module hsr_raster_out
       abort_done   <= 1'b0;
     end else begin
       abort_done   <= abort_finish;
-      bank_release <= '0;
-      if (frame_end_sent) begin
-        bank_release[fifo_head[DATA_W+2]] <= 1'b1;
-      end
-      if (abandon) begin
-        bank_release[open_parity_q] <= 1'b1;
-      end
-      if (abort_finish) begin
-        bank_release <= bank_held_q & ~bank_release;
-      end
+      bank_release <= bank_release_next;
     end
   end
 
