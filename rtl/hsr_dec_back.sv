@@ -266,8 +266,6 @@ module hsr_dec_back
     end else if (credit_reload) begin
       credit <= CREDIT_W'(CREDIT_MAX) - CREDIT_W'(out_level) - CREDIT_W'(issue && !pad) +
           (out_release ? CREDIT_W'(PIXELS_PER_BEAT) : '0);
-    end else if (flush) begin
-      credit <= CREDIT_W'(CREDIT_MAX);
     end else begin
       credit <= credit - CREDIT_W'(issue && !pad) + (out_release ? CREDIT_W'(PIXELS_PER_BEAT) : '0);
     end

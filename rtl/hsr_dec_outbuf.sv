@@ -58,7 +58,8 @@ module hsr_dec_outbuf
   logic [ADDR_W-1:0] rd_addr;
   hsr_bus_pix_t [PIXELS_PER_BEAT-1:0] word_data;
 
-  assign word_done = wr_en && (gather_lane == LANE_W'(PIXELS_PER_BEAT - 1));
+  assign wr_keep   = wr_en && !(frame_abort && (wr_parity == abort_parity));
+  assign word_done = wr_keep && (gather_lane == LANE_W'(PIXELS_PER_BEAT - 1));
 
   always_comb begin
     word_data = gather_pix;
@@ -70,13 +71,13 @@ module hsr_dec_outbuf
       gather_lane <= '0;
     end else if (drop_tail || drop_all) begin
       gather_lane <= '0;
-    end else if (wr_en) begin
+    end else if (wr_keep) begin
       gather_lane <= word_done ? '0 : gather_lane + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wr_en) begin
+    if (wr_keep) begin
       gather_pix[gather_lane] <= wr_pix;
     end
   end
@@ -110,7 +111,7 @@ module hsr_dec_outbuf
         rd_addr <= (rd_addr == ADDR_W'(DEPTH - 1)) ? '0 : rd_addr + 1'b1;
       end
       words_ready <= words_ready + WORDS_W'(word_done) - WORDS_W'(rd_en);
-      level <= level + LEVEL_W'(wr_en) - (rd_en ? LEVEL_W'(PIXELS_PER_BEAT) : '0);
+      level <= level + LEVEL_W'(wr_keep) - (rd_en ? LEVEL_W'(PIXELS_PER_BEAT) : '0);
     end
   end
 
@@ -137,7 +138,7 @@ module hsr_dec_outbuf
   logic [LINE_PTR_W:0] line_count;
   logic line_push;
 
-  assign line_push = wr_en && wr_line_first;
+  assign line_push = wr_keep && wr_line_first;
   assign line_valid = (line_count != '0);
   assign line_frame_first = line_info[line_rd_ptr][1];
   assign line_parity = line_info[line_rd_ptr][0];
@@ -178,11 +179,11 @@ module hsr_dec_outbuf
   // Frames leave in order, so the abandoned frame is the newest one and sits behind every older
   // line. Its first word starts at lane 0 because a slice line is whole words. Once the raster
   // output has popped its first line, the older frames have left and the buffer is emptied.
-  // A first pixel of an older frame written in the abort cycle finds the buffer empty, and the
-  // write goes ahead.
+  // A pixel of the abandoned frame written in the abort cycle is dropped, and a first pixel of
+  // an older frame written then finds the buffer empty and goes ahead.
   logic frame_push;
 
-  assign frame_push = wr_en && wr_line_first && wr_frame_first;
+  assign frame_push = wr_keep && wr_line_first && wr_frame_first;
   assign tail_drop  = frame_abort && tail_valid && (tail_parity == abort_parity);
   assign drop_tail  = tail_drop && tail_open;
   assign drop_all   = tail_drop && !tail_open && !frame_push;
@@ -211,7 +212,7 @@ module hsr_dec_outbuf
       tail_lines  <= (LINE_PTR_W + 1)'(1);
     end else if (tail_open) begin
       tail_words  <= tail_words + WORDS_W'(word_done);
-      tail_pixels <= tail_pixels + LEVEL_W'(wr_en);
+      tail_pixels <= tail_pixels + LEVEL_W'(wr_keep);
       tail_lines  <= tail_lines + (LINE_PTR_W + 1)'(line_push);
       if (line_pop && (line_rd_ptr == tail_line)) begin
         tail_open <= 1'b0;

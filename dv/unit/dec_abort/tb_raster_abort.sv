@@ -38,6 +38,7 @@ module tb_raster_abort;
 
   // UNITS
   logic                                                            frame_abort = 1'b0;
+  logic                                                            abort_parity = 1'b0;
   logic         [                        1:0]                      bank_take = '0;
   logic                                                            abort_done;
   logic         [             NUM_SLICES-1:0]                      wr_en = '0;
@@ -71,6 +72,7 @@ module tb_raster_abort;
         .clk             (clk),
         .rst_n           (rst_n),
         .frame_abort     (frame_abort),
+        .abort_parity    (abort_parity),
         .wr_en           (wr_en[s]),
         .wr_pix          (wr_pix[s]),
         .wr_line_first   (wr_line_first[s]),
@@ -97,6 +99,7 @@ module tb_raster_abort;
       .rst_n               (rst_n),
       .cfg_bank            (cfg_bank),
       .frame_abort         (frame_abort),
+      .abort_parity        (abort_parity),
       .bank_take           (bank_take),
       .abort_done          (abort_done),
       .buf_rd_en           (buf_rd_en),
@@ -121,6 +124,7 @@ module tb_raster_abort;
   int errors = 0;
   int aborts = 0;
   int aborts_mid_line = 0;
+  int aborts_behind = 0;  // aborts while an older frame was still leaving
   int fill_beats = 0;
   int frames_out = 0;
   int frames_done = 0;
@@ -131,9 +135,13 @@ module tb_raster_abort;
   endtask
 
   // ABORTS
-  // An abort drops the frame being produced and everything the buffers hold. The next frame
-  // waits for abort_done.
+  // An abort drops the frame being produced, which may not have reached the output yet. Older
+  // frames still in the buffers come out whole. The next frame waits for abort_done.
   logic abort_pending = 1'b0;
+  logic aborted[256];  // frame numbers are eight bits wide in the pixels
+  int aborted_frame = -1;
+  logic abort_seen = 1'b0;  // the abort of aborted_frame has reached the units
+  logic line_offered = 1'b0;  // a line start of that frame was offered at the abort
   logic aborts_on = 1'b0;
   int abort_cycles = 0;  // cycles since the abort, for the watchdog
 
@@ -163,6 +171,7 @@ module tb_raster_abort;
     if (!producing) begin
       if (!held[parity_next] && !bank_release[parity_next] && !abort_pending) begin
         frame_id <= frame_next;
+        aborted[8'(frame_next)] = 1'b0;
         frame_parity <= parity_next;
         bank_take[parity_next] <= 1'b1;
         parity_next <= !parity_next;
@@ -188,40 +197,53 @@ module tb_raster_abort;
   endtask
 
   // MONITOR
+  // Every beat that is not fill is the expected pixel data. A frame ends early only if it was
+  // aborted, and then only after a line completed with fill beats or at a line end. Frames come
+  // out in order, skipping only aborted ones.
   int   out_frame = -1;
   int   out_line = 0;
   int   out_beat = 0;  // beats of the line taken
   logic filling = 1'b0;  // the line is being completed with fill beats
   logic frame_filled = 1'b0;  // a line of the frame was completed with fill beats
-  logic line_at_abort = 1'b0;  // a line was in progress or offered when the abort came
-  logic need_start = 1'b0;  // the next beat must start a new frame
-  int   last_aborted = -1;
+  logic frame_ended = 1'b1;  // the last frame came out whole or was cut
 
   task automatic take_beat();
     logic [PIXEL_W*PIXELS_PER_BEAT-1:0] want;
     logic fill;
     if (m_axis_tuser) begin
+      int next;
       if (out_beat != 0) fail("frame start inside a line");
-      if (out_frame >= 0 && out_line != 0 && !need_start) fail("frame start inside a frame");
-      out_frame = int'(m_axis_tdata[31:24]);
-      // frame numbers are eight bits wide in the pixels
-      if (need_start && 8'(out_frame - last_aborted - 1) >= 8'd128) begin
-        fail("frame start of an aborted frame");
+      next = int'(m_axis_tdata[31:24]);
+      if (out_frame >= 0) begin
+        if (!frame_ended && !aborted[8'(out_frame)]) begin
+          fail($sformatf("frame %0d ended after %0d lines and was not aborted", out_frame, out_line));
+        end
+        for (int f = out_frame + 1; 8'(f) != 8'(next); f++) begin
+          if (!aborted[8'(f)]) fail($sformatf("frame %0d skipped and was not aborted", f));
+          if (f > out_frame + 256) break;
+        end
+        if (8'(next - out_frame) >= 8'd128 || next == out_frame) fail("frame out of order");
       end
+      out_frame = next;
       out_line = 0;
-      need_start = 1'b0;
       frame_filled = 1'b0;
-    end else if (need_start) begin
-      fail("beat after an abort that starts no frame");
+      frame_ended = 1'b0;
+    end else if (frame_ended) begin
+      fail("beat after the end of a frame that starts no frame");
     end
-    if (abort_pending && out_beat == 0 && !line_at_abort) fail("line started during an abort");
+    // After its abort, the aborted frame may only finish the line it had at the port.
+    if (out_frame == aborted_frame && abort_seen && out_beat == 0) begin
+      if (!line_offered) fail($sformatf("line %0d of aborted frame %0d started after the abort", out_line,
+                                        out_frame));
+      line_offered = 1'b0;
+    end
     for (int i = 0; i < PIXELS_PER_BEAT; i++) begin
       int x = out_beat * PIXELS_PER_BEAT + i;
       want[i*PIXEL_W+:PIXEL_W] = make_pixel(out_frame, out_line, x / WIDTH, x % WIDTH);
     end
     fill = (m_axis_tdata == '0);
     if (fill) begin
-      if (!abort_pending) fail("fill beat outside an abort");
+      if (!aborted[8'(out_frame)]) fail($sformatf("fill beat in frame %0d, which was not aborted", out_frame));
       filling = 1'b1;
       frame_filled = 1'b1;
       fill_beats++;
@@ -238,15 +260,19 @@ module tb_raster_abort;
              ));
       end
     end
+    if (frame_end && (filling || out_line != HEIGHT - 1 || out_beat != LINE_BEATS - 1)) begin
+      fail("frame end on a beat that does not end a whole frame");
+    end
     if (m_axis_tlast != (out_beat == LINE_BEATS - 1))
       fail("tlast not on the last beat of the line");
     if (out_beat == LINE_BEATS - 1) begin
       out_beat = 0;
       out_line++;
+      if (filling) frame_ended = 1'b1;
       filling = 1'b0;
-      line_at_abort = 1'b0;
       if (out_line == HEIGHT) begin
         if (!frame_filled) frames_out++;
+        frame_ended = 1'b1;
         out_line = 0;
       end
     end else begin
@@ -260,10 +286,12 @@ module tb_raster_abort;
       if (m_axis_tvalid && m_axis_tready && frame_end) frames_done++;
       if (frame_abort) begin
         aborts++;
-        line_at_abort = (out_beat != 0) || (m_axis_tvalid && !m_axis_tready);
-        if (line_at_abort) aborts_mid_line++;
+        if (out_frame == aborted_frame && out_beat != 0) aborts_mid_line++;
+        if (out_frame != aborted_frame && (out_beat != 0 || !frame_ended)) aborts_behind++;
         abort_pending = 1'b1;
-        last_aborted  = frame_next - 1;
+        abort_seen = 1'b1;
+        line_offered = m_axis_tvalid && !m_axis_tready && out_beat == 0 &&
+            (m_axis_tuser ? int'(m_axis_tdata[31:24]) == aborted_frame : out_frame == aborted_frame);
       end
       abort_cycles <= abort_pending ? abort_cycles + 1 : 0;
       if (abort_cycles > 20000) begin
@@ -273,10 +301,9 @@ module tb_raster_abort;
       end
       if (abort_done) begin
         if (!abort_pending) fail("abort_done without an abort");
-        if (out_beat != 0) fail("abort done in the middle of a line");
+        if (out_frame == aborted_frame && out_beat != 0) fail("abort done in the middle of a line");
         abort_pending = 1'b0;
-        need_start = (out_frame >= 0);
-        if (held & ~bank_release) fail("bank still held after abort_done");
+        if (held[abort_parity] && !bank_release[abort_parity]) fail("bank still held after abort_done");
       end
     end
   end
@@ -293,9 +320,13 @@ module tb_raster_abort;
       frame_abort   <= 1'b0;
       if (abort_wait > 0) begin
         abort_wait <= abort_wait - 1;
-      end else if (!abort_pending && !frame_abort && aborts_on && frame_next > 0) begin
+      end else if (!abort_pending && !frame_abort && aborts_on && producing) begin
         frame_abort <= 1'b1;
-        abort_wait  <= $urandom_range(3 * LINE_BEATS * HEIGHT);
+        abort_parity <= frame_parity;
+        aborted[8'(frame_id)] = 1'b1;
+        aborted_frame = frame_id;
+        abort_seen = 1'b0;
+        abort_wait <= $urandom_range(3 * LINE_BEATS * HEIGHT);
       end
     end
   end
@@ -303,6 +334,7 @@ module tb_raster_abort;
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    foreach (aborted[f]) aborted[f] = 1'b0;
     void'($urandom(seed));
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -318,16 +350,20 @@ module tb_raster_abort;
       fail($sformatf("%0d frames came out whole but FRAME_DONE counted %0d", frames_out, frames_done
            ));
     end
-    if (aborts < 20 || aborts_mid_line < 5 || fill_beats == 0) begin
+    if (aborts < 20 || aborts_mid_line < 5 || aborts_behind < 5 || fill_beats == 0) begin
       fail($sformatf(
-           "too few cases: %0d aborts, %0d in a line, %0d fill beats",
+           "too few cases: %0d aborts, %0d in a line, %0d behind an older frame, %0d fill beats",
            aborts,
            aborts_mid_line,
+           aborts_behind,
            fill_beats
            ));
     end
-    $display("%0d frames out, %0d aborts (%0d in a line), %0d fill beats", frames_out, aborts,
-             aborts_mid_line, fill_beats);
+    if (frames_out + aborts + 2 < frame_next) begin
+      fail($sformatf("%0d frames started, %0d whole and %0d aborted", frame_next, frames_out, aborts));
+    end
+    $display("%0d frames out, %0d aborts (%0d in a line, %0d behind an older frame), %0d fill beats",
+             frames_out, aborts, aborts_mid_line, aborts_behind, fill_beats);
     if (errors == 0) $display("PASS  raster_abort");
     else $display("FAIL  raster_abort: %0d errors", errors);
     $finish;
