@@ -386,24 +386,43 @@ A short frame (``interface.rst``, Stream errors) is abandoned through one
 internal pulse, ``frame_abort``, raised by the chunk demux in the cycle after
 it sees the early frame-start beat. If beats ahead of it still wait in the
 demux's input FIFO for room in their receive buffers, the pulse waits as well,
-so the flush finds them in the buffers:
+so the abort finds them in the buffers.
 
-* the receive buffers drop every chunk of the old frame and the fronts and
-  back ends return to their state at reset, each within two cycles;
-* the output buffers are emptied, and the raster output completes the line it
-  is sending with fill beats (zero samples, ``tlast`` on the last), or sends
-  nothing if no beat of the line has left;
-* the raster output then releases the old frame's bank and raises
-  ``abort_done`` for one cycle.
+Only the frame in the demux is abandoned. A frame before it has all its chunks
+in the decoder and may still be decoded or leaving the raster output, and it
+comes out whole and sets ``FRAME_DONE``. The two frames hold different banks,
+and every chunk, group record, pixel and line start carries the bank parity of
+its frame, so the abort carries the parity of the frame to drop. Frames pass
+each unit in order, so that frame's items are always the newest in every
+queue. Within two cycles:
 
-A frame that is still leaving the raster output when the next one is
-abandoned shares the output buffers with it. It loses the lines that had not
-started and its bank is released as well. A beat already offered on
-``m_axis`` counts as sent, because the stream may not withdraw it.
+* a receive buffer drops the chunks from the frame's first one on, which it
+  records as that chunk arrives, and is emptied as at reset if the frame's
+  chunk is its head or it holds none;
+* a front whose last line taken belongs to the frame returns to its state at
+  reset and drops the frame's records from its group FIFO, but still pushes
+  the last group of an older line parsed while the frame's line started;
+* a front on an older line goes on, and takes no line from a dropped chunk;
+* a back end drops the frame's groups and, if its pipeline holds the frame,
+  returns to its state at reset, and then reloads its output credit from the
+  output buffer's level after the drop;
+* an output buffer drops the pixels and line starts from the frame's first
+  pixel on, or is emptied if the raster output has taken the frame's first
+  line.
+
+If the frame has reached the raster output (a line of it set up, waiting or
+sending), the raster output completes the line it is sending with fill beats
+(zero samples, ``tlast`` on the last), or sends nothing if no beat of the line
+has left, and drops every later beat. Otherwise it goes on with the older
+frame. It then releases the abandoned frame's bank alone and raises
+``abort_done`` for one cycle. A beat already offered on ``m_axis`` counts as
+sent, because the stream may not withdraw it.
 
 The demux holds the new frame-start beat until ``abort_done``, so no unit sees
-a beat of the new frame before it has dropped the old one. The register block
-is not reset, and ``SHORT_FRAME`` is set by the demux's pulse.
+a beat of the new frame before it has dropped the old one. The new frame takes
+the bank of the frame before the abandoned one, and waits for it to leave as
+any frame does. The register block is not reset, and ``SHORT_FRAME`` is set
+by the demux's pulse.
 
 Shared units
 ------------

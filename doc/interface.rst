@@ -666,10 +666,12 @@ short frame            ``tuser`` before the frame's last chunk sets
                        ``SHORT_FRAME``. The beat is held in the skid buffer
                        with ``s_axis_tready`` low and the frame in progress is
                        abandoned. The raster output completes the pixel line
-                       it is sending, if it has sent any beat of it, with fill
-                       pixels and ``tlast``, and sends nothing more of that
-                       frame. ``FRAME_DONE`` is not set for it, and its bank
-                       is released. The held beat then starts the new frame.
+                       of that frame it is sending, if it has sent any beat of
+                       it, with fill pixels and ``tlast``, and sends nothing
+                       more of that frame. ``FRAME_DONE`` is not set for it,
+                       and its bank is released. An earlier frame whose
+                       chunks had all arrived is not affected and comes out
+                       whole. The held beat then starts the new frame.
 extra chunks           chunk beats after the frame's last chunk and before the
                        next frame start, and beats after reset before the
                        first frame start, are accepted and discarded and set

@@ -815,7 +815,9 @@ states of ``make -C dv reset-seeds``.
 
 The back half's part of the frame abort is also tested alone by
 ``make -C dv/unit/dec_abort test``, which ``make test-unit`` runs. It drives
-the output buffers and the raster output with hundreds of aborts a seed. The
+the output buffers and the raster output with hundreds of aborts a seed, each
+of the frame being written, and checks that an earlier frame still leaving
+comes out whole with its frame end. The
 real input-side abort is tested at the top level, from the decoder's ports:
 ``err_short_frame_mid_chunk`` starts a frame in the middle of a chunk,
 ``err_short_frame_line``, ``err_chunk_missing``, ``err_tlast_missing_abort``
@@ -1043,10 +1045,11 @@ test                               checks
                                    ``c_dec_abort_waits_input_full``)
 =================================  ============================================
 
-At the abort the front empties its group FIFO while the back end, held by the
-output, may not have taken the head group. Both sides drop that group by design
-(``architecture.rst``, Frame abort), so the back end's checker
-``a_grp_hold`` accepts a group dropped in the abort's cycle.
+At the abort the front drops the abandoned frame's records from its group FIFO
+while the back end, held by the output, may not have taken the head group.
+Both sides drop such a group by design (``architecture.rst``, Frame abort), so
+the back end's checker ``a_grp_hold`` accepts a group dropped in the abort's
+cycle or the one after it.
 
 Link clock domain
 ~~~~~~~~~~~~~~~~~

@@ -4,6 +4,12 @@ module hsr_dec_front_chk
 (
     input logic                                            clk,
     input logic                                            rst_n,
+    input logic                                            line_parity,
+    input logic                                            line_latch,
+    input logic                                            chunk_drop,
+    input logic       [               3:0]                 group_parities,
+    input logic       [               1:0]                 group_rd_index,
+    input logic                                            push_parity,
     input logic                                            grp_valid,
     input logic                                            grp_ready,
     input hsr_group_t                                      grp,
@@ -231,11 +237,57 @@ module hsr_dec_front_chk
     end
   end
 
+  // FRAME ABORT
+  // An abort of the frame of the front's line drops that frame's records from the group FIFO
+  // and keeps the older ones. The front pushes none of its records meanwhile, and never takes
+  // a line from a chunk that the abort drops.
+  function automatic logic [2:0] records_of(input logic [3:0] parities, input logic [1:0] head,
+                                            input logic [2:0] count, input logic want);
+    logic [2:0] total = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (3'(2'(i - head)) < count && parities[i] == want) total = total + 1'b1;
+    end
+    return total;
+  endfunction
+
+  logic [2:0] older_next;  // records of older frames after this cycle's push and pop
+
+  always_comb begin
+    older_next = records_of(group_parities, group_rd_index, fifo_count, !line_parity);
+    if (grp_valid && grp_ready && grp.parity != line_parity) older_next = older_next - 1'b1;
+    if (fifo_push && push_parity != line_parity) older_next = older_next + 1'b1;
+  end
+
+  abort_drops_records_a :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_reset |=> records_of(
+      group_parities, group_rd_index, fifo_count, $past(line_parity)
+  ) == '0);
+
+  abort_keeps_records_a :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_reset |=> fifo_count == $past(
+      older_next
+  ));
+
+  abort_no_push_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aborting && fifo_push |-> push_parity != line_parity);
+
+  abort_no_line_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_drop |-> !line_latch);
+
 endmodule
 
 bind hsr_dec_front hsr_dec_front_chk u_hsr_dec_front_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .line_parity(line_parity),
+    .line_latch(line_latch),
+    .chunk_drop(chunk_drop),
+    .group_parities({
+      group_entry[3].parity, group_entry[2].parity, group_entry[1].parity, group_entry[0].parity
+    }),
+    .group_rd_index(group_rd_index),
+    .push_parity(fifo_push_data.parity),
     .grp_valid(grp_valid),
     .grp_ready(grp_ready),
     .grp(grp),

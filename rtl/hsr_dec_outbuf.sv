@@ -49,6 +49,7 @@ module hsr_dec_outbuf
   logic tail_drop;
   logic drop_tail;  // the newest frame is dropped, older lines stay
   logic drop_all;  // the raster output has begun the dropped frame
+  logic wr_keep;  // a pixel written, none of the abandoned frame in the abort
 
   // GATHER
   hsr_bus_pix_t [PIXELS_PER_BEAT-1:0] gather_pix;
@@ -133,6 +134,9 @@ module hsr_dec_outbuf
 
   // LINE STARTS
   logic [LINE_DEPTH-1:0][1:0] line_info;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LINE_DEPTH-1:0] line_parities;  // read by the checker
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [LINE_PTR_W-1:0] line_wr_ptr;
   logic [LINE_PTR_W-1:0] line_rd_ptr;
   logic [LINE_PTR_W:0] line_count;
@@ -142,6 +146,12 @@ module hsr_dec_outbuf
   assign line_valid = (line_count != '0);
   assign line_frame_first = line_info[line_rd_ptr][1];
   assign line_parity = line_info[line_rd_ptr][0];
+
+  always_comb begin
+    for (int i = 0; i < LINE_DEPTH; i++) begin
+      line_parities[i] = line_info[i][0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

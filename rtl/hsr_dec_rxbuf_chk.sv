@@ -48,7 +48,16 @@ module hsr_dec_rxbuf_chk
     input logic        [            8:0] wr_beat_valid,
     input logic                          pad_write,
     input logic        [LINE_BITS_W-1:0] pad_last_new,
-    input logic        [LINE_BITS_W-1:0] pad_end_s2
+    input logic        [LINE_BITS_W-1:0] pad_end_s2,
+    input logic                          flush_parity,
+    input logic                          drop_tail,
+    input logic        [            3:0] desc_parity,
+    input logic        [            3:0] desc_frame_first,
+    input logic                          tail_held,
+    input logic                          tail_parity,
+    input logic        [            1:0] tail_index,
+    input logic signed [            9:0] tail_written,      // beats written from the tail's base
+    input logic                          tail_base_match
 );
 
   // The reset is asynchronous in the design and only disables the properties here.
@@ -167,6 +176,44 @@ module hsr_dec_rxbuf_chk
   pad_last_end_a :
   assert property (@(posedge clk) disable iff (!rst_n) pad_write |-> pad_last_new < pad_end_s2);
 
+  // FRAME ABORT
+  // Chunks of each parity held, counted from the head.
+  function automatic logic [2:0] held_of(input logic [3:0] parity, input logic [1:0] head,
+                                         input logic [2:0] count, input logic want);
+    logic [2:0] total = '0;
+    for (int i = 0; i < 4; i++) begin
+      if (3'(2'(i - head)) < count && parity[i] == want) total = total + 1'b1;
+    end
+    return total;
+  endfunction
+
+  // The first chunk of the newest frame is held where it was recorded.
+  tail_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail_held |-> 3'(2'(tail_index - desc_rd_index)) < desc_count && desc_frame_first[tail_index] &&
+                    desc_parity[tail_index] == tail_parity && tail_base_match);
+
+  // The older chunks that an abort keeps have all their beats written.
+  abort_tail_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_tail |-> tail_written >= 10'sd0);
+
+  // An abort drops every chunk of the abandoned frame and keeps every other one, less the one
+  // the front releases in the same cycle.
+  logic [2:0] kept_count;  // chunks an abort in this cycle keeps
+
+  always_comb begin
+    kept_count = held_of(desc_parity, desc_rd_index, desc_count, !flush_parity);
+    if (chunk_done && desc_parity[desc_rd_index] != flush_parity) kept_count = kept_count - 1'b1;
+  end
+
+  abort_drops_frame_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> held_of(
+      desc_parity, desc_rd_index, desc_count, $past(flush_parity)
+  ) == '0);
+
+  abort_keeps_older_a :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> desc_count == $past(kept_count));
+
 endmodule
 
 bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
@@ -218,5 +265,21 @@ bind hsr_dec_rxbuf hsr_dec_rxbuf_chk u_hsr_dec_rxbuf_chk (
     .pad_last_new(pad_last_new),
     .pad_end_s2      (cfg_bank[desc_entry[pad_index_s2].parity].crc_en ?
                       desc_entry[pad_index_s2].line_bits - LINE_BITS_W'(CRC_W) :
-                      desc_entry[pad_index_s2].line_bits)
+                      desc_entry[pad_index_s2].line_bits),
+    .flush_parity(flush_parity),
+    .drop_tail(drop_tail),
+    .desc_parity({
+      desc_entry[3].parity, desc_entry[2].parity, desc_entry[1].parity, desc_entry[0].parity
+    }),
+    .desc_frame_first({
+      desc_entry[3].frame_first,
+      desc_entry[2].frame_first,
+      desc_entry[1].frame_first,
+      desc_entry[0].frame_first
+    }),
+    .tail_held(tail_held),
+    .tail_parity(tail_parity),
+    .tail_index(tail_index),
+    .tail_written(signed'(write_ptr - tail_base)),
+    .tail_base_match(desc_entry[tail_index].base == tail_base)
 );

@@ -27,7 +27,14 @@ module hsr_raster_out_chk #(
     input logic [           1:0] bank_release,
     input logic                  frame_abort,
     input logic                  abort_run,
-    input logic [           1:0] bank_held
+    input logic [           1:0] bank_held,
+    input logic                  abort_parity,
+    input logic                  abort_pass,
+    input logic                  abort_finish,
+    input logic                  abort_done,
+    input logic [           1:0] abort_bank,
+    input logic                  frame_end_sent,
+    input logic                  abandon
 );
 
   // PIXEL STREAM
@@ -89,8 +96,42 @@ module hsr_raster_out_chk #(
 
   // FRAME ABORT
   a_abort_single :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_abort |-> !abort_run)
+  assert property (@(posedge clk) disable iff (!rst_n) frame_abort |-> !abort_run && !abort_pass)
   else $error("hsr_raster_out: frame abort while the last one is still running");
+
+  // Between the abort and its end no line of the abandoned frame starts.
+  logic abort_open;
+  logic abort_open_parity;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_open <= 1'b0;
+      abort_open_parity <= 1'b0;
+    end else if (frame_abort) begin
+      abort_open <= 1'b1;
+      abort_open_parity <= abort_parity;
+    end else if (abort_done) begin
+      abort_open <= 1'b0;
+    end
+  end
+
+  a_abort_no_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (frame_abort ? buf_line_parity[0] == abort_parity :
+                    abort_open && buf_line_parity[0] == abort_open_parity) |-> !line_go)
+  else $error("hsr_raster_out: line of the abandoned frame started during its abort");
+
+  // The abort releases the abandoned frame's bank and no other, and an older frame keeps its
+  // bank until its own end.
+  a_abort_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_finish |=> (bank_release & abort_bank) == (bank_held & abort_bank))
+  else $error("hsr_raster_out: the abandoned frame's bank was not released");
+
+  a_abort_keeps_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_finish && !frame_end_sent && !abandon |=> (bank_release & ~abort_bank) == '0)
+  else $error("hsr_raster_out: an abort released the bank of an older frame");
 
   a_abort_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) abort_run |-> buf_rd_en == '0)
@@ -134,5 +175,12 @@ bind hsr_raster_out hsr_raster_out_chk #(
     .bank_release        (bank_release),
     .frame_abort         (frame_abort),
     .abort_run           (abort_run_q),
-    .bank_held           (bank_held_q)
+    .bank_held           (bank_held_q),
+    .abort_parity        (abort_parity),
+    .abort_pass          (abort_pass_q),
+    .abort_finish        (abort_finish),
+    .abort_done          (abort_done),
+    .abort_bank          (abort_bank_q),
+    .frame_end_sent      (frame_end_sent),
+    .abandon             (abandon)
 );

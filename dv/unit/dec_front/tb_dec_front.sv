@@ -85,6 +85,7 @@ module tb_dec_front
   logic       [NUM_ENGINES-1:0]                  chunk_pad_any;
   logic       [NUM_ENGINES-1:0][LINE_BITS_W-1:0] chunk_pad_last;
   logic       [NUM_ENGINES-1:0]                  chunk_damaged;
+  logic       [NUM_ENGINES-1:0]                  chunk_drop;
   logic       [NUM_ENGINES-1:0]                  chunk_done;
   logic       [NUM_ENGINES-1:0]                  beat_avail;
   logic       [NUM_ENGINES-1:0]                  next_beat_avail;
@@ -151,12 +152,17 @@ module tb_dec_front
   logic       frame_abort;
   logic       abort_done;
   logic [1:0] abort_delay;
+  logic       abort_parity;  // bank of the frame in the demux
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_delay <= '0;
+      abort_delay  <= '0;
+      abort_parity <= 1'b0;
     end else begin
       abort_delay <= {abort_delay[0], frame_abort};
+      if (sof_ack) begin
+        abort_parity <= sof_parity;
+      end
     end
   end
 
@@ -203,6 +209,7 @@ module tb_dec_front
         .rst_n            (rst_n),
         .cfg_bank         (cfg_bank),
         .flush            (frame_abort),
+        .flush_parity     (abort_parity),
         .wr_valid         (rx_valid[engine]),
         .wr_ready         (rx_ready[engine]),
         .wr_data          (rx_data),
@@ -223,6 +230,7 @@ module tb_dec_front
         .chunk_pad_any    (chunk_pad_any[engine]),
         .chunk_pad_last   (chunk_pad_last[engine]),
         .chunk_damaged    (chunk_damaged[engine]),
+        .chunk_drop       (chunk_drop[engine]),
         .chunk_done       (chunk_done[engine]),
         .beat_avail       (beat_avail[engine]),
         .next_beat_avail  (next_beat_avail[engine]),
@@ -237,6 +245,7 @@ module tb_dec_front
         .rst_n            (rst_n),
         .cfg_bank         (cfg_bank),
         .flush            (frame_abort),
+        .flush_parity     (abort_parity),
         .chunk_valid      (chunk_valid[engine]),
         .chunk_end_bits   (chunk_end_bits[engine]),
         .chunk_row_first  (chunk_row_first[engine]),
@@ -248,6 +257,7 @@ module tb_dec_front
         .chunk_pad_any    (chunk_pad_any[engine]),
         .chunk_pad_last   (chunk_pad_last[engine]),
         .chunk_damaged    (chunk_damaged[engine]),
+        .chunk_drop       (chunk_drop[engine]),
         .chunk_done       (chunk_done[engine]),
         .beat_avail       (beat_avail[engine]),
         .next_beat_avail  (next_beat_avail[engine]),
