@@ -1764,17 +1764,17 @@ lanes, on the RTL of release 1.2 less its ``VERSION`` value. A run fails past
      - ``hsr_dec_rxbuf``: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding
      - k-induction
      - unbounded
-     - pass (5 s)
+     - pass (3 s)
    * - ``dec_rxbuf.bound``
      - ``hsr_dec_rxbuf``: beats held within the macros' 256 words, every head read and read-ahead of a written beat
      - k-induction (bitwuzla)
      - unbounded
-     - pass (25 s)
+     - pass (12 s)
    * - ``dec_rxbuf.full``
      - ``hsr_dec_rxbuf``: a full buffer is reached under the same assumptions (witness)
      - abc bmc3
      - 264
-     - pass (29 s)
+     - pass (12 s)
    * - ``crc_step``
      - ``hsr_crc_step``: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear)
      - smtbmc
@@ -1816,7 +1816,10 @@ The receive buffer's proofs assume that every chunk is one slice line of
 rate model's line budget, which ties the buffer's bound to the rate model.
 Each bank's ``CRC_EN`` is free and may change at any cycle, and a chunk of a
 bank with ``CRC_EN`` set has ``B(L) > 32``, so its end ``B(L) - 32`` is
-positive. ``dec_rxbuf.full`` is a witness that the bound is reached under
+positive. A frame abort drops the chunk in reception. The chunks of a frame
+share its parity, the first chunk after an abort starts a frame, and the older
+chunks that an abort keeps have all their beats written, as the demux's input
+FIFO ensures. ``dec_rxbuf.full`` is a witness that the bound is reached under
 those assumptions, and passes only when it finds the full buffer.
 
 The rate buffer's proof (``enc_ratebuf``) assumes that a chunk stays open at

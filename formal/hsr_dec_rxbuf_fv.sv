@@ -8,6 +8,7 @@ module hsr_dec_rxbuf_fv
     input logic                   clk,
     input logic                   rst_n,
     input logic                   flush,
+    input logic                   flush_parity,
     input logic                   wr_valid,
     input logic [LINE_BITS_W-1:0] budget,
     input logic                   wr_row_first,
@@ -71,6 +72,7 @@ module hsr_dec_rxbuf_fv
       .rst_n            (rst_n),
       .cfg_bank         (cfg_bank),
       .flush            (flush),
+      .flush_parity     (flush_parity),
       .wr_valid         (wr_valid),
       .wr_ready         (wr_ready),
       .wr_data          (HEAD ? wr_data : '0),
@@ -91,6 +93,7 @@ module hsr_dec_rxbuf_fv
       .chunk_pad_any    (chunk_pad_any),
       .chunk_pad_last   (chunk_pad_last),
       .chunk_damaged    (),
+      .chunk_drop       (),
       .chunk_done       (chunk_done),
       .beat_avail       (beat_avail),
       .next_beat_avail  (next_beat_avail),
@@ -132,6 +135,40 @@ module hsr_dec_rxbuf_fv
       assume (budget != '0 && budget <= LINE_BITS_W'(BUDGET_MAX));
       if (crc_en[wr_parity]) begin
         assume (budget > LINE_BITS_W'(CRC_W));
+      end
+    end
+  end
+
+  // ABORT
+  // A frame's chunks share its parity, and the abort drops the frame in reception, which is the
+  // newest one. The next chunk after an abort starts a frame. Chunks of an older frame are kept
+  // only if all their beats were written, because the demux takes the abandoned frame's first
+  // beats after them.
+  logic taken_parity;  // parity of the last chunk taken
+  logic frame_due;  // an abort came, the next chunk starts a frame
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_parity <= 1'b0;
+      frame_due      <= 1'b1;
+    end else if (flush) begin
+      frame_due <= 1'b1;
+    end else if (wr_valid && wr_ready && wr_chunk_first) begin
+      taken_parity <= wr_parity;
+      frame_due      <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (wr_valid && wr_chunk_first && !wr_frame_first) begin
+        assume (!frame_due && wr_parity == taken_parity);
+      end
+      if (flush && beats_left != '0) begin
+        assume (flush_parity == taken_parity);
+      end
+      if (u_dut.drop_tail) begin
+        assume (signed'(u_dut.write_ptr - u_dut.tail_base) >= 0);
       end
     end
   end
@@ -266,6 +303,27 @@ module hsr_dec_rxbuf_fv
     end
     if (u_dut.prefetch_pending || u_dut.prefetch_valid) begin
       layout_ok &= (count >= 3'd2);
+    end
+    // The first chunk of the newest frame is held where it was recorded, and the chunks from it
+    // on are of its frame. Without it, every chunk since the last abort is of the newest frame.
+    if (beats_left != '0) begin
+      layout_ok &= !frame_due;
+    end
+    if (u_dut.tail_held && !frame_due) begin
+      layout_ok &= (u_dut.tail_parity == taken_parity);
+    end
+    for (int k = 0; k < 4; k++) begin
+      if (u_dut.tail_held && 2'(k) == u_dut.tail_index) begin
+        layout_ok &= entry_queued[k] && (desc[k].base == u_dut.tail_base) &&
+            (desc[k].parity == u_dut.tail_parity);
+      end
+      if (entry_queued[k] && u_dut.tail_held &&
+          (2'(2'(k) - head_index) >= 2'(u_dut.tail_index - head_index))) begin
+        layout_ok &= (desc[k].parity == u_dut.tail_parity);
+      end
+      if (entry_queued[k] && !u_dut.tail_held && !frame_due) begin
+        layout_ok &= (desc[k].parity == taken_parity);
+      end
     end
     if (u_dut.prefetch_want) begin
       layout_ok &= (count >= 3'd2) &&
