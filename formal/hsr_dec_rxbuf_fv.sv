@@ -150,12 +150,12 @@ module hsr_dec_rxbuf_fv
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_parity <= 1'b0;
-      frame_due      <= 1'b1;
+      frame_due    <= 1'b1;
     end else if (flush) begin
       frame_due <= 1'b1;
     end else if (wr_valid && wr_ready && wr_chunk_first) begin
       taken_parity <= wr_parity;
-      frame_due      <= 1'b0;
+      frame_due    <= 1'b0;
     end
   end
 

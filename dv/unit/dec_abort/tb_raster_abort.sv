@@ -216,7 +216,8 @@ module tb_raster_abort;
       next = int'(m_axis_tdata[31:24]);
       if (out_frame >= 0) begin
         if (!frame_ended && !aborted[8'(out_frame)]) begin
-          fail($sformatf("frame %0d ended after %0d lines and was not aborted", out_frame, out_line));
+          fail($sformatf("frame %0d ended after %0d lines and was not aborted", out_frame, out_line
+               ));
         end
         for (int f = out_frame + 1; 8'(f) != 8'(next); f++) begin
           if (!aborted[8'(f)]) fail($sformatf("frame %0d skipped and was not aborted", f));
@@ -233,8 +234,9 @@ module tb_raster_abort;
     end
     // After its abort, the aborted frame may only finish the line it had at the port.
     if (out_frame == aborted_frame && abort_seen && out_beat == 0) begin
-      if (!line_offered) fail($sformatf("line %0d of aborted frame %0d started after the abort", out_line,
-                                        out_frame));
+      if (!line_offered)
+        fail($sformatf("line %0d of aborted frame %0d started after the abort", out_line, out_frame
+             ));
       line_offered = 1'b0;
     end
     for (int i = 0; i < PIXELS_PER_BEAT; i++) begin
@@ -243,7 +245,8 @@ module tb_raster_abort;
     end
     fill = (m_axis_tdata == '0);
     if (fill) begin
-      if (!aborted[8'(out_frame)]) fail($sformatf("fill beat in frame %0d, which was not aborted", out_frame));
+      if (!aborted[8'(out_frame)])
+        fail($sformatf("fill beat in frame %0d, which was not aborted", out_frame));
       filling = 1'b1;
       frame_filled = 1'b1;
       fill_beats++;
@@ -303,7 +306,8 @@ module tb_raster_abort;
         if (!abort_pending) fail("abort_done without an abort");
         if (out_frame == aborted_frame && out_beat != 0) fail("abort done in the middle of a line");
         abort_pending = 1'b0;
-        if (held[abort_parity] && !bank_release[abort_parity]) fail("bank still held after abort_done");
+        if (held[abort_parity] && !bank_release[abort_parity])
+          fail("bank still held after abort_done");
       end
     end
   end
@@ -321,7 +325,7 @@ module tb_raster_abort;
       if (abort_wait > 0) begin
         abort_wait <= abort_wait - 1;
       end else if (!abort_pending && !frame_abort && aborts_on && producing) begin
-        frame_abort <= 1'b1;
+        frame_abort  <= 1'b1;
         abort_parity <= frame_parity;
         aborted[8'(frame_id)] = 1'b1;
         aborted_frame = frame_id;
@@ -360,10 +364,12 @@ module tb_raster_abort;
            ));
     end
     if (frames_out + aborts + 2 < frame_next) begin
-      fail($sformatf("%0d frames started, %0d whole and %0d aborted", frame_next, frames_out, aborts));
+      fail($sformatf("%0d frames started, %0d whole and %0d aborted", frame_next, frames_out, aborts
+           ));
     end
-    $display("%0d frames out, %0d aborts (%0d in a line, %0d behind an older frame), %0d fill beats",
-             frames_out, aborts, aborts_mid_line, aborts_behind, fill_beats);
+    $display(
+        "%0d frames out, %0d aborts (%0d in a line, %0d behind an older frame), %0d fill beats",
+        frames_out, aborts, aborts_mid_line, aborts_behind, fill_beats);
     if (errors == 0) $display("PASS  raster_abort");
     else $display("FAIL  raster_abort: %0d errors", errors);
     $finish;
