@@ -669,8 +669,9 @@ module hsr_dec_front
   always_comb begin
     group_kept = '0;
     for (int i = 0; i < GROUP_FIFO_DEPTH; i++) begin
-      if ((GROUP_CNT_W'(GROUP_PTR_W'(i) - group_rd_index) < fifo_count) &&
-          (group_entry[i].parity != line_parity)) begin
+      logic [GROUP_PTR_W-1:0] position;  // place in the FIFO, 0 for the head
+      position = GROUP_PTR_W'(i) - group_rd_index;
+      if ((GROUP_CNT_W'(position) < fifo_count) && (group_entry[i].parity != line_parity)) begin
         group_kept = group_kept + 1'b1;
       end
     end

@@ -152,7 +152,7 @@ module hsr_dec_front_chk
   logic [1:0] record_gap;  // cycles since the last parsed record, saturating at 3
   logic record_seen;
   logic record_excused;
-  logic late_start;  // from a missed start up to the first record of the next line
+  logic late_start;  // from a missed start or an abort up to the first record of the next line
   logic record_hold;
 
   assign record_hold = record_wait || late_start || start_missed;
@@ -164,7 +164,7 @@ module hsr_dec_front_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_start <= 1'b0;
-    end else if (start_missed) begin
+    end else if (start_missed || abort_reset) begin
       late_start <= 1'b1;
     end else if (record_push && record_line_first) begin
       late_start <= 1'b0;

@@ -76,7 +76,9 @@ module hsr_dec_outbuf_chk #(
                                      input logic [LINE_CNT_W-2:0] head,
                                      input logic [LINE_CNT_W-1:0] count, input logic want);
     for (int i = 0; i < LINE_DEPTH; i++) begin
-      if (LINE_CNT_W'((LINE_CNT_W - 1)'(i) - head) < count && parities[i] == want) return 1'b1;
+      logic [LINE_CNT_W-2:0] position;  // place in the queue, 0 for the head
+      position = (LINE_CNT_W - 1)'(i) - head;
+      if (LINE_CNT_W'(position) < count && parities[i] == want) return 1'b1;
     end
     return 1'b0;
   endfunction
