@@ -12,6 +12,7 @@ module hsr_raster_out_miter
     input hsr_cfg_t                                           cfg_0,
     input hsr_cfg_t                                           cfg_1,
     input logic                                               frame_abort,
+    input logic                                               abort_parity,
     input logic         [           1:0]                      bank_take,
     input hsr_bus_pix_t [NUM_SLICES-1:0][PIXELS_PER_BEAT-1:0] buf_rd_data,
     input logic         [NUM_SLICES-1:0]                      buf_rd_avail,
@@ -65,6 +66,7 @@ module hsr_raster_out_miter
       .rst_n               (rst_n),
       .cfg_bank            (cfg_bank),
       .frame_abort         (frame_abort),
+      .abort_parity        (abort_parity),
       .bank_take           (bank_take),
       .abort_done          (abort_done[0]),
       .buf_rd_en           (buf_rd_en[0]),
@@ -94,6 +96,7 @@ module hsr_raster_out_miter
       .rst_n               (rst_n),
       .cfg_bank            (cfg_bank),
       .frame_abort         (frame_abort),
+      .abort_parity        (abort_parity),
       .bank_take           (bank_take),
       .abort_done          (abort_done[1]),
       .buf_rd_en           (buf_rd_en[1]),
@@ -143,6 +146,7 @@ module hsr_raster_out_miter
       a.u_fifo.count_q == b.u_fifo.count_q && a.u_fifo.full_q == b.u_fifo.full_q &&
       a.u_fifo.empty_q == b.u_fifo.empty_q && a.port_line_q == b.port_line_q &&
       a.abort_run_q == b.abort_run_q && a.abort_keep_q == b.abort_keep_q &&
+      a.abort_pass_q == b.abort_pass_q && a.abort_bank_q == b.abort_bank_q &&
       a.bank_held_q == b.bank_held_q));
 
 endmodule

@@ -5,6 +5,7 @@ module hsr_dec_rxbuf_miter
     input logic                   clk,
     input logic                   rst_n,
     input logic                   flush,
+    input logic                   flush_parity,
     input logic                   wr_valid,
     input logic [LINE_BITS_W-1:0] budget,
     input logic                   wr_row_first,
@@ -50,6 +51,7 @@ module hsr_dec_rxbuf_miter
   logic     [            1:0]                  chunk_pad_any;
   logic     [            1:0][LINE_BITS_W-1:0] chunk_pad_last;
   logic     [            1:0]                  chunk_damaged;
+  logic     [            1:0]                  chunk_drop;
   logic     [            1:0]                  beat_avail;
   logic     [            1:0]                  next_beat_avail;
   logic     [            1:0]                  beat_valid;
@@ -67,6 +69,7 @@ module hsr_dec_rxbuf_miter
       .rst_n            (rst_n),
       .cfg_bank         (cfg_bank),
       .flush            (flush),
+      .flush_parity     (flush_parity),
       .wr_valid         (wr_valid),
       .wr_ready         (wr_ready[0]),
       .wr_data          (wr_data),
@@ -87,6 +90,7 @@ module hsr_dec_rxbuf_miter
       .chunk_pad_any    (chunk_pad_any[0]),
       .chunk_pad_last   (chunk_pad_last[0]),
       .chunk_damaged    (chunk_damaged[0]),
+      .chunk_drop       (chunk_drop[0]),
       .chunk_done       (chunk_done),
       .beat_avail       (beat_avail[0]),
       .next_beat_avail  (next_beat_avail[0]),
@@ -101,6 +105,7 @@ module hsr_dec_rxbuf_miter
       .rst_n            (rst_n),
       .cfg_bank         (cfg_bank),
       .flush            (flush),
+      .flush_parity     (flush_parity),
       .wr_valid         (wr_valid),
       .wr_ready         (wr_ready[1]),
       .wr_data          (wr_data),
@@ -121,6 +126,7 @@ module hsr_dec_rxbuf_miter
       .chunk_pad_any    (chunk_pad_any[1]),
       .chunk_pad_last   (chunk_pad_last[1]),
       .chunk_damaged    (chunk_damaged[1]),
+      .chunk_drop       (chunk_drop[1]),
       .chunk_done       (chunk_done),
       .beat_avail       (beat_avail[1]),
       .next_beat_avail  (next_beat_avail[1]),
@@ -186,7 +192,8 @@ module hsr_dec_rxbuf_miter
       chunk_parity[0] == chunk_parity[1] && chunk_parity_q[0] == chunk_parity_q[1] &&
       chunk_start_ok[0] == chunk_start_ok[1] && chunk_complete[0] == chunk_complete[1] &&
       chunk_pad_any[0] == chunk_pad_any[1] && chunk_pad_last[0] == chunk_pad_last[1] &&
-      chunk_damaged[0] == chunk_damaged[1] && beat_avail[0] == beat_avail[1] &&
+      chunk_damaged[0] == chunk_damaged[1] && chunk_drop[0] == chunk_drop[1] &&
+      beat_avail[0] == beat_avail[1] &&
       next_beat_avail[0] == next_beat_avail[1] && beat_valid[0] == beat_valid[1] &&
       beat_data[0] == beat_data[1]));
 
@@ -237,7 +244,8 @@ module hsr_dec_rxbuf_miter
       a.prefetch_addr == b.prefetch_addr && a.prefetch_pending == b.prefetch_pending &&
       a.prefetch_valid == b.prefetch_valid && a.prefetch_data == b.prefetch_data &&
       a.beat_valid == b.beat_valid && a.beat_from_prefetch == b.beat_from_prefetch &&
-      a.read_bank_q == b.read_bank_q;
+      a.read_bank_q == b.read_bank_q && a.tail_held == b.tail_held &&
+      a.tail_parity == b.tail_parity && a.tail_index == b.tail_index && a.tail_base == b.tail_base;
 
   same_state_a :
   assert property (@(posedge clk) fv_first || same_state);
