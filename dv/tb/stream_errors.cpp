@@ -375,7 +375,6 @@ struct Scenario {
         append(plan.dec_script, hsr::stream_beats(chunks_of(test, test.configs[f], int(f))));
         plan.dec_banks.push_back(test.configs[f]);
       }
-      plan.back_to_back = true;
       plan.description = "frames of different geometry back to back, a beat a cycle";
     } else if (name == "slow_link") {
       constexpr int kFrames = 12;
@@ -386,8 +385,8 @@ struct Scenario {
           for (uint32_t at = 0; at < chunk.bits; at += 256) plan.beat_bits.push_back(int(std::min(256u, chunk.bits - at)));
         plan.dec_banks.push_back(c);
       }
-      plan.back_to_back = true;
       plan.link_bits = 9;
+      plan.irq_enable = 0x3f;  // UNDERRUN follows the output gaps, checked at the end
       plan.description = std::to_string(kFrames) + " frames, each chunk beat offered once a link of 9 bits a cycle "
                          "has brought it";
     } else {
@@ -948,6 +947,44 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "frame 1 abandoned while frame 0 still leaves the output under m_axis_tready in one cycle of twenty: frame 0 "
       "whole with FRAME_DONE, frame 1 nothing and SHORT_FRAME, frame 2 exact",
       two_slices, "ui", 700);
+  hsr::Config one_slice;
+  one_slice.slice_height = one_slice.frame_height = 2;
+  one_slice.crc_en = false;
+  add("err_damaged_chunk_once", "damaged_chunk_once",
+      "two beats of one chunk with a wrong tkeep, the bits cleared between them: one slice error, set at the first "
+      "beat, irq checked in every cycle; CRC_EN = 0",
+      one_slice, "text", 701);
+  two_slices.slice_height = two_slices.frame_height = 2;
+  add("err_enable_clear_start_held", "enable_clear_start_held",
+      "ENABLE cleared while the frame-start beat is held in the skid register and set 30 cycles later: the beat "
+      "stays held, the frame exact, irq checked in every cycle",
+      two_slices, "text", 702);
+  one_slice.crc_en = true;
+  add("err_slice_err_meets_crc", "slice_err_meets_crc",
+      "a W1C write of SLICE_ERR[0] whose access cycle ends at the edge at which a CRC failure sets it: the event "
+      "wins, irq of CRC_ERROR two edges after that edge",
+      one_slice, "text", 703);
+  hsr::Config next_geometry;
+  next_geometry.slices = 2;
+  next_geometry.model_size = 508;
+  next_geometry.init_offset = 353;
+  TestCase& back_to_back = add("dec_front_back_to_back", "back_to_back",
+                               "a frame at the reset values and, right behind it, two slices with M - I = X, a "
+                               "beat a cycle: every pixel, STATUS bit and irq cycle exact",
+                               hsr::Config(), "text", 704);
+  back_to_back.configs.push_back(next_geometry);
+  back_to_back.images.push_back({"ui", 705});
+  if (all >= 4) {
+    hsr::Config slow;
+    slow.bpp_x16 = 149;
+    slow.slices = 4;
+    slow.slice_height = slow.frame_height = 2;
+    slow.start_bits = 355;
+    add("dec_front_slow_link", "slow_link",
+        "twelve frames of four slices at 9.3 bpp over a link of 9 bits a cycle with START_BITS 355: every pixel, "
+        "STATUS bit and irq cycle exact",
+        slow, "noise", 706);
+  }
 
   // Tests that fail on the RTL. Each entry says what the test saw on the small build.
   const std::map<std::string, std::string> known = {};
