@@ -674,10 +674,12 @@ short frame            ``tuser`` before the frame's last chunk sets
                        ``SHORT_FRAME``. The beat is held in the skid buffer
                        with ``s_axis_tready`` low and the frame in progress is
                        abandoned. The raster output completes the pixel line
-                       it is sending, if it has sent any beat of it, with fill
-                       pixels and ``tlast``, and sends nothing more of that
-                       frame. ``FRAME_DONE`` is not set for it, and its bank
-                       is released. A frame whose last pixel beat was sent
+                       of that frame it is sending, if it has sent any beat of
+                       it, with fill pixels and ``tlast``, and sends nothing
+                       more of that frame. ``FRAME_DONE`` is not set for it,
+                       and its bank is released. An earlier frame whose
+                       chunks had all arrived is not affected and comes out
+                       whole. A frame whose last pixel beat was sent
                        before the frame start keeps its ``FRAME_DONE``, and
                        the cut sets ``SHORT_FRAME`` alone. ``SHORT_FRAME`` is
                        set at the next edge after the frame-start beat moves,

@@ -962,7 +962,9 @@ states of ``make -C dv reset-seeds``.
 
 The back half's part of the frame abort is also tested alone by
 ``make -C dv/unit/dec_abort test``, which ``make test-unit`` runs. It drives
-the output buffers and the raster output with hundreds of aborts a seed. The
+the output buffers and the raster output with hundreds of aborts a seed, each
+of the frame being written, and checks that an earlier frame still leaving
+comes out whole with its frame end. The
 real input-side abort is tested at the top level, from the decoder's ports:
 ``err_short_frame_mid_chunk`` starts a frame in the middle of a chunk,
 ``err_short_frame_line``, ``err_chunk_missing``, ``err_tlast_missing_abort``
@@ -1159,10 +1161,11 @@ test                               checks
                                    ``c_dec_abort_waits_input_full``)
 =================================  ============================================
 
-At the abort the front empties its group FIFO while the back end, held by the
-output, may not have taken the head group. Both sides drop that group by design
-(``architecture.rst``, Frame abort), so the back end's checker
-``a_grp_hold`` accepts a group dropped in the abort's cycle.
+At the abort the front drops the abandoned frame's records from its group FIFO
+while the back end, held by the output, may not have taken the head group.
+Both sides drop such a group by design (``architecture.rst``, Frame abort), so
+the back end's checker ``a_grp_hold`` accepts a group dropped in the abort's
+cycle or the one after it.
 
 Link clock domain
 ~~~~~~~~~~~~~~~~~
@@ -1886,17 +1889,17 @@ lanes, on the RTL of release 1.2 less its ``VERSION`` value. A run fails past
      - ``hsr_dec_rxbuf``: the head descriptor's copy equals its entry in every field, with the padding and damaged-flag forwarding
      - k-induction
      - unbounded
-     - pass (5 s)
+     - pass (3 s)
    * - ``dec_rxbuf.bound``
      - ``hsr_dec_rxbuf``: beats held within the macros' 256 words, every head read and read-ahead of a written beat
      - k-induction (bitwuzla)
      - unbounded
-     - pass (25 s)
+     - pass (12 s)
    * - ``dec_rxbuf.full``
      - ``hsr_dec_rxbuf``: a full buffer is reached under the same assumptions (witness)
      - abc bmc3
      - 264
-     - pass (29 s)
+     - pass (12 s)
    * - ``crc_step``
      - ``hsr_crc_step``: the 256-bit step equals 256 serial one-bit steps, on every unit input and zero (both sides are linear)
      - smtbmc
@@ -1938,7 +1941,10 @@ The receive buffer's proofs assume that every chunk is one slice line of
 rate model's line budget, which ties the buffer's bound to the rate model.
 Each bank's ``CRC_EN`` is free and may change at any cycle, and a chunk of a
 bank with ``CRC_EN`` set has ``B(L) > 32``, so its end ``B(L) - 32`` is
-positive. ``dec_rxbuf.full`` is a witness that the bound is reached under
+positive. A frame abort drops the chunk in reception. The chunks of a frame
+share its parity, the first chunk after an abort starts a frame, and the older
+chunks that an abort keeps have all their beats written, as the demux's input
+FIFO ensures. ``dec_rxbuf.full`` is a witness that the bound is reached under
 those assumptions, and passes only when it finds the full buffer.
 
 The rate buffer's proof (``enc_ratebuf``) assumes that a chunk stays open at
