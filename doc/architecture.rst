@@ -931,13 +931,18 @@ gather knows the last beat only at the chunk's end and the link side needs the
 fields only once the chunk is complete. The link side counts the beats between
 records.
 
-The mux-word model emits at most two words (96 bits) a ``clk`` cycle, that is
-0.375 beats. At half of ``clk`` the link side takes 0.5 entries a ``clk``
-cycle, so the crossing does not fill while the link side takes. Its write side
-sees entries as held for one pointer round trip after the link side has taken
-them, about 11 ``clk`` cycles at half of ``clk``, in which the gather pushes at
-most 4.1 beats, a record and the extra beat of a chunk end. Eight entries
-cover that.
+This part of the plan was written when the mux-word model emitted at most two
+words (96 bits, 0.375 beats) a ``clk`` cycle, which the link side at half of
+``clk`` outpaced at 0.5 entries a ``clk`` cycle. The model now steps the line's
+last groups at one a cycle with all of their words, and a line-end run can
+average up to 0.84 beats a ``clk`` cycle, so at half of ``clk`` the crossing
+fills during the run and ``word_ready`` stalls the model. The release deadline
+of Budgets, Line-end flush, does not hold then. Before release 2.0 is built,
+either the crossing and the gather's queue must hold the run's excess, about
+0.34 beats a cycle over 121 cycles, or the deadline must count the crossing at
+the slowest allowed ``link_clk``. The crossing's eight entries were sized at
+the old rate, for one pointer round trip of about 11 ``clk`` cycles at half of
+``clk``.
 
 ``word_ready`` is registered, as in release 1.2. It is high when the gather's
 queue has room for the two beats that the words already in flight can
