@@ -36,6 +36,8 @@ set crossings {
   hsr_enc_balance  word_data         hsr_enc_muxmodel  bal_data          1200
   hsr_enc_muxmodel bal_pop           hsr_enc_balance   word_pop          1250
   hsr_enc_muxmodel bal_line_done     hsr_enc_balance   line_done         1250
+  hsr_enc_muxmodel chunk_release     hsr_enc_ratebuf   chunk_release      900
+  hsr_enc_ratebuf  chunk_valid       hsr_chunk_packer  chunk_valid        600
   hsr_enc_ratebuf  chunk_bits        hsr_chunk_packer  chunk_bits         600
   hsr_enc_ratebuf  chunk_first       hsr_chunk_packer  chunk_first        600
   hsr_enc_ratebuf  chunk_bank        hsr_chunk_packer  chunk_bank         600
