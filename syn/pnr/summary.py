@@ -24,42 +24,27 @@ SECTIONS = {
 PORT_KEY = re.compile(r"(input_max|input_min|output_max|output_min|output_registered)_(\w+)")
 
 # Every boundary between laid-out units that logic on the driving side leaves open to a path
-# through both units: driving unit and port, receiving unit and port.
-CROSSINGS = [line.split() for line in """
-    hsr_enc_infifo   in_valid          hsr_enc_core      in_valid
-    hsr_enc_core     in_ready          hsr_enc_infifo    in_ready
-    hsr_enc_core     grp               hsr_enc_ssenc     grp
-    hsr_enc_muxmodel core_stall_next   hsr_enc_core      stall_next
-    hsr_enc_balance  word_ready        hsr_enc_muxmodel  bal_ready
-    hsr_enc_balance  word_data         hsr_enc_muxmodel  bal_data
-    hsr_enc_muxmodel bal_pop           hsr_enc_balance   word_pop
-    hsr_enc_muxmodel bal_line_done     hsr_enc_balance   line_done
-    hsr_enc_ratebuf  chunk_bits        hsr_chunk_packer  chunk_bits
-    hsr_enc_ratebuf  chunk_first       hsr_chunk_packer  chunk_first
-    hsr_enc_ratebuf  chunk_bank        hsr_chunk_packer  chunk_bank
-    hsr_enc_ratebuf  beat_data         hsr_chunk_packer  beat_data
-    hsr_chunk_packer beat_req          hsr_enc_ratebuf   beat_req
-    hsr_enc_ratebuf  beat_gnt          hsr_chunk_packer  beat_gnt
-    hsr_chunk_demux  rx_valid          hsr_dec_rxbuf     wr_valid
-    hsr_chunk_demux  rx_chunk_first    hsr_dec_rxbuf     wr_chunk_first
-    hsr_dec_rxbuf    wr_ready          hsr_chunk_demux   rx_ready
-    hsr_chunk_demux  rx_data           hsr_dec_rxbuf     wr_data
-    hsr_chunk_demux  rx_line_bits      hsr_dec_rxbuf     wr_line_bits
-    hsr_chunk_demux  rx_parity         hsr_dec_rxbuf     wr_parity
-    hsr_chunk_demux  rx_row_first      hsr_dec_rxbuf     wr_row_first
-    hsr_chunk_demux  rx_frame_first    hsr_dec_rxbuf     wr_frame_first
-    hsr_dec_rxbuf    chunk_valid       hsr_dec_front     chunk_valid
-    hsr_dec_rxbuf    chunk_end_bits    hsr_dec_front     chunk_end_bits
-    hsr_dec_rxbuf    beat_avail        hsr_dec_front     beat_avail
-    hsr_dec_rxbuf    next_beat_avail   hsr_dec_front     next_beat_avail
-    hsr_dec_rxbuf    beat_data         hsr_dec_front     beat_data
-    hsr_dec_front    beat_req          hsr_dec_rxbuf     beat_req
-    hsr_dec_front    beat_fetch        hsr_dec_rxbuf     beat_fetch
-    hsr_dec_front    chunk_done        hsr_dec_rxbuf     chunk_done
-    hsr_dec_front    grp               hsr_dec_back      grp
-    hsr_dec_front    grp_valid         hsr_dec_back      grp_valid
-    hsr_dec_back     grp_ready         hsr_dec_front     grp_ready
-""".strip().splitlines()]
+# through both units: driving unit and port, receiving unit and port. They are the rows of the
+# crossings table in the layout constraints, read from there so that the check and the budgets
+# never list different boundaries.
+CONSTRAINTS = Path(__file__).resolve().parent / "constraint.sdc"
+
+
+def read_crossings(path):
+    text = path.read_text()
+    table = re.search(r"^set crossings \{\n(.*?)^\}", text, re.M | re.S)
+    if not table:
+        raise SystemExit(f"{path}: no crossings table")
+    rows = []
+    for number, line in enumerate(table.group(1).splitlines(), 1):
+        fields = line.split()
+        if len(fields) != 5 or not fields[4].isdigit():
+            raise SystemExit(f"{path}: unparsed crossing row {number}: {line}")
+        rows.append(fields[:4])
+    return rows
+
+
+CROSSINGS = read_crossings(CONSTRAINTS)
 
 # Outputs through logic that go to logic outside the units (the top's input splitter, skid buffer,
 # register block and raster output, and the user of the clock-crossing FIFO), which no unit budget
