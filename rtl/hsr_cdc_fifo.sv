@@ -28,54 +28,57 @@ module hsr_cdc_fifo #(
   end
 
   // RESETS
-  // Either reset clears both halves at once, and each half leaves reset on its own clock. A half
-  // takes part only once it has seen the other half out of reset, so no entry written before a
-  // reset of either side can be read after it.
-  logic either_rst_n;
+  // Each half is reset by its own reset only and learns of the other's through the agreement
+  // levels. While a half is not live it offers nothing, and it empties its read register. The
+  // pointers are not reset, because the peer may still be reading them, and are cleared once the
+  // peer is idle.
   logic wr_half_rst_n;
+  logic wr_reset_pending;
+  logic wr_reset_request;
+  logic wr_reset_answer;
+  logic wr_live;
+  logic wr_clear;
   logic rd_half_rst_n;
-  logic wr_peer_up;
-  logic rd_peer_up;
+  logic rd_reset_pending;
+  logic rd_reset_request;
+  logic rd_reset_answer;
+  logic rd_live;
+  logic rd_clear;
 
-  assign either_rst_n = wr_rst_n && rd_rst_n;
-
-  hsr_reset_sync u_wr_reset_sync (
-      .clk      (wr_clk),
-      .rst_n_in (either_rst_n),
-      .rst_n_out(wr_half_rst_n)
+  hsr_cdc_half_reset #(
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_wr_half_reset (
+      .clk               (wr_clk),
+      .rst_n             (wr_rst_n),
+      .half_rst_n        (wr_half_rst_n),
+      .reset_pending     (wr_reset_pending),
+      .reset_request     (wr_reset_request),
+      .reset_answer      (wr_reset_answer),
+      .peer_reset_pending(rd_reset_pending),
+      .peer_reset_request(rd_reset_request),
+      .peer_reset_answer (rd_reset_answer),
+      .live              (wr_live),
+      .clear             (wr_clear)
   );
 
-  hsr_reset_sync u_rd_reset_sync (
-      .clk      (rd_clk),
-      .rst_n_in (either_rst_n),
-      .rst_n_out(rd_half_rst_n)
+  hsr_cdc_half_reset #(
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_rd_half_reset (
+      .clk               (rd_clk),
+      .rst_n             (rd_rst_n),
+      .half_rst_n        (rd_half_rst_n),
+      .reset_pending     (rd_reset_pending),
+      .reset_request     (rd_reset_request),
+      .reset_answer      (rd_reset_answer),
+      .peer_reset_pending(wr_reset_pending),
+      .peer_reset_request(wr_reset_request),
+      .peer_reset_answer (wr_reset_answer),
+      .live              (rd_live),
+      .clear             (rd_clear)
   );
 
-  // Each peer level is reset with the half that reads it and is low while either half is in reset.
-  hsr_cdc_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_wr_peer_sync (
-      .clk      (wr_clk),
-      .rst_n    (wr_half_rst_n),
-      .level_in (rd_half_rst_n),
-      .level_out(wr_peer_up)
-  );
-
-  hsr_cdc_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_rd_peer_sync (
-      .clk      (rd_clk),
-      .rst_n    (rd_half_rst_n),
-      .level_in (wr_half_rst_n),
-      .level_out(rd_peer_up)
-  );
-
-  assign wr_peer_in_reset = !wr_peer_up;
-  assign rd_peer_in_reset = !rd_peer_up;
+  assign wr_peer_in_reset = !wr_live;
+  assign rd_peer_in_reset = !rd_live;
 
   // STORAGE AND POINTERS
   logic [WIDTH-1:0] mem_q                                               [DEPTH];
@@ -108,12 +111,12 @@ module hsr_cdc_fifo #(
 
   // Full when the pointers differ in the wrap bit alone, which in Gray code inverts the top two.
   assign wr_full = wr_gray_q == {~wr_rd_gray[PTR_W-1-:2], wr_rd_gray[PTR_W-3:0]};
-  assign wr_ready = wr_peer_up && !wr_full;
+  assign wr_ready = wr_live && !wr_full;
   assign wr_take = wr_valid && wr_ready;
   assign wr_ptr_next = wr_ptr_q + PTR_W'(1);
 
-  always_ff @(posedge wr_clk or negedge wr_half_rst_n) begin
-    if (!wr_half_rst_n) begin
+  always_ff @(posedge wr_clk) begin
+    if (wr_clear) begin
       wr_ptr_q  <= '0;
       wr_gray_q <= '0;
     end else if (wr_take) begin
@@ -142,11 +145,11 @@ module hsr_cdc_fifo #(
   );
 
   assign rd_empty = rd_gray_q == rd_wr_gray;
-  assign rd_load = rd_peer_up && !rd_empty && (!out_valid_q || rd_ready);
+  assign rd_load = rd_live && !rd_empty && (!out_valid_q || rd_ready);
   assign rd_ptr_next = rd_ptr_q + PTR_W'(1);
 
-  always_ff @(posedge rd_clk or negedge rd_half_rst_n) begin
-    if (!rd_half_rst_n) begin
+  always_ff @(posedge rd_clk) begin
+    if (rd_clear) begin
       rd_ptr_q  <= '0;
       rd_gray_q <= '0;
     end else if (rd_load) begin
@@ -159,6 +162,9 @@ module hsr_cdc_fifo #(
     if (!rd_half_rst_n) begin
       out_valid_q <= 1'b0;
       out_data_q  <= '0;
+    end else if (!rd_live) begin
+      out_valid_q <= 1'b0;
+      out_data_q  <= '0;
     end else if (rd_load) begin
       out_valid_q <= 1'b1;
       out_data_q  <= mem_q[rd_ptr_q[ADDR_W-1:0]];
@@ -167,7 +173,8 @@ module hsr_cdc_fifo #(
     end
   end
 
-  assign rd_valid = out_valid_q;
+  // The register is emptied an edge after the half stops being live, so the valid is gated.
+  assign rd_valid = out_valid_q && rd_live;
   assign rd_data  = out_data_q;
 
 endmodule

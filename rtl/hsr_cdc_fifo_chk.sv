@@ -7,7 +7,8 @@ module hsr_cdc_fifo_chk #(
     input logic                       wr_half_rst_n,
     input logic                       wr_valid,
     input logic                       wr_ready,
-    input logic                       wr_peer_up,
+    input logic                       wr_live,
+    input logic                       wr_clear,
     input logic [$clog2(DEPTH+1)-1:0] wr_ptr_q,
     input logic [$clog2(DEPTH+1)-1:0] wr_gray_q,
     input logic [$clog2(DEPTH+1)-1:0] wr_rd_gray,
@@ -17,7 +18,8 @@ module hsr_cdc_fifo_chk #(
     input logic                       rd_valid,
     input logic                       rd_ready,
     input logic [          WIDTH-1:0] rd_data,
-    input logic                       rd_peer_up,
+    input logic                       rd_live,
+    input logic                       rd_clear,
     input logic [$clog2(DEPTH+1)-1:0] rd_ptr_q,
     input logic [$clog2(DEPTH+1)-1:0] rd_gray_q,
     input logic [$clog2(DEPTH+1)-1:0] rd_wr_gray,
@@ -46,7 +48,10 @@ module hsr_cdc_fifo_chk #(
   assign true_held = wr_ptr_q - rd_ptr_q;
 
   // GRAY POINTERS
-  assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n) $countones(
+  // A pointer changes one bit at a time, except when it is cleared.
+  assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n) !$past(
+      wr_clear
+  ) |-> $countones(
       wr_gray_q ^ $past(wr_gray_q)
   ) <= 1)
   else
@@ -54,18 +59,20 @@ module hsr_cdc_fifo_chk #(
         "hsr_cdc_fifo: write pointer changed %0d bits", $countones(wr_gray_q ^ $past(wr_gray_q))
     );
 
-  assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n) $countones(
+  assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n) !$past(
+      rd_clear
+  ) |-> $countones(
       rd_gray_q ^ $past(rd_gray_q)
   ) <= 1)
   else
     $error("hsr_cdc_fifo: read pointer changed %0d bits", $countones(rd_gray_q ^ $past(rd_gray_q)));
 
-  assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n) gray_to_binary(
+  assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n) wr_live |-> gray_to_binary(
       wr_gray_q
   ) == wr_ptr_q)
   else $error("hsr_cdc_fifo: write pointer and its Gray code disagree");
 
-  assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n) gray_to_binary(
+  assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n) rd_live |-> gray_to_binary(
       rd_gray_q
   ) == rd_ptr_q)
   else $error("hsr_cdc_fifo: read pointer and its Gray code disagree");
@@ -74,11 +81,11 @@ module hsr_cdc_fifo_chk #(
   assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n) !$isunknown(wr_valid))
   else $error("hsr_cdc_fifo: wr_valid unknown");
 
-  assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n) 32'(wr_held) <= DEPTH)
+  assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n) wr_live |-> 32'(wr_held) <= DEPTH)
   else $error("hsr_cdc_fifo: %0d entries seen by the write half", wr_held);
 
   assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n)
-      wr_full == (32'(wr_held) == DEPTH))
+      wr_live |-> wr_full == (32'(wr_held) == DEPTH))
   else $error("hsr_cdc_fifo: full flag disagrees with the pointers");
 
   assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n)
@@ -89,38 +96,46 @@ module hsr_cdc_fifo_chk #(
   assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n) !$isunknown(rd_ready))
   else $error("hsr_cdc_fifo: rd_ready unknown");
 
-  assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n) 32'(rd_held) <= DEPTH)
+  assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n) rd_live |-> 32'(rd_held) <= DEPTH)
   else $error("hsr_cdc_fifo: %0d entries seen by the read half", rd_held);
 
-  assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n) rd_empty == (rd_held == '0))
+  assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n)
+      rd_live |-> rd_empty == (rd_held == '0))
   else $error("hsr_cdc_fifo: empty flag disagrees with the pointers");
 
   assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n)
       rd_load |-> !rd_empty && true_held != '0)
   else $error("hsr_cdc_fifo: read while empty");
 
+  // An offered entry stays until taken, unless the half stops being live.
   assert property (@(posedge rd_clk) disable iff (!rd_half_rst_n)
-      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_valid && !rd_ready |=> !rd_live || rd_valid && $stable(
       rd_data
   ))
   else $error("hsr_cdc_fifo: an offered entry was withdrawn or changed");
 
-  // BOTH HALVES OUT OF RESET
-  // Checked without disable iff, since these must hold in reset too.
-  assert property (@(posedge wr_clk) wr_peer_up |-> rd_half_rst_n)
-  else $error("hsr_cdc_fifo: write half sees the read half up while it is in reset");
+  // RESET AGREEMENT
+  // Checked without disable iff, since these must hold in reset too. The last two sample the
+  // other half's state on this half's clock, which only simulation can do.
+  assert property (@(posedge wr_clk) !wr_live |-> !wr_ready)
+  else $error("hsr_cdc_fifo: write offered while the write half is not live");
 
-  assert property (@(posedge rd_clk) rd_peer_up |-> wr_half_rst_n)
-  else $error("hsr_cdc_fifo: read half sees the write half up while it is in reset");
+  assert property (@(posedge rd_clk) !rd_live |-> !rd_valid)
+  else $error("hsr_cdc_fifo: read offered while the read half is not live");
 
-  assert property (@(posedge wr_clk) wr_ready |-> wr_half_rst_n && wr_peer_up && rd_half_rst_n)
-  else $error("hsr_cdc_fifo: write offered while a half is in reset");
+  assert property (@(posedge wr_clk) wr_live |-> wr_half_rst_n && !wr_clear)
+  else $error("hsr_cdc_fifo: write half live in reset or while clearing");
 
-  assert property (@(posedge rd_clk) rd_valid |-> rd_half_rst_n && rd_peer_up && wr_half_rst_n)
-  else $error("hsr_cdc_fifo: read offered while a half is in reset");
+  assert property (@(posedge rd_clk) rd_live |-> rd_half_rst_n && !rd_clear)
+  else $error("hsr_cdc_fifo: read half live in reset or while clearing");
 
-  assert property (@(posedge wr_clk) disable iff (!wr_half_rst_n || !rd_half_rst_n)
-      32'(true_held) <= DEPTH)
+  assert property (@(posedge wr_clk) wr_clear && wr_ptr_q != '0 |-> !rd_live)
+  else $error("hsr_cdc_fifo: write pointer cleared while the read half is live");
+
+  assert property (@(posedge rd_clk) rd_clear && rd_ptr_q != '0 |-> !wr_live)
+  else $error("hsr_cdc_fifo: read pointer cleared while the write half is live");
+
+  assert property (@(posedge wr_clk) wr_live && rd_live |-> 32'(true_held) <= DEPTH)
   else $error("hsr_cdc_fifo: %0d entries held", true_held);
 
 endmodule
@@ -133,7 +148,8 @@ bind hsr_cdc_fifo hsr_cdc_fifo_chk #(
     .wr_half_rst_n(wr_half_rst_n),
     .wr_valid     (wr_valid),
     .wr_ready     (wr_ready),
-    .wr_peer_up   (wr_peer_up),
+    .wr_live      (wr_live),
+    .wr_clear     (wr_clear),
     .wr_ptr_q     (wr_ptr_q),
     .wr_gray_q    (wr_gray_q),
     .wr_rd_gray   (wr_rd_gray),
@@ -143,7 +159,8 @@ bind hsr_cdc_fifo hsr_cdc_fifo_chk #(
     .rd_valid     (rd_valid),
     .rd_ready     (rd_ready),
     .rd_data      (rd_data),
-    .rd_peer_up   (rd_peer_up),
+    .rd_live      (rd_live),
+    .rd_clear     (rd_clear),
     .rd_ptr_q     (rd_ptr_q),
     .rd_gray_q    (rd_gray_q),
     .rd_wr_gray   (rd_wr_gray),

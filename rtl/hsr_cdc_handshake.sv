@@ -21,52 +21,56 @@ module hsr_cdc_handshake #(
 );
 
   // RESETS
-  // The same scheme as the asynchronous FIFO: either reset clears both halves, each half leaves
-  // reset on its own clock and takes part once it has seen the other half out of reset.
-  logic either_rst_n;
+  // As in the asynchronous FIFO, each half is reset by its own reset only and learns of the
+  // other's through the agreement levels. The request, the acknowledge and the source value are
+  // not reset, because the peer may still be reading them, and are cleared once the peer is idle.
   logic src_half_rst_n;
+  logic src_reset_pending;
+  logic src_reset_request;
+  logic src_reset_answer;
+  logic src_live;
+  logic src_clear;
   logic dst_half_rst_n;
-  logic src_peer_up;
-  logic dst_peer_up;
+  logic dst_reset_pending;
+  logic dst_reset_request;
+  logic dst_reset_answer;
+  logic dst_live;
+  logic dst_clear;
 
-  assign either_rst_n = src_rst_n && dst_rst_n;
-
-  hsr_reset_sync u_src_reset_sync (
-      .clk      (src_clk),
-      .rst_n_in (either_rst_n),
-      .rst_n_out(src_half_rst_n)
+  hsr_cdc_half_reset #(
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_src_half_reset (
+      .clk               (src_clk),
+      .rst_n             (src_rst_n),
+      .half_rst_n        (src_half_rst_n),
+      .reset_pending     (src_reset_pending),
+      .reset_request     (src_reset_request),
+      .reset_answer      (src_reset_answer),
+      .peer_reset_pending(dst_reset_pending),
+      .peer_reset_request(dst_reset_request),
+      .peer_reset_answer (dst_reset_answer),
+      .live              (src_live),
+      .clear             (src_clear)
   );
 
-  hsr_reset_sync u_dst_reset_sync (
-      .clk      (dst_clk),
-      .rst_n_in (either_rst_n),
-      .rst_n_out(dst_half_rst_n)
+  hsr_cdc_half_reset #(
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_dst_half_reset (
+      .clk               (dst_clk),
+      .rst_n             (dst_rst_n),
+      .half_rst_n        (dst_half_rst_n),
+      .reset_pending     (dst_reset_pending),
+      .reset_request     (dst_reset_request),
+      .reset_answer      (dst_reset_answer),
+      .peer_reset_pending(src_reset_pending),
+      .peer_reset_request(src_reset_request),
+      .peer_reset_answer (src_reset_answer),
+      .live              (dst_live),
+      .clear             (dst_clear)
   );
 
-  hsr_cdc_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_src_peer_sync (
-      .clk      (src_clk),
-      .rst_n    (src_half_rst_n),
-      .level_in (dst_half_rst_n),
-      .level_out(src_peer_up)
-  );
-
-  hsr_cdc_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b0)
-  ) u_dst_peer_sync (
-      .clk      (dst_clk),
-      .rst_n    (dst_half_rst_n),
-      .level_in (src_half_rst_n),
-      .level_out(dst_peer_up)
-  );
-
-  assign src_peer_in_reset = !src_peer_up;
-  assign dst_peer_in_reset = !dst_peer_up;
+  assign src_peer_in_reset = !src_live;
+  assign dst_peer_in_reset = !dst_live;
 
   // SOURCE HALF
   // A request is a toggle of src_req_q, answered by a toggle of dst_ack_q to the same level.
@@ -95,36 +99,39 @@ module hsr_cdc_handshake #(
       .level_out(src_ack)
   );
 
-  assign src_ready = src_peer_up && !src_busy_q;
+  assign src_ready = src_live && !src_busy_q;
   assign src_take = src_valid && src_ready;
-  assign src_answered = src_busy_q && (src_ack == src_req_q);
+  assign src_answered = src_live && src_busy_q && (src_ack == src_req_q);
+
+  always_ff @(posedge src_clk) begin
+    if (src_clear) begin
+      src_req_q <= 1'b0;
+    end else if (src_take) begin
+      src_req_q <= !src_req_q;
+    end
+  end
+
+  always_ff @(posedge src_clk) begin
+    if (src_take) src_data_q <= src_data;
+  end
 
   always_ff @(posedge src_clk or negedge src_half_rst_n) begin
     if (!src_half_rst_n) begin
-      src_req_q  <= 1'b0;
+      src_busy_q <= 1'b0;
+      src_done_q <= 1'b0;
+    end else if (!src_live) begin
       src_busy_q <= 1'b0;
       src_done_q <= 1'b0;
     end else begin
       src_done_q <= src_answered;
-      if (src_take) begin
-        src_req_q  <= !src_req_q;
-        src_busy_q <= 1'b1;
-      end else if (src_answered) begin
-        src_busy_q <= 1'b0;
-      end
+      if (src_take) src_busy_q <= 1'b1;
+      else if (src_answered) src_busy_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge src_clk or negedge src_half_rst_n) begin
-    if (!src_half_rst_n) begin
-      src_data_q <= '0;
-    end else if (src_take) begin
-      src_data_q <= src_data;
-    end
-  end
-
-  assign src_busy = src_busy_q;
-  assign src_done = src_done_q;
+  // The flags are cleared an edge after the half stops being live, so they are gated.
+  assign src_busy = src_busy_q && src_live;
+  assign src_done = src_done_q && src_live;
 
   // DESTINATION HALF
   hsr_cdc_sync #(
@@ -137,15 +144,15 @@ module hsr_cdc_handshake #(
       .level_out(dst_req)
   );
 
-  assign dst_new = dst_peer_up && (dst_req != dst_ack_q);
+  // The acknowledge toggles at the edge at which the value leaves on dst_valid, so a reset of the
+  // destination before that edge drops the value and its acknowledge together.
+  assign dst_new = dst_live && !dst_valid_q && (dst_req != dst_ack_q);
 
-  always_ff @(posedge dst_clk or negedge dst_half_rst_n) begin
-    if (!dst_half_rst_n) begin
-      dst_ack_q   <= 1'b0;
-      dst_valid_q <= 1'b0;
-    end else begin
-      dst_valid_q <= dst_new;
-      if (dst_new) dst_ack_q <= dst_req;
+  always_ff @(posedge dst_clk) begin
+    if (dst_clear) begin
+      dst_ack_q <= 1'b0;
+    end else if (dst_valid) begin
+      dst_ack_q <= !dst_ack_q;
     end
   end
 
@@ -153,13 +160,18 @@ module hsr_cdc_handshake #(
   // toggled, and the request needs SYNC_STAGES destination edges to arrive.
   always_ff @(posedge dst_clk or negedge dst_half_rst_n) begin
     if (!dst_half_rst_n) begin
-      dst_data_q <= '0;
-    end else if (dst_new) begin
-      dst_data_q <= src_data_q;
+      dst_valid_q <= 1'b0;
+      dst_data_q  <= '0;
+    end else if (!dst_live) begin
+      dst_valid_q <= 1'b0;
+      dst_data_q  <= '0;
+    end else begin
+      dst_valid_q <= dst_new;
+      if (dst_new) dst_data_q <= src_data_q;
     end
   end
 
-  assign dst_valid = dst_valid_q;
+  assign dst_valid = dst_valid_q && dst_live;
   assign dst_data  = dst_data_q;
 
 endmodule

@@ -6,7 +6,10 @@ module hsr_cdc_handshake_chk #(
     input logic             src_half_rst_n,
     input logic             src_valid,
     input logic             src_ready,
-    input logic             src_peer_up,
+    input logic             src_live,
+    input logic             src_clear,
+    input logic             src_busy,
+    input logic             src_done,
     input logic             src_req_q,
     input logic             src_ack,
     input logic [WIDTH-1:0] src_data_q,
@@ -14,7 +17,9 @@ module hsr_cdc_handshake_chk #(
     input logic             src_done_q,
     input logic             dst_clk,
     input logic             dst_half_rst_n,
-    input logic             dst_peer_up,
+    input logic             dst_live,
+    input logic             dst_clear,
+    input logic             dst_valid,
     input logic             dst_req,
     input logic             dst_ack_q,
     input logic             dst_valid_q,
@@ -26,13 +31,15 @@ module hsr_cdc_handshake_chk #(
   else $error("hsr_cdc_handshake: src_valid unknown");
 
   assert property (@(posedge src_clk) disable iff (!src_half_rst_n)
-      src_req_q != src_ack |-> src_busy_q)
+      src_live && src_req_q != src_ack |-> src_busy_q)
   else $error("hsr_cdc_handshake: busy flag disagrees with the open request");
 
   assert property (@(posedge src_clk) disable iff (!src_half_rst_n) $changed(
       src_req_q
+  ) && !$past(
+      src_clear
   ) |-> $past(
-      !src_busy_q && src_req_q == src_ack
+      src_live && !src_busy_q && src_req_q == src_ack
   ))
   else $error("hsr_cdc_handshake: new request while one is open");
 
@@ -50,12 +57,16 @@ module hsr_cdc_handshake_chk #(
   // DESTINATION HALF
   assert property (@(posedge dst_clk) disable iff (!dst_half_rst_n) $changed(
       dst_ack_q
+  ) && !$past(
+      dst_clear
   ) |-> $past(
-      dst_req != dst_ack_q
-  ) && dst_valid_q)
+      dst_valid && dst_req != dst_ack_q
+  ))
   else $error("hsr_cdc_handshake: acknowledge without a request");
 
-  assert property (@(posedge dst_clk) disable iff (!dst_half_rst_n) !dst_valid_q |-> $stable(
+  assert property (@(posedge dst_clk) disable iff (!dst_half_rst_n) !dst_valid_q && $past(
+      dst_live
+  ) |-> $stable(
       dst_data_q
   ))
   else $error("hsr_cdc_handshake: destination value changed without dst_valid");
@@ -63,20 +74,26 @@ module hsr_cdc_handshake_chk #(
   assert property (@(posedge dst_clk) disable iff (!dst_half_rst_n) dst_valid_q |=> !dst_valid_q)
   else $error("hsr_cdc_handshake: dst_valid held for two cycles");
 
-  // BOTH HALVES OUT OF RESET
-  // Checked without disable iff, since these must hold in reset too.
-  assert property (@(posedge src_clk) src_peer_up |-> dst_half_rst_n)
-  else $error("hsr_cdc_handshake: source sees the destination up while it is in reset");
+  // RESET AGREEMENT
+  // Checked without disable iff, since these must hold in reset too. The last two sample the
+  // other half's state on this half's clock, which only simulation can do.
+  assert property (@(posedge src_clk) !src_live |-> !src_ready && !src_busy && !src_done)
+  else $error("hsr_cdc_handshake: source active while it is not live");
 
-  assert property (@(posedge dst_clk) dst_peer_up |-> src_half_rst_n)
-  else $error("hsr_cdc_handshake: destination sees the source up while it is in reset");
+  assert property (@(posedge dst_clk) !dst_live |-> !dst_valid)
+  else $error("hsr_cdc_handshake: value delivered while the destination is not live");
 
-  assert property (@(posedge src_clk) src_ready |-> src_half_rst_n && src_peer_up && dst_half_rst_n)
-  else $error("hsr_cdc_handshake: request taken while a half is in reset");
+  assert property (@(posedge src_clk) src_live |-> src_half_rst_n && !src_clear)
+  else $error("hsr_cdc_handshake: source live in reset or while clearing");
 
-  assert property (@(posedge dst_clk)
-      dst_valid_q |-> dst_half_rst_n && dst_peer_up && src_half_rst_n)
-  else $error("hsr_cdc_handshake: value delivered while a half is in reset");
+  assert property (@(posedge dst_clk) dst_live |-> dst_half_rst_n && !dst_clear)
+  else $error("hsr_cdc_handshake: destination live in reset or while clearing");
+
+  assert property (@(posedge src_clk) src_clear && src_req_q |-> !dst_live)
+  else $error("hsr_cdc_handshake: request cleared while the destination is live");
+
+  assert property (@(posedge dst_clk) dst_clear && dst_ack_q |-> !src_live)
+  else $error("hsr_cdc_handshake: acknowledge cleared while the source is live");
 
 endmodule
 
@@ -87,7 +104,10 @@ bind hsr_cdc_handshake hsr_cdc_handshake_chk #(
     .src_half_rst_n(src_half_rst_n),
     .src_valid     (src_valid),
     .src_ready     (src_ready),
-    .src_peer_up   (src_peer_up),
+    .src_live      (src_live),
+    .src_clear     (src_clear),
+    .src_busy      (src_busy),
+    .src_done      (src_done),
     .src_req_q     (src_req_q),
     .src_ack       (src_ack),
     .src_data_q    (src_data_q),
@@ -95,7 +115,9 @@ bind hsr_cdc_handshake hsr_cdc_handshake_chk #(
     .src_done_q    (src_done_q),
     .dst_clk       (dst_clk),
     .dst_half_rst_n(dst_half_rst_n),
-    .dst_peer_up   (dst_peer_up),
+    .dst_live      (dst_live),
+    .dst_clear     (dst_clear),
+    .dst_valid     (dst_valid),
     .dst_req       (dst_req),
     .dst_ack_q     (dst_ack_q),
     .dst_valid_q   (dst_valid_q),

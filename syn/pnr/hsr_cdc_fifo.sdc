@@ -10,18 +10,21 @@ create_clock -name rd_clk -period $clk_period [get_ports rd_clk]
 set_clock_groups -asynchronous -allow_paths -group [get_clocks wr_clk] -group [get_clocks rd_clk]
 
 # CROSSINGS
-# A Gray pointer or a reset level must reach its first synchronizer flop within one period, or two
-# of its bits could be sampled on different edges and the code would no longer change one bit at
-# a time. The bound leaves out the clock latencies, which mean nothing between these clocks. Hold
-# is not checked across, since the edges have no fixed order.
+# A Gray pointer or an agreement level must reach its first synchronizer flop within one period,
+# or two of its bits could be sampled on different edges and the code would no longer change one
+# bit at a time. The agreement levels need it because a half reads the other's pointer two edges
+# after the last level falls. The bound leaves out the clock latencies, which mean nothing between
+# these clocks. Hold is not checked across, since the edges have no fixed order.
 set_max_delay $clk_period -ignore_clock_latency -from [get_cells {wr_gray_q*}] \
   -to [get_cells {u_rd_pointer_sync.capture_q*}]
 set_max_delay $clk_period -ignore_clock_latency -from [get_cells {rd_gray_q*}] \
   -to [get_cells {u_wr_pointer_sync.capture_q*}]
-set_max_delay $clk_period -ignore_clock_latency -from [get_cells {u_wr_reset_sync.sync_q*}] \
-  -to [get_cells {u_rd_peer_sync.capture_q*}]
-set_max_delay $clk_period -ignore_clock_latency -from [get_cells {u_rd_reset_sync.sync_q*}] \
-  -to [get_cells {u_wr_peer_sync.capture_q*}]
+set_max_delay $clk_period -ignore_clock_latency \
+  -from [get_cells {u_wr_half_reset.pending_q* u_wr_half_reset.request_q* u_wr_half_reset.answer_q*}] \
+  -to [get_cells {u_rd_half_reset.u_*_sync.capture_q*}]
+set_max_delay $clk_period -ignore_clock_latency \
+  -from [get_cells {u_rd_half_reset.pending_q* u_rd_half_reset.request_q* u_rd_half_reset.answer_q*}] \
+  -to [get_cells {u_wr_half_reset.u_*_sync.capture_q*}]
 set_false_path -hold -from [get_clocks wr_clk] -to [get_clocks rd_clk]
 set_false_path -hold -from [get_clocks rd_clk] -to [get_clocks wr_clk]
 
@@ -31,8 +34,8 @@ set_max_delay $clk_period -ignore_clock_latency -from [get_cells {mem_q*}] \
   -to [get_cells {out_data_q*}]
 
 # RESETS
-# Both reset inputs are asserted asynchronously and released through the reset synchronizers,
-# whose first flop may go metastable on release by design.
+# Each reset input is asserted asynchronously and released through the reset synchronizer of its
+# own half, whose first flop may go metastable on release by design.
 set_false_path -from [get_ports {wr_rst_n rd_rst_n}]
 
 # PORT BUDGETS
