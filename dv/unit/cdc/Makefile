@@ -5,8 +5,9 @@ SEEDS   ?= 1 2 3
 
 VERILATOR ?= verilator
 
-SOURCES := $(addprefix $(RTL)/,hsr_reset_sync.sv hsr_cdc_sync.sv hsr_cdc_sync_chk.sv hsr_cdc_fifo.sv \
-  hsr_cdc_fifo_chk.sv hsr_cdc_handshake.sv hsr_cdc_handshake_chk.sv) tb_cdc.sv
+SOURCES := $(addprefix $(RTL)/,hsr_reset_sync.sv hsr_cdc_sync.sv hsr_cdc_sync_chk.sv \
+  hsr_cdc_half_reset.sv hsr_cdc_fifo.sv hsr_cdc_fifo_chk.sv hsr_cdc_handshake.sv \
+  hsr_cdc_handshake_chk.sv) tb_cdc.sv
 SIM := $(BUILD)/obj/Vtb_cdc
 
 include ../rtl_home.mk

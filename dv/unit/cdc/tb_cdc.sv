@@ -17,8 +17,15 @@ module tb_cdc;
   logic link_rst_n = 1'b0;
   int unsigned link_half = CLK_HALF;
   int unsigned link_jitter = 0;
+  time clk_rise = 0;  // time of the latest rising edge
+  time link_rise = 0;
 
-  always #(CLK_HALF) clk = !clk;
+  // The edge times are written before the clocks move, so a process woken by the edge reads them.
+  always begin
+    #(CLK_HALF);
+    if (!clk) clk_rise = $time;
+    clk = !clk;
+  end
 
   initial begin
     #1;
@@ -26,7 +33,9 @@ module tb_cdc;
       int unsigned half;
       half = link_half;
       if (link_jitter != 0) half = half + 4 * $urandom_range(2 * link_jitter) - 4 * link_jitter;
-      #(half) link_clk = !link_clk;
+      #(half);
+      if (!link_clk) link_rise = $time;
+      link_clk = !link_clk;
     end
   end
 
@@ -133,27 +142,30 @@ module tb_cdc;
   endfunction
 
   // SCOREBOARDS
-  // A reset of either side empties the expected queues and forgets the open handshake values, so
-  // an entry from before the reset that still arrives is an error.
+  // A half learns of a reset when its peer-in-reset output rises. Entries written before the write
+  // half learns of a reset are stale. The read half may still read them in order until it learns
+  // of the reset itself, and they are dropped when it leaves the reset, so a stale entry read
+  // after that is an error. A handshake value open when the source learns of a reset may still be
+  // delivered once, until the destination learns of a reset or the source takes the next value.
+  // A value that the destination learns of a reset after taking is never delivered.
   logic [WIDTH-1:0] expected[2][$];
+  int unsigned stale[2] = '{0, 0};  // entries at the head of expected
+  bit wr_learned[2] = '{1, 1};
+  bit rd_learned[2] = '{1, 1};
   logic [WIDTH-1:0] shake_value[2];
+  logic [WIDTH-1:0] shake_abandoned_value[2];
   bit shake_open[2] = '{0, 0};
   bit shake_delivered[2] = '{0, 0};
+  bit shake_abandoned[2] = '{0, 0};
+  bit shake_blocked[2] = '{0, 0};
+  bit src_learned[2] = '{1, 1};
+  bit dst_learned[2] = '{1, 1};
   int unsigned fifo_written[2] = '{0, 0};
   int unsigned fifo_read[2] = '{0, 0};
   int unsigned shake_sent[2] = '{0, 0};
   int unsigned shake_done_count[2] = '{0, 0};
   int unsigned dropped[2] = '{0, 0};
   int unsigned resets[2] = '{0, 0};
-
-  task automatic flush();
-    for (int unit = 0; unit < 2; unit++) begin
-      dropped[unit] += expected[unit].size();
-      expected[unit].delete();
-      shake_open[unit] = 0;
-      shake_delivered[unit] = 0;
-    end
-  endtask
 
   // TRAFFIC
   // Each side draws its valid and ready odds per phase. The sequence numbers never repeat, so a
@@ -171,6 +183,8 @@ module tb_cdc;
 
   // One process per clock for each unit: side 0 runs on clk, side 1 on link_clk.
   task automatic write_side(input int unsigned unit);
+    if (fifo_wr_peer[unit] && !wr_learned[unit]) stale[unit] = expected[unit].size();
+    wr_learned[unit] = fifo_wr_peer[unit];
     if (fifo_wr_valid[unit] && fifo_wr_ready[unit]) begin
       expected[unit].push_back(fifo_wr_data[unit]);
       fifo_written[unit]++;
@@ -184,6 +198,13 @@ module tb_cdc;
   endtask
 
   task automatic read_side(input int unsigned unit);
+    if (fifo_rd_peer[unit] && !rd_learned[unit]) stale[unit] = expected[unit].size();
+    if (!fifo_rd_peer[unit] && rd_learned[unit]) begin
+      dropped[unit] += stale[unit];
+      repeat (stale[unit]) void'(expected[unit].pop_front());
+      stale[unit] = 0;
+    end
+    rd_learned[unit] = fifo_rd_peer[unit];
     if (fifo_rd_valid[unit] && fifo_rd_ready[unit]) begin
       fifo_read[unit]++;
       if (expected[unit].size() == 0)
@@ -194,12 +215,19 @@ module tb_cdc;
                "fifo %0d: %h read, %h expected", unit, fifo_rd_data[unit], expected[unit][0]));
         end
         void'(expected[unit].pop_front());
+        if (stale[unit] != 0) stale[unit]--;
       end
     end
     fifo_rd_ready[unit] <= draining || $urandom_range(99) < read_odds[unit];
   endtask
 
   task automatic source_side(input int unsigned unit);
+    if (shake_src_peer[unit] && !src_learned[unit] && shake_open[unit]) begin
+      shake_abandoned[unit] = !shake_delivered[unit] && !shake_blocked[unit];
+      shake_abandoned_value[unit] = shake_value[unit];
+      shake_open[unit] = 0;
+    end
+    src_learned[unit] = shake_src_peer[unit];
     if (shake_src_done[unit]) begin
       shake_done_count[unit]++;
       if (!shake_open[unit]) fail($sformatf("handshake %0d: done without a value", unit));
@@ -211,6 +239,8 @@ module tb_cdc;
       shake_value[unit] = shake_src_data[unit];
       shake_open[unit] = 1;
       shake_delivered[unit] = 0;
+      shake_abandoned[unit] = 0;
+      shake_blocked[unit] = 0;
       shake_sent[unit]++;
       shake_number[unit]++;
     end
@@ -222,8 +252,25 @@ module tb_cdc;
   endtask
 
   task automatic destination_side(input int unsigned unit);
-    if (shake_dst_valid[unit]) begin
-      if (!shake_open[unit])
+    if (shake_dst_peer[unit] && !dst_learned[unit]) begin
+      shake_abandoned[unit] = 0;
+      shake_blocked[unit]   = 1;
+    end
+    dst_learned[unit] = shake_dst_peer[unit];
+    if (shake_dst_valid[unit] && shake_abandoned[unit]) begin
+      if (shake_dst_data[unit] != shake_abandoned_value[unit]) begin
+        fail($sformatf(
+             "handshake %0d: %h delivered, %h abandoned",
+             unit,
+             shake_dst_data[unit],
+             shake_abandoned_value[unit]
+             ));
+      end
+      shake_abandoned[unit] = 0;
+    end else if (shake_dst_valid[unit]) begin
+      if (shake_blocked[unit])
+        fail($sformatf("handshake %0d: %h delivered after a reset", unit, shake_dst_data[unit]));
+      else if (!shake_open[unit])
         fail($sformatf("handshake %0d: %h delivered, none open", unit, shake_dst_data[unit]));
       else if (shake_delivered[unit])
         fail($sformatf("handshake %0d: %h delivered twice", unit, shake_dst_data[unit]));
@@ -250,6 +297,41 @@ module tb_cdc;
     destination_side(0);
   end
 
+  // OUTPUTS BETWEEN EDGES
+  // A half's outputs may change at a rising edge of its own clock, or while its own reset is
+  // asserted. Side 0 is the half on clk, side 1 the half on link_clk.
+  int unsigned output_changes  [2] = '{0, 0};
+  int unsigned peer_reset_falls[2] = '{0, 0};  // while the half itself is out of reset
+
+  task automatic check_edge(input int unsigned side, input string half);
+    if (side == 0 ? !rst_n : !link_rst_n) return;
+    output_changes[side]++;
+    if ($time != (side == 0 ? clk_rise : link_rise)) begin
+      fail($sformatf("%s: output changed between edges of its clock", half));
+    end
+  endtask
+
+  always @(fifo_wr_ready[0] or fifo_wr_peer[0]) check_edge(0, "fifo 0 write");
+  always @(fifo_rd_valid[0] or fifo_rd_data[0] or fifo_rd_peer[0]) check_edge(1, "fifo 0 read");
+  always @(fifo_wr_ready[1] or fifo_wr_peer[1]) check_edge(1, "fifo 1 write");
+  always @(fifo_rd_valid[1] or fifo_rd_data[1] or fifo_rd_peer[1]) check_edge(0, "fifo 1 read");
+
+  always @(shake_src_ready[0] or shake_src_busy[0] or shake_src_done[0] or shake_src_peer[0]) begin
+    check_edge(0, "handshake 0 source");
+  end
+
+  always @(shake_dst_valid[0] or shake_dst_data[0] or shake_dst_peer[0]) begin
+    check_edge(1, "handshake 0 destination");
+  end
+
+  always @(shake_src_ready[1] or shake_src_busy[1] or shake_src_done[1] or shake_src_peer[1]) begin
+    check_edge(1, "handshake 1 source");
+  end
+
+  always @(shake_dst_valid[1] or shake_dst_data[1] or shake_dst_peer[1]) begin
+    check_edge(0, "handshake 1 destination");
+  end
+
   // THROUGHPUT
   // Entries read per link_clk cycle while both sides stream, counted in phases of equal clocks.
   bit          streaming = 0;
@@ -270,9 +352,9 @@ module tb_cdc;
   // RESETS
   task automatic pulse_reset(input int unsigned side, input int unsigned width);
     resets[side]++;
+    if (side == 0 ? link_rst_n : rst_n) peer_reset_falls[1-side]++;
     if (side == 0) rst_n = 1'b0;
     else link_rst_n = 1'b0;
-    flush();
     #(width) begin
       if (side == 0) rst_n = 1'b1;
       else link_rst_n = 1'b1;
@@ -283,6 +365,7 @@ module tb_cdc;
   initial begin
     int seed;
     int unsigned link_cycles;
+    int unsigned side;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     for (int unit = 0; unit < 2; unit++) begin
@@ -308,7 +391,7 @@ module tb_cdc;
     streaming   = 0;
 
     // Random phases: a link period from one to two clk periods, odds of valid and ready, and a
-    // reset of one side alone at a random point.
+    // reset of one side alone at a random point, on the side with fewer resets so far.
     link_cycles = 0;
     while (link_cycles < LINK_CYCLES) begin
       int unsigned length;
@@ -323,7 +406,8 @@ module tb_cdc;
       repeat ($urandom_range(length)) @(posedge link_clk);
       if ($urandom_range(2) != 0) begin
         #($urandom_range(4 * CLK_HALF) / 4 * 4 + 1);
-        pulse_reset($urandom_range(1), 4 * $urandom_range(1, 30 * CLK_HALF) / 4 + 2);
+        side = resets[0] == resets[1] ? $urandom_range(1) : int'(resets[1] < resets[0]);
+        pulse_reset(side, 4 * $urandom_range(1, 30 * CLK_HALF) / 4 + 2);
       end
       repeat (length) @(posedge link_clk);
       link_cycles += 2 * length;
@@ -347,12 +431,17 @@ module tb_cdc;
       end
     end
     if (resets[0] < 2 || resets[1] < 2) fail("too few resets of each side");
+    if (peer_reset_falls[0] < 2 || peer_reset_falls[1] < 2) begin
+      fail("too few resets of one side while the other ran");
+    end
 
     $display("fifo down: %0d written, %0d read, %0d dropped by resets; up: %0d, %0d, %0d",
              fifo_written[0], fifo_read[0], dropped[0], fifo_written[1], fifo_read[1], dropped[1]);
     $display("handshakes down: %0d sent, %0d done; up: %0d, %0d; resets clk %0d, link_clk %0d",
              shake_sent[0], shake_done_count[0], shake_sent[1], shake_done_count[1], resets[0],
              resets[1]);
+    $display("outputs checked between edges: %0d changes on clk, %0d on link_clk",
+             output_changes[0], output_changes[1]);
     $display("measure streaming reads per link_clk cycle: down %0.3f, up %0.3f",
              real'(stream_reads[0]) / stream_cycles, real'(stream_reads[1]) / stream_cycles);
     if (stream_reads[0] < stream_cycles * 98 / 100 || stream_reads[1] < stream_cycles * 98 / 100) begin
