@@ -20,7 +20,7 @@ PNR_STOP ?= finish
 PNR_ENC_UNITS ?= hsr_enc_core hsr_enc_infifo hsr_enc_ssenc hsr_enc_balance hsr_enc_muxmodel \
   hsr_enc_ratebuf hsr_chunk_packer
 PNR_DEC_UNITS ?= hsr_dec_rxbuf hsr_dec_front hsr_dec_back hsr_dec_outbuf hsr_chunk_demux
-PNR_CDC_UNITS ?= hsr_cdc_fifo
+PNR_CDC_UNITS ?= hsr_cdc_fifo hsr_cdc_handshake
 PNR_UNITS ?= $(PNR_ENC_UNITS) $(PNR_DEC_UNITS) $(PNR_CDC_UNITS)
 PNR_FIRST_NETLIST = $(PNR_DIR)/$(firstword $(PNR_UNITS))/synth/$(firstword $(PNR_UNITS)).v
 # Copies of a unit in one engine, for the engine totals of the summary.
@@ -31,6 +31,8 @@ PNR_SUMMARY ?= python3 $(PNR_FLOW_DIR)/summary.py
 # Clocks and resets of each unit, for synthesis and the equivalence job.
 PNR_CLOCKS_hsr_cdc_fifo = wr_clk rd_clk
 PNR_RESETS_hsr_cdc_fifo = wr_rst_n rd_rst_n
+PNR_CLOCKS_hsr_cdc_handshake = src_clk dst_clk
+PNR_RESETS_hsr_cdc_handshake = src_rst_n dst_rst_n
 pnr_clocks = $(or $(PNR_CLOCKS_$(1)),clk)
 pnr_resets = $(or $(PNR_RESETS_$(1)),rst_n)
 
