@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 60
+cover: depth 100
 multiclock on
 
 [engines]
@@ -13,11 +13,12 @@ prove: abc pdr
 cover: smtbmc boolector
 
 [script]
-read_slang hsr_reset_sync.sv hsr_cdc_sync.sv hsr_cdc_fifo.sv hsr_cdc_fifo_fv.sv --top hsr_cdc_fifo_fv
+read_slang hsr_reset_sync.sv hsr_cdc_sync.sv hsr_cdc_half_reset.sv hsr_cdc_fifo.sv hsr_cdc_fifo_fv.sv --top hsr_cdc_fifo_fv
 prep -top hsr_cdc_fifo_fv
 
 [files]
 rtl/hsr_reset_sync.sv
 rtl/hsr_cdc_sync.sv
+rtl/hsr_cdc_half_reset.sv
 rtl/hsr_cdc_fifo.sv
 formal/hsr_cdc_fifo_fv.sv
