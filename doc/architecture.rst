@@ -68,15 +68,46 @@ pass between the domains only through three wrappers:
 * ``hsr_cdc_handshake``, a request and acknowledge crossing for a multi-bit
   value that its source register holds until the acknowledge.
 
-Either reset resets both halves of each FIFO and handshake, asserted
-asynchronously, and each half is released by the synchronizer of its
-domain. Each side sees a synchronized level that says its peer half is in
-reset, and neither side offers or accepts a transfer until both halves are out
-of reset. A crossing therefore holds no entry written before a reset of either
-side. The constraints bound each path from a Gray register or a
-handshake's source register to its first synchronizer flop by one period
-(2,083 ps), and no logic sits on these paths. The crossings themselves are
-listed under Link clock domain below.
+Each half of a FIFO or handshake is reset by the reset of its own domain only,
+so its outputs change only at edges of its own clock. A half learns of a reset
+of the other side from synchronized levels of the other half. At its next edge
+it stops offering and accepting transfers and drops what its output register
+holds, and once the other half is idle it clears the pointers or toggles that
+the other half reads. Both halves then start again after a four-phase request
+and answer between them, which no reset can cut short. Nothing written or taken
+before a reset of either side crosses after that. In the few cycles before a
+half sees the other side's reset, it may still read entries written before the
+reset, and entries it accepts in those cycles are lost. Each
+``*_peer_in_reset`` is high from a reset of either side until both halves have
+agreed. At power-up both resets must be held together for at least ten edges of
+the slower clock, so that the agreement's flops without reset settle.
+
+``hsr_cdc_fifo`` holds ``DEPTH`` entries in its storage and one more in its
+read register. ``hsr_cdc_handshake`` has these ports:
+
+=====================  =========================================================
+port                   meaning
+=====================  =========================================================
+``src_valid``          a value on ``src_data`` is taken when ``src_valid`` and
+                       ``src_ready`` are high
+``src_ready``          high while no value is in flight and both halves are out
+                       of reset and have agreed
+``src_busy``           high while a value is in flight
+``src_done``           high for one ``src_clk`` cycle once the destination has
+                       taken the value
+``dst_valid``          high for one ``dst_clk`` cycle, with the value on
+                       ``dst_data``
+``*_peer_in_reset``    high from a reset of either side until both halves have
+                       agreed
+=====================  =========================================================
+
+A value in flight when the source learns of a reset gets no ``src_done``. The
+destination delivers it only if it does so before it sees the reset itself.
+
+The constraints bound each path from a Gray register, an agreement level or a
+handshake's request, acknowledge or source register to its first synchronizer
+flop by one period (2,083 ps), and no logic sits on these paths. The crossings
+themselves are listed under Link clock domain below.
 
 Encoder
 -------
@@ -919,7 +950,7 @@ link side has not yet freed, which counts the beats in the queue, in the
 crossing and in the RAM. The freed count arrives through ``hsr_cdc_sync`` a
 few cycles late, so the view is never larger than the room. A crossing that is
 full holds the queue, which lowers ``word_ready`` as well. Either reset resets
-both counts, as it resets the halves of a wrapper, and the gather's queue with
+both counts, as it clears both halves of a wrapper, and the gather's queue with
 them (Resets of one domain below).
 
 The rate buffer is two single-port banks of 128 x 256, beat parity selecting
@@ -1093,7 +1124,7 @@ Inside the blocks:
 
 * Encoder, ``link_rst_n`` alone. ``clk`` sees the peer-in-reset level of the
   beat crossings and sets ``LINK_RESET``. Each bank carries a send flag, set at
-  its frame start while both halves of the crossings are out of reset and
+  its frame start while the crossings' peer-in-reset level is low and
   cleared on a link reset. The gathers drop the chunks of a bank whose flag is
   clear, so the engines keep coding and the input keeps its pace. A dropped
   frame releases its bank on ``clk`` once the gather of each slice has dropped

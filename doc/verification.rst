@@ -1859,10 +1859,16 @@ Clock-crossing proofs
 The asynchronous FIFO and the handshake wrapper are proved with two clocks in
 ``make formal``. SymbiYosys runs with ``multiclock on``, so both clocks and
 both resets are free inputs of the proof and may change at any step, at any
-rate and phase. Each harness starts with both halves in reset and then lets
-either reset rise or fall at any time. The harness counts the values taken and
-delivered since the last reset of either side, so a value written before a
-reset and read after it fails the proof.
+rate and phase. Each harness starts with both halves in reset and holds both
+resets while each clock makes four edges after the other clock's fourth, which
+lets the agreement's flops without reset settle (Architecture, Clocks and
+resets). After that either reset may rise or fall at any time, alone and in
+the middle of traffic. The harness counts the values taken and delivered since
+each half last cleared its side of the crossing, and each half clears only
+while the other is idle, so a value written before a reset and read after both
+halves have cleared fails the proof. The outputs of each half are sampled at
+the falling edge of its clock and must be unchanged at the next rising edge
+unless the half's own reset was asserted in between.
 
 =======================  ====================================================  ============  ==========
 run                      property                                              engine        depth
@@ -1871,18 +1877,30 @@ run                      property                                              e
                          written at any position is read at that position
                          and once, nothing is read before it is written, the
                          storage never holds more than 4 entries, no write
-                         when full, no read when empty, and neither half
-                         offers a transfer until both halves are out of reset
-``cdc_fifo.cover``       the FIFO fills and its read pointer wraps             smtbmc        60
+                         when full, no read when empty, a pointer cleared
+                         only while the other half is idle, nothing offered
+                         while a half is not live, and each half's outputs
+                         unchanged between its own clock edges
+``cdc_fifo.cover``       the FIFO fills, its read pointer wraps, and an        smtbmc        100
+                         entry is read after a reset of the write side alone
                          (witness)
 ``cdc_handshake.prove``  ``hsr_cdc_handshake``, 2 bits: at most one value      abc pdr       unbounded
-                         open, each value loaded at the destination once
-                         and unchanged, ``src_done`` only after delivery, the
-                         source register still from the request to its
-                         capture, and nothing taken or delivered until both
-                         halves are out of reset
-``cdc_handshake.cover``  a second value completes after the first (witness)    smtbmc        60
+                         open, each value delivered once and unchanged,
+                         ``src_done`` only after delivery, the source
+                         register still from the request to its capture, a
+                         toggle cleared only while the other half is idle,
+                         nothing taken or delivered while a half is not live,
+                         and each half's outputs unchanged between its own
+                         clock edges
+``cdc_handshake.cover``  a second value completes after the first, and a       smtbmc        100
+                         value is delivered after a reset of the source alone
+                         (witness)
 =======================  ====================================================  ============  ==========
+
+``cdc_fifo.prove`` does not complete at present, so the target fails. The
+solver proves every property of the FIFO's harness but ``a_order`` within the
+2,700 s limit of ``make formal`` and leaves ``a_order`` undecided. The unit
+bench ``dv/unit/cdc`` checks the order of every entry.
 
 Nothing lost is shown for what is delivered. A value that the source still
 holds when the other clock stops is not delivered, and no liveness property
@@ -1892,19 +1910,21 @@ is proved. Delivery of every value written is checked by the unit bench
 Each proof was shown to catch a planted fault. The fault was applied to a copy
 of the RTL and the proof run on it:
 
-=============================================  =======================  ==============================
-planted fault                                  run                      result
-=============================================  =======================  ==============================
-the read half released by ``rd_rst_n`` alone   ``cdc_fifo.prove``       fails ``a_read_in_reset``,
-                                                                        step 1
-full flag from the top bit alone, as for a     ``cdc_fifo.prove``       fails ``a_no_overflow``,
-binary pointer                                                          step 23
-entry written at ``wr_ptr_next``               ``cdc_fifo.prove``       fails ``a_order``, step 18
-source register loaded on every                ``cdc_handshake.prove``  fails ``a_source_still``,
-``src_valid``                                                           step 15
-acknowledge set to the inverse of the request  ``cdc_handshake.prove``  fails ``a_deliver_once``,
-                                                                        step 18
-=============================================  =======================  ==============================
+===============================================  =======================  ===============================
+planted fault                                    run                      result
+===============================================  =======================  ===============================
+the FIFO's read register also reset by           ``cdc_fifo.prove``       fails
+``wr_rst_n``                                                              ``a_read_outputs_at_edges``,
+                                                                          step 41
+the write pointer never cleared                  ``cdc_fifo.prove``       fails ``a_no_write_full``,
+                                                                          step 43
+a reset's request raised while the answer is     ``cdc_handshake.prove``  fails ``a_idle_delivered``,
+still seen high                                                           step 53
+the acknowledge never cleared                    ``cdc_handshake.prove``  fails ``a_deliver_once`` and
+                                                                          ``a_deliver_value``, step 42
+the source's busy and done flags also reset      ``cdc_handshake.prove``  fails ``a_one_open``, step 56
+by ``dst_rst_n``
+===============================================  =======================  ===============================
 
 Mutants
 -------
