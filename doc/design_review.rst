@@ -305,6 +305,124 @@ V6.
        that explains it.
      - Reading the README against the results of this landing.
 
+Review of release 1.2
+---------------------
+
+Release 1.2 was reviewed against its RTL, its layouts and its documents, with
+the cases below worked through the bench. V7 and V8 lose data. V9 to V14 are
+smaller, and V15 was found in the test flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 9 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V7
+     - A short frame right behind a complete frame that is still leaving the
+       raster output (``m_axis_tready`` high one cycle in twenty): the abort
+       emptied every receive buffer, output buffer and raster line, so the
+       complete frame lost its remaining lines and its ``FRAME_DONE``.
+     - serious
+     - The abort carries the abandoned frame's bank parity. Each unit drops
+       only the items of that frame, which are always the newest in its
+       queues, and the raster output fills a line only if that frame has
+       reached it (Architecture, Frame abort).
+     - ``err_short_frame_behind_output`` on both builds; the unit bench
+       ``dv/unit/dec_abort``; the receive buffer's proofs; assertions in the
+       checkers of the receive buffer, front, back, output buffer and raster
+       output.
+   * - V8
+     - 12-bit RGB at 18 bpp with noise tails, and 8-bit RGB at 18 bpp with no
+       blanking, link started at the edge where the frame's first chunk beat
+       moves: the line-end run took two or three cycles for each group of more
+       than two words, so a later chunk came up to 52 cycles after its slot
+       and the link ran up to 5,175 bits short.
+     - serious
+     - The mux-word model steps the line's last groups at one a cycle with
+       all of their words, the balance FIFOs read two words a cycle, the rate
+       buffer takes six words a cycle, and every chunk is released to the
+       packer ``N + 3`` cycles after its line's last group enters the model,
+       so the flush no longer depends on the content (Architecture, Budgets,
+       Line-end flush).
+     - ``link_start_*`` and ``flush_*`` on both builds; the latency of the
+       ``throughput_*`` tests; assertions that each chunk is complete at its
+       release; ``enc_balance.*`` and ``enc_ratebuf`` proofs.
+   * - V9
+     - Back-to-back frames with the second at the least accepted ``M - I``,
+       and a link slower than ``START_BITS`` assumes: the decoder front's
+       checker ``group_rate_a`` fired on legal input, once for a first commit
+       that waited a cycle for a beat the prefetch had not loaded and once
+       for a wait lost in a record-push cycle.
+     - minor
+     - The checker counts that first-commit wait as a wait on the link and
+       carries a push cycle's wait over to the next record. Architecture,
+       Decoder front, states when a line boundary costs a cycle.
+     - ``dec_front_back_to_back`` on both builds and ``dec_front_slow_link``
+       on the large build.
+   * - V10
+     - ``CTRL = 0`` while the frame-start beat is held for its bank: the
+       demux saw the held beat's valid fall, which its checker ``in_hold_a``
+       refuses.
+     - minor
+     - The demux takes the skid's valid as it is and gates acceptance with
+       the stream's enable inside, as the encoder's splitter does.
+     - ``err_enable_clear_start_held`` on both builds.
+   * - V11
+     - A chunk with two beats whose ``tkeep`` disagrees, and W1C writes of
+       ``SLICE_ERR`` and ``STATUS`` between them: the second beat set the
+       bits and ``irq`` again.
+     - minor
+     - The demux reports a chunk's framing error once, at its first
+       disagreeing beat. The damaged marking is unchanged.
+     - ``err_damaged_chunk_once`` on both builds; ``slice_err_once_a`` in
+       the demux's checker.
+   * - V12
+     - A W1C write of ``SLICE_ERR`` whose access cycle ends at the edge at
+       which a CRC failure sets the bit: the register checker's
+       ``a_write_clears`` fired, although the event rightly wins.
+     - minor
+     - The checker leaves out both events that set the bit.
+     - ``err_slice_err_meets_crc`` on both builds.
+   * - V13
+     - A reset of one side of ``hsr_cdc_fifo`` or ``hsr_cdc_handshake``
+       cleared the other side's half asynchronously, so that side's outputs
+       could change between its own clock edges.
+     - serious
+     - Each half is reset by its own reset alone. It learns of the peer's
+       reset as a synchronized level, goes idle at its own edge and clears
+       what the peer reads only once the peer is idle, and both halves
+       restart after a handshake. The registers that the other clock
+       samples have no reset.
+     - The unit bench ``dv/unit/cdc`` checks that no output of a half
+       changes between its own clock edges; it failed on every seed before
+       the change. ``cdc_fifo.*`` and ``cdc_handshake.*`` proofs with a
+       reset of either side alone, ``cdc_fifo.order`` bounded.
+   * - V14
+     - The layout's port budgets gave every unit 30% of the period on each
+       side of a port, although 33 boundaries are crossed by logic on both
+       sides, and the minimum output delay of 10 ps asked for no hold margin.
+     - moderate
+     - Each crossing has a row in the layout constraints whose two shares add
+       up to one period, and every minimum output delay is the hold time of
+       the library's flops, -23 ps. The layout summary fails on a crossing
+       whose shares exceed a period or an output through logic without a
+       row.
+     - ``make pnr`` and ``make pnr-summary`` of every unit; ``make
+       pnr-crossings`` on the unit netlists.
+   * - V15
+     - A known-failure mark hid every failure of its test, so a chunk
+       mismatch or a link underflow in one of the 14 marked zero-blanking
+       tests would have passed ``make test``.
+     - moderate
+     - A mark names the one check it waives, the latency limit, and any
+       other failure of the test fails ``make test``.
+     - A marked test with a forced chunk mismatch fails ``make test``
+       (Verification, Throughput).
+
 Link clock domain
 -----------------
 

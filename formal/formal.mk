@@ -11,7 +11,7 @@ FORMAL_TIMEOUT ?= 2700
 FORMAL_RUNS := rate_ctrl.coarse rate_ctrl.free enc_balance.occupancy enc_balance.order ich.history \
   ich.history_small ich.order ich.lag enc_ich.history enc_ich.history_small enc_ich.order enc_ich.lag \
   fifo.depth3 fifo.depth4 enc_ratebuf dec_rxbuf.head dec_rxbuf.bound dec_rxbuf.full crc_step \
-  cdc_fifo.prove cdc_fifo.cover cdc_handshake.prove cdc_handshake.cover
+  cdc_fifo.prove cdc_fifo.order cdc_fifo.cover cdc_handshake.prove cdc_handshake.cover
 
 formal_sby = formal/hsr_$(firstword $(subst ., ,$(1))).sby
 formal_task = $(word 2,$(subst ., ,$(1)))
