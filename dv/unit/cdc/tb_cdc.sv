@@ -332,6 +332,36 @@ module tb_cdc;
     check_edge(0, "handshake 1 destination");
   end
 
+  // AGREEMENT
+  // A half leaves peer-in-reset only once the four-phase exchange after a reset has ended, so
+  // never while the other half still answers its request. Checked at the half's own edges.
+  task automatic check_agreement(input string half, input logic peer_in_reset, input logic answer);
+    if (!peer_in_reset && answer)
+      fail($sformatf("%s: out of reset while the other half answers", half));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_agreement("fifo 0 write", fifo_wr_peer[0], u_fifo_down.u_rd_half_reset.reset_answer);
+      check_agreement("fifo 1 read", fifo_rd_peer[1], u_fifo_up.u_wr_half_reset.reset_answer);
+      check_agreement("handshake 0 source", shake_src_peer[0],
+                      u_shake_down.u_dst_half_reset.reset_answer);
+      check_agreement("handshake 1 destination", shake_dst_peer[1],
+                      u_shake_up.u_src_half_reset.reset_answer);
+    end
+  end
+
+  always @(posedge link_clk) begin
+    if (link_rst_n) begin
+      check_agreement("fifo 0 read", fifo_rd_peer[0], u_fifo_down.u_wr_half_reset.reset_answer);
+      check_agreement("fifo 1 write", fifo_wr_peer[1], u_fifo_up.u_rd_half_reset.reset_answer);
+      check_agreement("handshake 0 destination", shake_dst_peer[0],
+                      u_shake_down.u_src_half_reset.reset_answer);
+      check_agreement("handshake 1 source", shake_src_peer[1],
+                      u_shake_up.u_dst_half_reset.reset_answer);
+    end
+  end
+
   // THROUGHPUT
   // Entries read per link_clk cycle while both sides stream, counted in phases of equal clocks.
   bit          streaming = 0;
