@@ -2068,16 +2068,17 @@ by ``dst_rst_n``
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 65 deliberate test bugs, ``M01``
-to ``M75`` less the ten rows retired because their lines are gone. ``M39``
-to ``M50`` were drawn on the chunk CRC's lines, ``M52`` to ``M64`` on the
-clock-crossing wrappers, and ``M65`` to ``M75`` on the encoder's colour
-history and its match.
+The mutant table ``dv/mutants/mutants.tsv`` holds 72 deliberate test bugs, ``M01``
+to ``M92`` less the twenty rows retired because their lines are gone. ``M39``
+to ``M50`` were drawn on the chunk CRC's lines, ``M52`` to ``M64`` and ``M86``
+to ``M92`` on the clock-crossing wrappers, ``M65`` to ``M75`` on the encoder's
+colour history and its match, and ``M79`` to ``M85`` on the repairs of
+release 1.2.
 Each row is a one-line fault that is applied only to a copy of ``rtl/`` and run
 against the test that the row names. A row is done when that test fails on the
 copy, when the mutant is proved equivalent to the original, or when it is
 waived with a reason. At most two rows may be waived, and two are (M20 and
-M49).
+M49). Of the 72 rows, 63 are killed and 7 are proved equivalent.
 
 ==========  ==============================================================
 column      holds
@@ -2115,6 +2116,32 @@ lines of ``hsr_enc_ich`` and ``hsr_enc_ich_match``, about one row for 30 lines.
 The skip pattern of both draws leaves out the loop headers, whose mutant only
 runs a loop one place past its array, and the lines kept from the match
 before.
+
+M08, M09 and M11 left when the mux-word model came to step one group a cycle
+and the rate buffer's write queue was rewritten with it. M76 to M78 replaced
+them, M78 on the splitter, the other file of its unit. When each half of a
+clock-crossing wrapper came to be reset by its own reset alone, M52, M55, M58
+to M61 and M64 left, and M86 to M92 replaced them, drawn on the wrappers and
+``hsr_cdc_half_reset``. The FIFO's read half and the handshake's destination
+half each kept one of their two reset guards. A row stands on the ``k``-th
+line of its text, so M57 and M53 now stand on the guard that is left, and M52
+and M55 left. M87 lets a half start once its own request has been answered,
+before the other half's answer falls, and it passed the unit bench at first.
+The bench now checks at every edge of a half that the half is out of
+peer-in-reset only while the other half's answer is low, as the four-phase
+agreement requires, and that check kills M87.
+
+M79 to M85 were drawn with seeds of their own on the logic repaired in
+release 1.2. M79 to M81 are on the line-end run and the release deadline
+(``hsr_enc_muxmodel``, ``hsr_enc_balance`` and ``hsr_enc_ratebuf``) and run
+the flush and first-chunk link tests. M82 to M84 are on the decoder's frame
+abort, drawn only from lines of the receive buffer, output buffer, raster
+output and decoder back end that name an abort, a drop or a frame's parity,
+and they run the short-frame and abort tests. M85 is on the demultiplexer's
+framing report and its stream gate and runs the framing error tests. All seven
+are killed, but six of them by ``basic_rgb8``, the first test of each list, so
+they show that the repaired lines are reached rather than that the new tests
+are needed.
 
 ``make mutants`` runs an anchor check, then ``dv/mutants/run.py`` and the proofs:
 
