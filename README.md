@@ -113,7 +113,7 @@ are the requirements' figures.
 | long suite, small build | 47 of 47, latency at most 1.841 line times at product timing and 1.756 to 1.795 at zero blanking | all pass | `make -C dv test-long CONFIGS=small` |
 | long suite, large build | 27 of 48 passed (22 in the previous landing's run), 4 listed known failures on latency, 17 not run | all pass | `make -C dv test-long CONFIGS=large` |
 | line and branch coverage per block | 95.6% to 97.1% (`verification.rst`, Coverage) | 90% | `make coverage` |
-| mutants, 65 rows | 55 killed, 8 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
+| mutants, 72 rows | 63 killed, 7 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
 | proofs | 23 of 23 runs pass, 4 of them bounded (`verification.rst`, Proof results) | all pass | `make formal` |
 | CI on a clean clone, eight cores | 1,200 s with nothing else on the machine (previous landing); this landing's run passed in about 1,900 s beside other work | half an hour | `bash .ci/run` |
 | synthesis timing estimate at 480 MHz, slow corner | +44 ps (`hsr_enc`), +89 ps (`hsr_dec`) | no negative slack | `make synth` |
