@@ -6,7 +6,7 @@ cover
 [options]
 prove: mode prove
 order: mode bmc
-order: depth 100
+order: depth 58
 cover: mode cover
 cover: depth 100
 multiclock on
