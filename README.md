@@ -87,48 +87,42 @@ The tools, their versions and the step each one runs are in `tools/README.rst`.
 
 ## Measured results
 
-Every figure was measured on the RTL of release 1.2. The `make test`,
-`make formal`, `make coverage` and `make mutants` figures and the large
-build's long suite come from this landing's runs. The others come from
-the previous landing's runs on the same RTL, whose `VERSION` then read
-`0x00010001`, and each layout from the RTL of its unit's last change. Targets
-are the requirements' figures.
+Every figure was measured on the RTL of this landing, which repairs release
+1.2 and keeps its bitstream and `VERSION` (`0x00010002`). Rows that name an
+earlier landing were not run again and say so. Targets are the requirements'
+figures.
 
 | figure | result | target | make target |
 |---|---|---|---|
 | input ready during active lines, product geometry, 8 to 18 bpp, noise, text and gradient | 1.0 on both builds | 1.0 | `make test` (`throughput_*`, `product_line`) |
 | decoder output pixels per clock, no gap inside a line | 8 (large), 2 (small) | 8 / 2 | `make test` (`throughput_*`) |
 | decoder line period with zero horizontal blanking | equal to the source on both builds | equal | `make test` (`throughput_*_zero_blanking`, `zero_blanking`) |
-| latency, encoder input to decoder output, product timing (largest) | 1.862 line times (large), 1.678 (small) | under 2 | `make test` (`throughput_*_product`, `product_line`) |
-| latency with zero horizontal blanking (largest) | 2.181 line times of 960 cycles and 2.583 of 288 (large), 2.524 of 288 (small) | under 2, missed | `make test` (`throughput_*_zero_blanking`, `zero_blanking_latency`) |
-| link buffer peak at the exact rate | 7,744 to 70,862 of 524,288 bits (large), 10,264 to 32,027 of 131,072 (small) | no overflow or underflow | `make test` (`throughput_*`) |
-| link drift over a 3,840-line slice row at 129/16 bpp | 0 bits (small build only, 330 s) | 0 | `make test` (`rate_129_3840`) |
-| line-end flush, largest over 32 chunks | 165 to 178 cycles (large), 156 to 174 (small), every chunk 16 to 18 cycles under its stated bound | the bound of `architecture.rst` (Budgets, Line-end flush) | `make test` (`flush_*`) |
-| top-level suite, both builds | 393 passed, 14 listed known failures (the zero-blanking latency points), every unit bench and the model's self-test passed | all pass | `make test` |
-| PSNR, 8-bit sources at 8 bpp, median (lowest image) | 49.64 (14.47) dB large, 49.36 (14.36) small | median 40 dB, each image 30 dB (missed) | `make -C dv quality` |
-| PSNR, 10-bit sources at 10 bpp, median (lowest image) | 55.99 (16.21) dB large, 52.89 (17.07) small | median 40 dB, each image 30 dB (missed) | `make -C dv quality` |
-| soak, 31 tests, seeds 5201 to 5216, both builds | 992 of 992 | all pass | `make -C dv soak` |
-| bit flips, 19 tests, seeds 1001 to 1020, both builds | 760 of 760 | all pass | `make -C dv flip-seeds` |
-| random reset state, 2 tests, seeds 1 to 16, both builds | 64 of 64 | all pass | `make -C dv reset-seeds` |
-| long suite, small build | 47 of 47, latency at most 1.841 line times at product timing and 1.756 to 1.795 at zero blanking | all pass | `make -C dv test-long CONFIGS=small` |
-| long suite, large build | 27 of 48 passed (22 in the previous landing's run), 4 listed known failures on latency, 17 not run | all pass | `make -C dv test-long CONFIGS=large` |
-| line and branch coverage per block | 95.6% to 97.1% (`verification.rst`, Coverage) | 90% | `make coverage` |
+| latency, encoder input to decoder output, product timing (largest) | 1.854 line times (large), 1.676 (small) | under 2 | `make test` (`throughput_*_product`, `product_line`) |
+| latency with zero horizontal blanking (largest) | 2.169 line times of 960 cycles and 2.580 of 288 (large), 2.521 of 288 (small) | under 2, missed | `make test` (`throughput_*_zero_blanking`, `zero_blanking_latency`) |
+| link at the exact rate started by the frame's first chunk beat, content with noise tails, 8 to 18 bpp | no underflow, least margin 1 cycle | no overflow or underflow | `make test` (`link_start_*`) |
+| link buffer peak at the exact rate | 7,744 to 69,668 of 524,288 bits (large), 10,264 to 31,673 of 131,072 (small) | no overflow or underflow | `make test` (`throughput_*`) |
+| link drift over a 3,840-line slice row at 129/16 bpp | 0 bits (small build only) | 0 | `make test` (`rate_129_3840`) |
+| line-end flush, every chunk | 159 cycles, 166 for slice 0 of a frame's first line (large), 154 and 155 (small), whatever the content | the bound of `architecture.rst` (Budgets, Line-end flush) | `make test` (`flush_*`) |
+| top-level suite, both builds | TEST_COUNT | all pass | `make test` |
+| proofs | FORMAL_COUNT | all pass | `make formal` |
+| line and branch coverage per block | COVERAGE_FIGURE | 90% | `make coverage` |
 | mutants, 72 rows | 63 killed, 7 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| proofs | 23 of 23 runs pass, 4 of them bounded (`verification.rst`, Proof results) | all pass | `make formal` |
-| CI on a clean clone, eight cores | 1,200 s with nothing else on the machine (previous landing); this landing's run passed in about 1,900 s beside other work | half an hour | `bash .ci/run` |
-| synthesis timing estimate at 480 MHz, slow corner | +44 ps (`hsr_enc`), +89 ps (`hsr_dec`) | no negative slack | `make synth` |
+| random reset state, 2 tests, seeds 1 to 16, both builds | RESET_SEEDS | all pass | `make -C dv reset-seeds` |
+| bit flips, 19 tests, seeds 1001 to 1020, both builds | FLIP_SEEDS | all pass | `make -C dv flip-seeds` |
+| synthesis timing estimate at 480 MHz, slow corner | SYNTH_ENC (`hsr_enc`), +117 ps (`hsr_dec`) | no negative slack | `make synth` |
+| layout of every unit at both corners | no router DRC violation, no negative setup or hold slack, every port budget pair within one period (`tools/README.rst`) | all clean | `make pnr`, `make pnr-summary` |
+| equivalence of every routed unit | equivalent | equivalent | `make eq` |
+| gate-level checks, both builds | reset check and `basic_rgb8` passed | pass | `make gate` |
+| PSNR, 8-bit sources at 8 bpp, median (lowest image), previous landing | 49.64 (14.47) dB large, 49.36 (14.36) small | median 40 dB, each image 30 dB (missed) | `make -C dv quality` |
+| PSNR, 10-bit sources at 10 bpp, median (lowest image), previous landing | 55.99 (16.21) dB large, 52.89 (17.07) small | median 40 dB, each image 30 dB (missed) | `make -C dv quality` |
 
 The input-ready figure excludes the hold while each frame's configuration bank
-is loaded, which falls on the frame's second beat. The quality suite has nine
+is loaded, which falls on the frame's second beat. The PSNR figures hold for
+this RTL because the bitstream did not change. The quality suite has nine
 images (the project's text, UI, PQ text, gradient, noise and colour thrash, and
 ffmpeg's testsrc2, smptehdbars and mandelbrot), coded with the default tables
-and `CRC_EN = 1`, and all 48 runs of each build were bit-exact against the
-model. Mandelbrot at 8 bpp codes at 30.15 dB (large) and 32.94 dB (small).
-In the previous landing's run on an idle machine the CI lanes took 180 s
-(lint), 8 s (elab), 1,006 s (formal), 776 s (test), 651 s (coverage) and
-794 s (mutants), each beside the others. This landing's run shared the machine
-with other work (load 25 to 32) and took 383, 15, 1,293, 1,275, 1,133 and
-1,287 s, which measures the load rather than the tree.
+and `CRC_EN = 1`. The CI times of this landing are those that `.ci/run`
+prints.
 
 ### Synthesis
 
@@ -138,47 +132,33 @@ black boxes of their Liberty timing (`make synth.hsr_enc.large`,
 counts buffering, wires and the clock tree, and by the post-route slacks of
 `make pnr`.
 
-| block | cells | registers | area µm² | macros | estimate |
-|---|---|---|---|---|---|
-| `hsr_enc` | 1,141,525 | 195,712 | 223,271 | 104 | +44 ps |
-| `hsr_dec` | 487,959 | 87,796 | 123,889 | 112 | +89 ps |
-| one encoder engine | 139,469 | | 27,418 | 13 | |
-| of it, the colour-history match | 45,319 | | 5,961 | 0 | |
-| one decoder engine | 57,285 | | 14,926 | 14 | |
+| block | cells | registers | area µm² | estimate |
+|---|---|---|---|---|
+| `hsr_enc` | SYNTH_ENC_CELLS | SYNTH_ENC_REGS | SYNTH_ENC_AREA | SYNTH_ENC |
+| `hsr_dec` | 489,544 | 88,241 | 124,259 | +117 ps |
 
 The named paths of the synthesis report (slacks before repair, for the
 designers) are listed in `tools/README.rst`. `make in2out.hsr_enc.large` and
 `make in2out.hsr_dec.large` list no path from an input port to an output port.
-
 Layout, equivalence and gate-level results are tabled in `tools/README.rst`.
-Every unit of `make pnr` routed with no router DRC violation and no negative
-slack at either corner, and `make eq` proved each routed netlist equal to its
-RTL. `make gate` passed its reset and `basic_rgb8` checks on the netlists of
-both builds.
-
-### Proofs and coverage
-
-`make formal` runs 23 proofs (`doc/verification.rst`, Proof results, gives
-each with its engine, depth and time). All pass, and four are bounded (Known
-issues). `make coverage` runs 24 tests on each build with counters, and every
-block reaches 95.6% to 97.1% of its lines and branches, every cover property
-hit (`doc/verification.rst`, Coverage).
 
 ## Known issues
 
 Each line is a missed target, a failing test, a weakness or a check not made.
 None is a known data corruption or hang.
 
-- The 14 zero-blanking latency tests of `make test` are listed known failures (2.130 to 2.181 line times of 960 cycles in the large build's twelve `throughput_*_zero_blanking`, 2.583 and 2.524 of 288 cycles in `zero_blanking_latency` on the large and small builds), because the link's chunk order alone costs 1.875 or 1.5 line times and the line-end flush does not fit in the rest (`architecture.rst`, Budgets). Their marks waive the latency limit alone, and any other failure of these tests fails `make test` (`verification.rst`, Throughput).
-- The line-end flush of 156 to 178 cycles (`flush_*`, `make test`) is most of the zero-blanking miss above, and no stage was shortened, because the two that hold a chunk longer than their job needs (the rate buffer's descriptor wait and the packer's start, 3 cycles together) are replaced by the link clock domain (`architecture.rst`, Budgets, Line-end flush).
-- No timing miss is listed although several report slacks of `make synth` are negative, because the estimate (+44 and +89 ps) and every layout of `make pnr` meet 480 MHz (Synthesis above).
+- The 14 zero-blanking latency tests of `make test` are listed known failures (2.131 to 2.169 line times of 960 cycles in the large build's twelve `throughput_*_zero_blanking`, 2.580 and 2.521 of 288 cycles in `zero_blanking_latency` on the large and small builds), because the link's chunk order alone costs 1.875 or 1.5 line times and the line-end flush does not fit in the rest (`architecture.rst`, Budgets). Their marks waive the latency limit alone, and any other failure of these tests fails `make test` (`verification.rst`, Throughput).
+- The link started by the frame's first chunk beat keeps a margin of only 1 cycle at slice 1 of a frame's first line in the zero-blanking `link_start_*` tests of `make test`, because slice 0's first line is 7 cycles late (large build) while every chunk's flush is fixed (`architecture.rst`, Budgets, Line-end flush).
+TIMING_LINE
 - The registered ports add about 18 cycles to a frame's first line and one cycle to every line of the latency of `make test`, because the frame-start beat waits in the input skid buffer while its bank is prepared (`interface.rst`, Port timing).
 - `make mutants` waives M20 and M49, the most allowed, and proves M06 equivalent only on accepted configurations, because M20 only changes the macro shape chosen and M49's check is out of reach with no proof over the front and rate model written (`verification.rst`, Mutants).
 - `crc_step` of `make formal` proves the 256-bit step on unit inputs and zero and relies on linearity for the rest, because the proof over all 2^288 inputs did not close (`verification.rst`, Chunk CRC).
 - At the CRC's minimum width for RGB 12 at 8 bpp (296 large, 294 small) 57.6% (text) and 99% (gradient) of the groups are coarse in `crc_min_width_*` of `make test`, against 4.7% for RGB 8 at 288, so the picture is poor although every line starts free (`rate_control.rst`).
-- `make pnr` and `make eq` run unit by unit on rows from several runs, each on the RTL of its unit's last change, because each block is far past 40,000 cells, and four or more units end with hold slack below the flow's 20 ps margin though positive (lowest 15.9 ps, `hsr_enc_ratebuf`, `tools/README.rst`).
+- `make pnr` and `make eq` run unit by unit, because each block is far past 40,000 cells, and the layouts of this landing ran in several folders on the RTL of this landing's merges (the units' own RTL as landed, `tools/README.rst`). Five units end with hold slack at the fast corner below the flow's 20 ps margin though positive (lowest 16.5 ps, `hsr_enc_core`).
 - Four runs of `make formal` are bounded at 12 cycles (`ich.history`, `ich.lag`, `enc_ich.lag`, `enc_balance.order`), and the decoder's history is unbounded only at 8 entries of 6-bit pixels, because its full-size induction step did not finish in 6 minutes (`verification.rst`, Colour-history proofs).
 - The rate model is proved by `make formal` only at widths below the minimum slice width, where a line has four groups, so no proof reaches a reset of the ramp (`verification.rst`, Rate model and buffer proofs).
+- `cdc_fifo.order` of `make formal` checks the order of the crossing FIFO's entries only to 58 steps, which reach a pointer wrap, because the unbounded run left it undecided after 2,700 s (`verification.rst`, Clock-crossing proofs).
+- A half of a clock-crossing wrapper still hands out entries for the few cycles before it sees the other side's reset, and entries it takes in that window are lost, and both resets must overlap for at least ten edges of the slower clock at power-up (`architecture.rst`, Clocks and resets).
 - The clock-crossing proofs of `make formal` are safety properties, so delivery of every value written is checked only by the unit bench `dv/unit/cdc` (`verification.rst`, Clock-crossing proofs).
 - `dec_backpressure_abort` of `make test` meets a full input FIFO at a frame start on one image and seed per build, and the other backpressure tests need 50 falls of `s_axis_tready` a frame with 62 the lowest seen, so the margin rests on few cases (`verification.rst`, Decoder input backpressure).
 - `make coverage` leaves some lines and branches unreached, among them the front's check for a word past the chunk's end (M49), and the clamp branches of the decoder's loop, back half and colour inverse read zero, because Verilator never counts a function branch that ends in `return` (`clamp_*` checks them, `verification.rst`, Coverage).
@@ -190,6 +170,9 @@ None is a known data corruption or hang.
 - A short input line holds `s_axis_tready` low for up to 959 cycles on the large build, while the encoder completes the line.
 - The random tests have at most 4 lines (`make test`) or 64 (`make -C dv test-long`), and their drawn tables keep each `RC_OFS` within 8 of its default and `RC_TH` ascending, so wider configurations are not drawn.
 - `make -C dv test-long CONFIGS=large` ran 31 of its 48 tests, because each 3,840-line test takes 50 to 55 minutes of one core: 27 passed (`full_frame` with latency 2.047 line times, of which 0.184 is the test's link offset, and the `throughput_*_product_full` points at most 1.857), the four `throughput_*_zero_blanking_full` that ran miss two line times (2.132 to 2.183) and are listed known failures like their short counterparts, and 17 `throughput_*_full` points were not run (`verification.rst`, Long suite).
-- The link clock domain of release 2.0 is not in the tops, because its specification has an open fault (L9: at the lowest allowed `link_clk` the decoder's frame-start hold is never caught up) that the first two-clock runs of its RTL in development found. The specification, the three crossing wrappers with their unit bench and proofs, and the testbench's two-clock mode with the tests of L1 to L5 (listed only for tops with `link_clk`) are in the tree (`design_review.rst`, Link clock domain).
+- The link clock domain of release 2.0 is not in the tops, because its specification has open faults: at the lowest allowed `link_clk` the decoder's frame-start hold is never caught up (L9), and the encoder's crossing was sized for two mux words a `clk` cycle, which the line-end run now exceeds (`architecture.rst`, Link clock domain). The three crossing wrappers with their unit bench and proofs, and the testbench's two-clock mode with the tests of L1 to L5 (listed only for tops with `link_clk`), are in the tree.
 - The large build's test models verilate the slice engines as hierarchical blocks only with an empty file of hierarchical parameters, because Verilator otherwise inlines them again without a message, and the coverage and mutant models stay flat (`verification.rst`, Models).
 - The rate model computes group 0's drain as a full group when a line has a single group, which no legal configuration has (the fewest is 96 groups).
+- Six of the seven mutant rows drawn on this landing's repairs (M79 to M85) are killed by `basic_rgb8`, the first test of their lists, so they show that the repaired lines are reached rather than that the new tests are needed (`verification.rst`, Mutants).
+- The balance FIFOs now read two words a cycle from two RAM banks each, which doubles their macros (48 in the large build) and adds about 1,000 flops to each encoder engine (`make synth`).
+- The quality suite, the soak and the long suites of both builds were not run on this landing's RTL.
