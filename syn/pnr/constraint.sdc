@@ -52,6 +52,7 @@ set crossings {
   hsr_chunk_demux  rx_parity         hsr_dec_rxbuf     wr_parity          770
   hsr_chunk_demux  rx_row_first      hsr_dec_rxbuf     wr_row_first      1000
   hsr_chunk_demux  rx_frame_first    hsr_dec_rxbuf     wr_frame_first    1000
+  hsr_dec_rxbuf    chunk_drop        hsr_dec_front     chunk_drop         900
   hsr_dec_rxbuf    chunk_valid       hsr_dec_front     chunk_valid        900
   hsr_dec_rxbuf    chunk_end_bits    hsr_dec_front     chunk_end_bits    1200
   hsr_dec_rxbuf    beat_avail        hsr_dec_front     beat_avail        1040

@@ -39,11 +39,12 @@ set_max_delay $clk_period -ignore_clock_latency -from [get_cells {src_data_q*}] 
 set_false_path -from [get_ports {src_rst_n dst_rst_n}]
 
 # PORT BUDGETS
-# As in the engine units, each side keeps 30% of its period for its own logic and the wire, and
-# every port is timed from a register clock pin of its own clock. The destination has no inputs.
+# As in the engine units, each side keeps 30% of its period for its own logic and the wire, a
+# neighbour's hold time of 23 ps is a minimum output delay of -23 ps, and every port is timed from a
+# register clock pin of its own clock. The destination has no inputs.
 set io_max_delay [expr {0.3 * $clk_period}]
 set input_min_delay 20
-set output_min_delay 10
+set output_min_delay -23
 
 foreach {clock inputs outputs} {
   src_clk {src_valid src_data*} {src_ready src_busy src_done src_peer_in_reset}

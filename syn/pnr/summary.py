@@ -47,10 +47,19 @@ def read_crossings(path):
 CROSSINGS = read_crossings(CONSTRAINTS)
 
 # Outputs through logic that go to logic outside the units (the top's input splitter, skid buffer,
-# register block and raster output, and the user of the clock-crossing FIFO), which no unit budget
+# register block and raster output, and the users of the clock-crossing wrappers), which no unit budget
 # covers.
 TOP_LOGIC_OUTPUTS = {
     ("hsr_cdc_fifo", "wr_ready"),
+    ("hsr_cdc_fifo", "wr_peer_in_reset"),
+    ("hsr_cdc_fifo", "rd_valid"),
+    ("hsr_cdc_fifo", "rd_peer_in_reset"),
+    ("hsr_cdc_handshake", "src_ready"),
+    ("hsr_cdc_handshake", "src_busy"),
+    ("hsr_cdc_handshake", "src_done"),
+    ("hsr_cdc_handshake", "src_peer_in_reset"),
+    ("hsr_cdc_handshake", "dst_valid"),
+    ("hsr_cdc_handshake", "dst_peer_in_reset"),
     ("hsr_enc_infifo", "beat_full"),
     ("hsr_chunk_demux", "s_axis_tready"),
     ("hsr_chunk_demux", "sof_req"),
