@@ -466,8 +466,9 @@ frame cut by the next start are checked with the next frame's, because its
 output ends only once that start has moved, and those of the last frame in
 the closing reads. The directed sequences (``err_register_*``,
 ``err_slice_error_meet``, ``err_reset_*`` and the decoder sequences
-``err_short_frame_behind_output``, ``err_damaged_chunk_once``,
-``err_enable_clear_start_held``, ``err_slice_err_meets_crc``,
+``err_short_frame_behind_output``, ``err_short_frame_behind_output_sweep``,
+``err_damaged_chunk_once``, ``err_enable_clear_start_held``,
+``err_slice_err_meets_crc``,
 ``err_short_frame_edge`` and ``dec_front_*``, and the encoder sequence
 ``err_enc_early_start_done_edge``) keep their own checks. The decoder sequences let frame starts
 follow at once, and most of them enable the decoder's events and name each
@@ -480,195 +481,207 @@ bits a cycle than the engines decode, below what ``START_BITS`` assumes, so
 ``UNDERRUN`` is expected there exactly when ``m_axis_tvalid`` fell inside a
 line while ``tready`` was high, and its interrupt is not enabled.
 
-====================================  ========================================
-test                                  checks
-====================================  ========================================
-``err_field_header`` ..               a flipped bit in a group header, size
-``err_field_coarse``                  prefix, suffix, BP offset (set to 9 to
-                                      15), ICH index or coarse code; slice
-                                      error where the model finds one, fill,
-                                      next slice row exact
-``bp_left_edge_offsets``              no error: the BP offsets of groups 0
-                                      to 2 are rewritten to other offsets
-                                      that predict the same pixels there,
-                                      which the encoder never sends, so that
-                                      every offset from 1 to 9 reaches past
-                                      ``x = 0``; the model must decode the
-                                      same pixels as before, and the decoder
-                                      the model's pixels
-``err_field_padding``                 a one bit between a line's last word
-                                      and ``B(L)``; slice error at the line's
-                                      last group, fill from there, next slice
-                                      row exact
-``err_field_substream_padding``       a one bit behind a substream's last
-                                      element within its words; as above
-``err_last_group_prefix``,            a size prefix out of range, or coarse
-``err_last_group_coarse``             code ``10``, in the last group of line
-                                      0, the only slice error of the frame
-                                      and of that reason in the model;
-                                      the front opens the slice's line 1 in
-                                      that group's parse cycle and must turn
-                                      it to fill, next slice row exact
-``err_last_group_prefix_row_end``     the same in a slice row's last line,
-                                      where the line opened in that cycle
-                                      starts the next row and decodes exactly
-``err_field_stuffing``                a flipped stuffing bit, which the
-                                      decoder skips; no slice error and the
-                                      frame exact
-``err_random_flip_0`` .. 2            a random flip that the model finds to
-                                      be a slice error, the last with stalls
-``err_random_flips_all_slices``       flips in every slice of the first slice
-                                      row and in slice 0 of the second
-``err_tlast_early``,                  a wrong ``tlast`` or ``tkeep`` on a
-``err_tlast_missing``,                chunk of line 0; the damaged line is
-``err_tkeep_extra``,                  decoded from the beats as they came,
-``err_tkeep_hole``                    the slice's next line is fill from its
-                                      first group, chunks counted by ``B(L)``
-``err_tlast_missing_row_end``,        a wrong ``tlast`` or ``tkeep`` on a
-``err_tkeep_extra_row_end``           chunk of the first slice row's last
-                                      line; slice error without fill, next
-                                      slice row exact, the second with stalls;
-                                      the decoder's ``SLICE_ERROR`` interrupt
-                                      is enabled from the start and must be
-                                      low up to the second edge after the
-                                      chunk's first beat whose ``tlast`` or
-                                      ``tkeep`` disagrees with ``B(L)`` moves
-                                      and high from there, and ``SLICE_ERR``
-                                      is read back right after that beat
-                                      (also in the ``_last_line`` tests)
-``err_tkeep_extra_height_1_row_end``  the same in one-line slice rows, where
-                                      every line ends a row
-``err_tlast_missing_height_3``        a missing ``tlast`` on line 0 of
-                                      three-line slice rows; fill over lines
-                                      1 and 2, next row exact
-``err_damaged_chunk_once``            ``tkeep`` 0x0000FFFF on beats 1 and 7
-                                      of a chunk, beat 7 offered 300 cycles
-                                      after beat 6 and after ones were
-                                      written to ``SLICE_ERR`` and
-                                      ``STATUS``; ``SLICE_ERR``,
-                                      ``SLICE_ERROR`` and ``irq`` set at
-                                      beat 1 and never again by beat 7, with
-                                      every event enabled and ``irq`` checked
-                                      in every cycle
-``err_tlast_missing_abort``           a missing ``tlast`` on a chunk of line
-                                      0, and the next frame start right after
-                                      line 0, before the slice's next line
-                                      fails; ``SLICE_ERR`` set for the chunk
-                                      that arrived, ``SHORT_FRAME``, the next
-                                      frame exact
-``err_tkeep_extra_abort_mid_chunk``   an extra ``tkeep`` lane on line 0 and
-                                      the next frame start inside the slice's
-                                      chunk of line 1; as above
-``err_syntax_tlast_same_line``        a syntax error and a missing ``tlast``
-                                      on the same chunk of line 0; fill from
-                                      the syntax error's group
-``err_syntax_after_tlast``            a missing ``tlast`` on line 0 and a
-                                      syntax error from group 1 on in the
-                                      slice's line 1; fill from group 0 of
-                                      line 1
-``err_syntax_tlast_row_end``          a syntax error and a missing ``tlast``
-                                      on a chunk of a row's last line; fill
-                                      from the syntax error's group to the end
-                                      of the row, next row exact
-``err_tlast_early_last_line``,        a wrong ``tlast`` on a chunk of the
-``err_tlast_missing_last_line``       frame's last line; slice error without
-                                      fill, the line decoded from the beats as
-                                      they came, next frame exact
-``err_chunk_missing``,                a chunk lost or sent twice on the link;
-``err_chunk_inserted``                later chunks shift slice, then
-                                      ``SHORT_FRAME`` or ``EXTRA_CHUNKS``, next
-                                      frame exact
-``err_short_frame_line``,             a frame start after half a frame, at a
-``err_short_frame_mid_chunk``         chunk boundary or inside a chunk;
-                                      ``SHORT_FRAME``, whole lines out, cut
-                                      chunk not flagged
-``err_short_frame_behind_output``     frame 1 ends a beat into its fourth
-                                      chunk, and frame 2 starts while the
-                                      whole frame 0 still leaves the output
-                                      under ``tready`` in one cycle of
-                                      twenty; frame 0 exact, ``FRAME_DONE``
-                                      and ``FRAME_COUNT`` 1 at its last beat,
-                                      nothing of frame 1, ``SHORT_FRAME``,
-                                      frame 2 exact
-``err_extra_chunks``,                 chunk beats after a frame's last chunk
-``err_chunks_before_start``           or before the first frame start
-``err_enc_short_line`` ..             every encoder input error of the table
-``err_enc_start_with_tlast_early``    in ``interface.rst``, checked on the
-                                      encoder's chunks and on the decoded
-                                      frames; two of them again with stalls
-``err_refused_*``                     refused frames for every
-                                      ``CFG_REFUSAL`` bit and several at once,
-                                      dropped on both blocks
-``err_write_after_start``             registers written right after a frame
-                                      start act from the next frame
-``err_update_hold_edges``             ``UPDATE_HOLD`` at the first frame after
-                                      reset and after a refused frame
-``err_register_meet``                 a read, a W1C write and an
-                                      ``IRQ_ENABLE`` write whose access cycle
-                                      ends at the edge that sets
-                                      ``FRAME_DONE``, and the cycles at which
-                                      ``irq`` rises and falls
-``err_slice_error_meet``              eight frames with one flip each under
-                                      back-to-back W1C writes of
-                                      ``SLICE_ERROR``, shifted by one cycle
-                                      per frame, with only ``SLICE_ERROR``
-                                      enabled; every event gives an ``irq``
-                                      pulse of one cycle, or of two where it
-                                      met a write and won (cover: at least
-                                      one such meeting)
-``err_slice_err_meets_crc``           a flip in chunk 0 that only the CRC
-                                      finds, and a W1C write of
-                                      ``SLICE_ERR[0]`` whose access cycle
-                                      ends at the edge at which the CRC
-                                      failure sets the bit, two edges after
-                                      the chunk's last beat; the bit stays
-                                      set, ``irq`` of ``CRC_ERROR`` alone
-                                      rises at the next edge, no RTL
-                                      assertion
-``err_enable_clear_start_held``       ``CTRL = 0`` while the frame-start
-                                      beat waits in the skid register for
-                                      its bank, and ``CTRL = 1`` 30 cycles
-                                      later; ``s_axis_tready`` low up to the
-                                      second write, the frame exact, no RTL
-                                      assertion, ``irq`` checked in every
-                                      cycle
-``err_enc_early_start_done_edge``     frames ended after 1, 72, 100 and
-                                      215 beats, and after line 0 with the
-                                      frame start from 3 edges before to 8
-                                      after the old frame's last chunk beat,
-                                      between whole frames, with only
-                                      ``FRAME_DONE`` enabled; each rise of
-                                      the encoder's ``irq`` to the cycle
-                                      that the early frame start row of
-                                      ``interface.rst`` gives
-``err_short_frame_edge``              frames ended after 64, 2, 1 and no
-                                      idle input cycles, inside a chunk, and
-                                      with the frame-start beat in the skid
-                                      buffer behind an input stalled by a
-                                      held output, with only ``SHORT_FRAME``
-                                      enabled; each rise of the decoder's
-                                      ``irq`` to the cycle, and behind the
-                                      stalled input after the output moves
-``err_register_access``               read-only registers, byte strobes,
-                                      ``paddr[1:0]``, unmapped addresses and
-                                      ``prdata`` outside read accesses
-``dec_front_back_to_back``            a frame at the reset values and right
-                                      behind it two slices of 288 with
-                                      ``M - I = X``, a beat a cycle; every
-                                      pixel exact, no RTL assertion, every
-                                      event enabled, and each ``FRAME_DONE``
-                                      pulse on ``irq`` to the cycle
-``dec_front_slow_link``               twelve frames of four slices of 288 at
-                                      ``RATE`` 149 with ``START_BITS`` 355
-                                      and noise, each beat offered once a
-                                      link of 9 bits a cycle has brought it
-                                      (large build); as above
-``err_reset_*``                       a reset of the encoder alone (with and
-                                      without the decoder) or the decoder alone
-                                      in the middle of a frame; ports closed,
-                                      registers at reset, first access and beat
-                                      in the first open cycle, next frame exact
-====================================  ========================================
+========================================  ========================================
+test                                      checks
+========================================  ========================================
+``err_field_header`` ..                   a flipped bit in a group header, size
+``err_field_coarse``                      prefix, suffix, BP offset (set to 9 to
+                                          15), ICH index or coarse code; slice
+                                          error where the model finds one, fill,
+                                          next slice row exact
+``bp_left_edge_offsets``                  no error: the BP offsets of groups 0
+                                          to 2 are rewritten to other offsets
+                                          that predict the same pixels there,
+                                          which the encoder never sends, so that
+                                          every offset from 1 to 9 reaches past
+                                          ``x = 0``; the model must decode the
+                                          same pixels as before, and the decoder
+                                          the model's pixels
+``err_field_padding``                     a one bit between a line's last word
+                                          and ``B(L)``; slice error at the line's
+                                          last group, fill from there, next slice
+                                          row exact
+``err_field_substream_padding``           a one bit behind a substream's last
+                                          element within its words; as above
+``err_last_group_prefix``,                a size prefix out of range, or coarse
+``err_last_group_coarse``                 code ``10``, in the last group of line
+                                          0, the only slice error of the frame
+                                          and of that reason in the model;
+                                          the front opens the slice's line 1 in
+                                          that group's parse cycle and must turn
+                                          it to fill, next slice row exact
+``err_last_group_prefix_row_end``         the same in a slice row's last line,
+                                          where the line opened in that cycle
+                                          starts the next row and decodes exactly
+``err_field_stuffing``                    a flipped stuffing bit, which the
+                                          decoder skips; no slice error and the
+                                          frame exact
+``err_random_flip_0`` .. 2                a random flip that the model finds to
+                                          be a slice error, the last with stalls
+``err_random_flips_all_slices``           flips in every slice of the first slice
+                                          row and in slice 0 of the second
+``err_tlast_early``,                      a wrong ``tlast`` or ``tkeep`` on a
+``err_tlast_missing``,                    chunk of line 0; the damaged line is
+``err_tkeep_extra``,                      decoded from the beats as they came,
+``err_tkeep_hole``                        the slice's next line is fill from its
+                                          first group, chunks counted by ``B(L)``
+``err_tlast_missing_row_end``,            a wrong ``tlast`` or ``tkeep`` on a
+``err_tkeep_extra_row_end``               chunk of the first slice row's last
+                                          line; slice error without fill, next
+                                          slice row exact, the second with stalls;
+                                          the decoder's ``SLICE_ERROR`` interrupt
+                                          is enabled from the start and must be
+                                          low up to the second edge after the
+                                          chunk's first beat whose ``tlast`` or
+                                          ``tkeep`` disagrees with ``B(L)`` moves
+                                          and high from there, and ``SLICE_ERR``
+                                          is read back right after that beat
+                                          (also in the ``_last_line`` tests)
+``err_tkeep_extra_height_1_row_end``      the same in one-line slice rows, where
+                                          every line ends a row
+``err_tlast_missing_height_3``            a missing ``tlast`` on line 0 of
+                                          three-line slice rows; fill over lines
+                                          1 and 2, next row exact
+``err_damaged_chunk_once``                ``tkeep`` 0x0000FFFF on beats 1 and 7
+                                          of a chunk, beat 7 offered 300 cycles
+                                          after beat 6 and after ones were
+                                          written to ``SLICE_ERR`` and
+                                          ``STATUS``; ``SLICE_ERR``,
+                                          ``SLICE_ERROR`` and ``irq`` set at
+                                          beat 1 and never again by beat 7, with
+                                          every event enabled and ``irq`` checked
+                                          in every cycle
+``err_tlast_missing_abort``               a missing ``tlast`` on a chunk of line
+                                          0, and the next frame start right after
+                                          line 0, before the slice's next line
+                                          fails; ``SLICE_ERR`` set for the chunk
+                                          that arrived, ``SHORT_FRAME``, the next
+                                          frame exact
+``err_tkeep_extra_abort_mid_chunk``       an extra ``tkeep`` lane on line 0 and
+                                          the next frame start inside the slice's
+                                          chunk of line 1; as above
+``err_syntax_tlast_same_line``            a syntax error and a missing ``tlast``
+                                          on the same chunk of line 0; fill from
+                                          the syntax error's group
+``err_syntax_after_tlast``                a missing ``tlast`` on line 0 and a
+                                          syntax error from group 1 on in the
+                                          slice's line 1; fill from group 0 of
+                                          line 1
+``err_syntax_tlast_row_end``              a syntax error and a missing ``tlast``
+                                          on a chunk of a row's last line; fill
+                                          from the syntax error's group to the end
+                                          of the row, next row exact
+``err_tlast_early_last_line``,            a wrong ``tlast`` on a chunk of the
+``err_tlast_missing_last_line``           frame's last line; slice error without
+                                          fill, the line decoded from the beats as
+                                          they came, next frame exact
+``err_chunk_missing``,                    a chunk lost or sent twice on the link;
+``err_chunk_inserted``                    later chunks shift slice, then
+                                          ``SHORT_FRAME`` or ``EXTRA_CHUNKS``, next
+                                          frame exact
+``err_short_frame_line``,                 a frame start after half a frame, at a
+``err_short_frame_mid_chunk``             chunk boundary or inside a chunk;
+                                          ``SHORT_FRAME``, whole lines out, cut
+                                          chunk not flagged
+``err_short_frame_behind_output``         frame 1 ends a beat into its fourth
+                                          chunk, and frame 2 starts while the
+                                          whole frame 0 still leaves the output
+                                          under ``tready`` in one cycle of
+                                          twenty; frame 0 exact, ``FRAME_DONE``
+                                          and ``FRAME_COUNT`` 1 at its last beat,
+                                          nothing of frame 1, ``SHORT_FRAME``,
+                                          frame 2 exact
+``err_short_frame_behind_output_sweep``   nine frames of 8 to 16 lines with 1 or 2
+                                          slices, each abandoned a few beats in,
+                                          inside its line 0 or 1 or a beat before
+                                          that line's end, while the whole frame
+                                          before it is still decoded or leaves the
+                                          output under ``tready`` at 5, 20 or 60
+                                          percent, the start waiting for that
+                                          frame's middle or last line in some of
+                                          them. Whole frames exact with
+                                          ``FRAME_DONE``, ``SHORT_FRAME`` and
+                                          ``FRAME_COUNT``, nothing of the
+                                          abandoned frames, last frame exact
+``err_extra_chunks``,                     chunk beats after a frame's last chunk
+``err_chunks_before_start``               or before the first frame start
+``err_enc_short_line`` ..                 every encoder input error of the table
+``err_enc_start_with_tlast_early``        in ``interface.rst``, checked on the
+                                          encoder's chunks and on the decoded
+                                          frames; two of them again with stalls
+``err_refused_*``                         refused frames for every
+                                          ``CFG_REFUSAL`` bit and several at once,
+                                          dropped on both blocks
+``err_write_after_start``                 registers written right after a frame
+                                          start act from the next frame
+``err_update_hold_edges``                 ``UPDATE_HOLD`` at the first frame after
+                                          reset and after a refused frame
+``err_register_meet``                     a read, a W1C write and an
+                                          ``IRQ_ENABLE`` write whose access cycle
+                                          ends at the edge that sets
+                                          ``FRAME_DONE``, and the cycles at which
+                                          ``irq`` rises and falls
+``err_slice_error_meet``                  eight frames with one flip each under
+                                          back-to-back W1C writes of
+                                          ``SLICE_ERROR``, shifted by one cycle
+                                          per frame, with only ``SLICE_ERROR``
+                                          enabled; every event gives an ``irq``
+                                          pulse of one cycle, or of two where it
+                                          met a write and won (cover: at least
+                                          one such meeting)
+``err_slice_err_meets_crc``               a flip in chunk 0 that only the CRC
+                                          finds, and a W1C write of
+                                          ``SLICE_ERR[0]`` whose access cycle
+                                          ends at the edge at which the CRC
+                                          failure sets the bit, two edges after
+                                          the chunk's last beat; the bit stays
+                                          set, ``irq`` of ``CRC_ERROR`` alone
+                                          rises at the next edge, no RTL
+                                          assertion
+``err_enable_clear_start_held``           ``CTRL = 0`` while the frame-start
+                                          beat waits in the skid register for
+                                          its bank, and ``CTRL = 1`` 30 cycles
+                                          later; ``s_axis_tready`` low up to the
+                                          second write, the frame exact, no RTL
+                                          assertion, ``irq`` checked in every
+                                          cycle
+``err_enc_early_start_done_edge``         frames ended after 1, 72, 100 and
+                                          215 beats, and after line 0 with the
+                                          frame start from 3 edges before to 8
+                                          after the old frame's last chunk beat,
+                                          between whole frames, with only
+                                          ``FRAME_DONE`` enabled; each rise of
+                                          the encoder's ``irq`` to the cycle
+                                          that the early frame start row of
+                                          ``interface.rst`` gives
+``err_short_frame_edge``                  frames ended after 64, 2, 1 and no
+                                          idle input cycles, inside a chunk, and
+                                          with the frame-start beat in the skid
+                                          buffer behind an input stalled by a
+                                          held output, with only ``SHORT_FRAME``
+                                          enabled; each rise of the decoder's
+                                          ``irq`` to the cycle, and behind the
+                                          stalled input after the output moves
+``err_register_access``                   read-only registers, byte strobes,
+                                          ``paddr[1:0]``, unmapped addresses and
+                                          ``prdata`` outside read accesses
+``dec_front_back_to_back``                a frame at the reset values and right
+                                          behind it two slices of 288 with
+                                          ``M - I = X``, a beat a cycle; every
+                                          pixel exact, no RTL assertion, every
+                                          event enabled, and each ``FRAME_DONE``
+                                          pulse on ``irq`` to the cycle
+``dec_front_slow_link``                   twelve frames of four slices of 288 at
+                                          ``RATE`` 149 with ``START_BITS`` 355
+                                          and noise, each beat offered once a
+                                          link of 9 bits a cycle has brought it
+                                          (large build); as above
+``err_reset_*``                           a reset of the encoder alone (with and
+                                          without the decoder) or the decoder alone
+                                          in the middle of a frame; ports closed,
+                                          registers at reset, first access and beat
+                                          in the first open cycle, next frame exact
+========================================  ========================================
 
 Chunk CRC
 ~~~~~~~~~

@@ -1181,6 +1181,7 @@ class StreamBench : public BenchCore<Enc, Dec> {
       irq_follow_ = true;
     }
     if (name == "short_frame_behind_output") short_frame_behind_output();
+    else if (name == "short_frame_behind_output_sweep") short_frame_behind_output_sweep();
     else if (name == "damaged_chunk_once") damaged_chunk_once();
     else if (name == "enable_clear_start_held") enable_clear_start_held();
     else if (name == "slice_err_meets_crc") slice_err_meets_crc();
@@ -1240,6 +1241,63 @@ class StreamBench : public BenchCore<Enc, Dec> {
     run_sequence();
     if (start_cycle < 0) fail("frame 2's start never moved");
     if (errors_.empty() && !frame_done) fail("frame 0 never completed");
+  }
+
+  // Frames 2k of the script are whole and frames 2k + 1 are abandoned by the start of frame 2k + 2,
+  // which must move while output frame k, the whole frame before the cut, has not all left. The
+  // abandoned frames then never reach the output, so they have no expected output and any beat of
+  // theirs fails the pixel checks.
+  void short_frame_behind_output_sweep() {
+    const std::vector<StreamPlan::AbortCut>& cuts = plan_.abort_cuts;
+    const size_t whole = cuts.size() + 1;
+    std::vector<ExpectedOutput> kept;
+    for (ExpectedOutput& out : outputs_)
+      if (out.full_lines == out.config.frame_height) kept.push_back(std::move(out));
+    outputs_ = std::move(kept);
+    if (outputs_.size() != whole) {
+      fail("the model gives " + std::to_string(outputs_.size()) + " whole frames, expected " + std::to_string(whole));
+      return;
+    }
+
+    // abandoning start at script frame 2k + 2
+    auto cut_of = [this](size_t index) -> int {
+      if (!plan_.dec_script[index].user || dec_started_ < 2 || dec_started_ % 2 != 0) return -1;
+      return dec_started_ / 2 - 1;
+    };
+    std::vector<long> moved(cuts.size(), -1);
+    size_t done = 0;
+    gate_ = [this, &cuts] { dec_ready_ = chance(out_frame_ < cuts.size() ? cuts[out_frame_].ready_percent : 60); };
+    hold_beat_ = [this, &cuts, cut_of](size_t index) {
+      const int k = cut_of(index);
+      if (k < 0 || cuts[size_t(k)].hold_line < 0) return false;
+      return out_frame_ < size_t(k) || (out_frame_ == size_t(k) && out_line_ < cuts[size_t(k)].hold_line);
+    };
+    moved_beat_ = [&, this](size_t index) {
+      const int k = cut_of(index);
+      if (k < 0) return;
+      moved[size_t(k)] = cycle_;
+      printf("frame %d start moved at cycle %ld, output frame %zu of whole frame %d at line %d beat %d\n",
+             dec_started_, cycle_, out_frame_, k, out_line_, out_beat_);
+      if (out_frame_ > size_t(k))
+        fail("cover point missed: frame " + std::to_string(dec_started_) + "'s start moved after the whole frame " +
+             "before the cut had left the output");
+    };
+    frame_out_ = [&, this](size_t frame) {
+      ++done;
+      const bool cut_behind = frame + 1 < whole;
+      if (cut_behind && moved[frame] < 0)
+        fail("output frame " + std::to_string(frame) + " ended before the start that abandons the next frame moved");
+      const std::string name = "output frame " + std::to_string(frame);
+      dec_apb_.expect(kStatus, kFrameDone | (cut_behind ? kShortFrame : 0), kStatusAll,
+                      "FRAME_DONE of " + name + (cut_behind ? " and SHORT_FRAME of the frame behind it" : ""));
+      dec_apb_.expect(kFrameCount, uint32_t(frame + 1), ~0u, "FRAME_COUNT after " + name);
+      dec_apb_.expect(kSliceErr, 0, ~0u, "SLICE_ERR after " + name);
+      if (cut_behind) dec_apb_.write(kStatus, kFrameDone | kShortFrame, "clear FRAME_DONE and SHORT_FRAME");
+    };
+    run_sequence();
+    if (errors_.empty() && done != whole)
+      fail(std::to_string(done) + " of " + std::to_string(whole) + " whole frames completed");
+    dec_status_ &= ~kShortFrame;
   }
 
   // Beats 1 and 7 of chunk 0 disagree with B(L). Beat 7 waits 300 cycles after beat 6, in which

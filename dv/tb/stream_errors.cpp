@@ -311,6 +311,66 @@ struct Scenario {
     });
   }
 
+  // Each abandoned frame follows a whole one of its own geometry and is cut a few beats in, inside
+  // a line or a beat before a line's end. The cuts stay within the first two lines so that the
+  // next start can move while the whole frame still leaves the output.
+  enum class CutPlace { kFewBeats, kMidLine, kLineEnd };
+
+  struct SweepStep {
+    int slices, height, ready_percent;
+    CutPlace place;
+    int line;
+    int hold_line;  // -1 no hold, -2 the frame's middle line, -3 its last line
+  };
+
+  void abort_sweep() {
+    const std::vector<SweepStep> steps = {
+        {1, 8, 5, CutPlace::kFewBeats, 0, -1},   {2, 8, 20, CutPlace::kMidLine, 0, -1},
+        {1, 12, 60, CutPlace::kLineEnd, 1, -1},  {1, 16, 5, CutPlace::kLineEnd, 1, -3},
+        {2, 16, 20, CutPlace::kMidLine, 1, -3},  {2, 12, 60, CutPlace::kFewBeats, 0, -2},
+        {1, 10, 60, CutPlace::kMidLine, 0, -3},  {2, 10, 20, CutPlace::kLineEnd, 1, -1},
+        {2, 14, 20, CutPlace::kMidLine, 1, -2},
+    };
+    int frame = 0;
+    std::string places;
+    for (const SweepStep& step : steps) {
+      hsr::Config c = config();
+      c.slices = step.slices;
+      c.slice_height = c.frame_height = step.height;
+      append(plan.dec_script, hsr::stream_beats(chunks_of(test, c, frame++)));
+
+      const std::vector<hsr::Chunk> chunks = chunks_of(test, c, frame++);
+      auto beats_before = [&](int chunk) {
+        size_t sum = 0;
+        for (int i = 0; i < chunk; ++i) sum += size_t(hsr::chunk_beats(chunks[size_t(i)].bits));
+        return sum;
+      };
+      const int first = step.line * c.slices;
+      const size_t first_beats = size_t(hsr::chunk_beats(chunks[size_t(first)].bits));
+      size_t kept = 3;
+      if (step.place == CutPlace::kMidLine)
+        kept = c.slices > 1 ? beats_before(first + 1) + 4 : beats_before(first) + first_beats / 2;
+      else if (step.place == CutPlace::kLineEnd)
+        kept = beats_before(first + c.slices) - 1;
+      std::vector<hsr::StreamBeat> cut = hsr::stream_beats(chunks);
+      if (kept >= cut.size()) throw std::runtime_error("the cut lies past the frame's end");
+      cut.resize(kept);
+      append(plan.dec_script, cut);
+
+      plan.dec_banks.push_back(c);
+      plan.dec_banks.push_back(c);
+      const int hold = step.hold_line == -2 ? step.height / 2 : step.hold_line == -3 ? step.height - 1 : -1;
+      plan.abort_cuts.push_back({step.ready_percent, hold});
+      places += (places.empty() ? "" : ", ") + std::to_string(kept);
+    }
+    hsr::Config last = plan.dec_banks.back();
+    append(plan.dec_script, hsr::stream_beats(chunks_of(test, last, frame)));
+    plan.dec_banks.push_back(last);
+    plan.irq_enable = 0;
+    plan.description = "nine whole frames of 8 to 16 lines, each followed by a frame cut after " + places +
+                       " beats, and a last whole frame; m_axis_tready at 5, 20 or 60 percent";
+  }
+
   // DIRECTED DECODER SEQUENCES
   // The stream bench runs these with the decoder's irq followed in every cycle.
   void decoder_sequence(const std::string& name) {
@@ -331,6 +391,8 @@ struct Scenario {
       plan.irq_enable = 0;
       plan.description = "frame 0 whole, frame 1 ends after three chunks and one beat, frame 2 starts while frame "
                          "0's line 0 leaves the output, m_axis_tready high in one cycle of twenty";
+    } else if (name == "short_frame_behind_output_sweep") {
+      abort_sweep();
     } else if (name == "damaged_chunk_once") {
       std::vector<hsr::Chunk> chunks = chunks_of(test, c, 0);
       if (hsr::chunk_beats(chunks[0].bits) < 9) throw std::runtime_error("chunk 0 has fewer than nine beats");
@@ -528,7 +590,8 @@ struct Scenario {
       append(plan.dec_script, hsr::stream_beats(chunks));
       append(plan.dec_script, hsr::stream_beats(chunks_of(test, c, 1)));
       plan.dec_banks = {c, c};
-    } else if (name == "short_frame_behind_output" || name == "damaged_chunk_once" ||
+    } else if (name == "short_frame_behind_output" || name == "short_frame_behind_output_sweep" ||
+               name == "damaged_chunk_once" ||
                name == "enable_clear_start_held" || name == "slice_err_meets_crc" || name == "back_to_back" ||
                name == "slow_link") {
       decoder_sequence(name);
@@ -1000,6 +1063,12 @@ void add_stream_error_cases(std::vector<TestCase>& tests, const hsr::Build& buil
       "frame 1 abandoned while frame 0 still leaves the output under m_axis_tready in one cycle of twenty: frame 0 "
       "whole with FRAME_DONE, frame 1 nothing and SHORT_FRAME, frame 2 exact",
       two_slices, "ui", 700);
+  add("err_short_frame_behind_output_sweep", "short_frame_behind_output_sweep",
+      "nine frames of 8 to 16 lines, 1 or 2 slices, each abandoned a few beats in, inside or at the end of its "
+      "line 0 or 1 while the whole frame before it is still decoded or leaves the output, m_axis_tready at 5, 20 "
+      "or 60 percent: the whole frames exact with FRAME_DONE, SHORT_FRAME and FRAME_COUNT, nothing of the "
+      "abandoned ones, the last frame exact",
+      hsr::Config(), "ui", 707);
   hsr::Config one_slice;
   one_slice.slice_height = one_slice.frame_height = 2;
   one_slice.crc_en = false;

@@ -38,6 +38,13 @@ struct StreamPlan {
   uint32_t irq_enable = 0;      // decoder IRQ_ENABLE from the start, with irq checked in every cycle
   int cut_frame = -1;           // a frame abandoned before any of its lines reached the output
 
+  // Abandoned frames of the abort sweep, every second frame of dec_script from frame 1 on
+  struct AbortCut {
+    int ready_percent;  // m_axis_tready duty while the frame before it leaves the output
+    int hold_line;      // the next start waits for this output line of that frame, -1 not at all
+  };
+  std::vector<AbortCut> abort_cuts;
+
   // How the frame start after each frame is offered, in the interrupt edge sequences. A lead from
   // 0 up offers it that many cycles after the frame's last chunk beat (encoder) or beat (decoder)
   // moved, and a negative lead holds the encoder's last chunk beat at the output until -lead edges
