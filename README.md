@@ -104,12 +104,12 @@ figures.
 | link drift over a 3,840-line slice row at 129/16 bpp | 0 bits (small build only) | 0 | `make test` (`rate_129_3840`) |
 | line-end flush, every chunk | 159 cycles, 166 for slice 0 of a frame's first line (large), 154 and 155 (small), whatever the content | the bound of `architecture.rst` (Budgets, Line-end flush) | `make test` (`flush_*`) |
 | top-level suite, both builds | TEST_COUNT | all pass | `make test` |
-| proofs | FORMAL_COUNT | all pass | `make formal` |
-| line and branch coverage per block | COVERAGE_FIGURE | 90% | `make coverage` |
+| proofs | 24 of 24 runs pass, 5 of them bounded (`verification.rst`, Proof results) | all pass | `make formal` |
+| line and branch coverage per block | 95.8% to 96.9% (`verification.rst`, Coverage) | 90% | `make coverage` |
 | mutants, 72 rows | 63 killed, 7 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| random reset state, 2 tests, seeds 1 to 16, both builds | RESET_SEEDS | all pass | `make -C dv reset-seeds` |
-| bit flips, 19 tests, seeds 1001 to 1020, both builds | FLIP_SEEDS | all pass | `make -C dv flip-seeds` |
-| synthesis timing estimate at 480 MHz, slow corner | SYNTH_ENC (`hsr_enc`), +117 ps (`hsr_dec`) | no negative slack | `make synth` |
+| random reset state, 2 tests, seeds 1 to 16, both builds | 64 of 64 | all pass | `make -C dv reset-seeds` |
+| bit flips, 19 tests, seeds 1001 to 1020, both builds | 760 of 760 | all pass | `make -C dv flip-seeds` |
+| synthesis timing estimate at 480 MHz, slow corner | -6 ps (`hsr_enc`, missed), +117 ps (`hsr_dec`) | no negative slack | `make synth` |
 | layout of every unit at both corners | no router DRC violation, no negative setup or hold slack, every port budget pair within one period (`tools/README.rst`) | all clean | `make pnr`, `make pnr-summary` |
 | equivalence of every routed unit | equivalent | equivalent | `make eq` |
 | gate-level checks, both builds | reset check and `basic_rgb8` passed | pass | `make gate` |
@@ -134,7 +134,7 @@ counts buffering, wires and the clock tree, and by the post-route slacks of
 
 | block | cells | registers | area µm² | estimate |
 |---|---|---|---|---|
-| `hsr_enc` | SYNTH_ENC_CELLS | SYNTH_ENC_REGS | SYNTH_ENC_AREA | SYNTH_ENC |
+| `hsr_enc` | 1,188,941 | 202,768 | 230,372 | -6 ps |
 | `hsr_dec` | 489,544 | 88,241 | 124,259 | +117 ps |
 
 The named paths of the synthesis report (slacks before repair, for the
@@ -149,12 +149,12 @@ None is a known data corruption or hang.
 
 - The 14 zero-blanking latency tests of `make test` are listed known failures (2.131 to 2.169 line times of 960 cycles in the large build's twelve `throughput_*_zero_blanking`, 2.580 and 2.521 of 288 cycles in `zero_blanking_latency` on the large and small builds), because the link's chunk order alone costs 1.875 or 1.5 line times and the line-end flush does not fit in the rest (`architecture.rst`, Budgets). Their marks waive the latency limit alone, and any other failure of these tests fails `make test` (`verification.rst`, Throughput).
 - The link started by the frame's first chunk beat keeps a margin of only 1 cycle at slice 1 of a frame's first line in the zero-blanking `link_start_*` tests of `make test`, because slice 0's first line is 7 cycles late (large build) while every chunk's flush is fixed (`architecture.rst`, Budgets, Line-end flush).
-TIMING_LINE
+- The estimate of `make synth.hsr_enc.large` misses 480 MHz by 6 ps (1,188,941 cells), with the latest path in the colour-history match, whose RTL did not change, because the repairs added about 47,000 cells and deepened the estimated clock tree. Two attempts on that path each made the estimate worse (36 and 110 ps) and were not kept. Every unit of `make pnr` meets the clock at both corners, the core with 340 ps at WC (`tools/README.rst`, Repairs of release 1.2).
 - The registered ports add about 18 cycles to a frame's first line and one cycle to every line of the latency of `make test`, because the frame-start beat waits in the input skid buffer while its bank is prepared (`interface.rst`, Port timing).
 - `make mutants` waives M20 and M49, the most allowed, and proves M06 equivalent only on accepted configurations, because M20 only changes the macro shape chosen and M49's check is out of reach with no proof over the front and rate model written (`verification.rst`, Mutants).
 - `crc_step` of `make formal` proves the 256-bit step on unit inputs and zero and relies on linearity for the rest, because the proof over all 2^288 inputs did not close (`verification.rst`, Chunk CRC).
 - At the CRC's minimum width for RGB 12 at 8 bpp (296 large, 294 small) 57.6% (text) and 99% (gradient) of the groups are coarse in `crc_min_width_*` of `make test`, against 4.7% for RGB 8 at 288, so the picture is poor although every line starts free (`rate_control.rst`).
-- `make pnr` and `make eq` run unit by unit, because each block is far past 40,000 cells, and the layouts of this landing ran in several folders on the RTL of this landing's merges (the units' own RTL as landed, `tools/README.rst`). Five units end with hold slack at the fast corner below the flow's 20 ps margin though positive (lowest 16.5 ps, `hsr_enc_core`).
+- `make pnr` and `make eq` run unit by unit, because each block is far past 40,000 cells, and the layouts of this landing ran in several folders on the RTL of this landing's merges (the units' own RTL as landed, `tools/README.rst`). Four units end with hold slack at the fast corner below the flow's 20 ps margin though positive (lowest 16.5 ps, `hsr_enc_core`).
 - Four runs of `make formal` are bounded at 12 cycles (`ich.history`, `ich.lag`, `enc_ich.lag`, `enc_balance.order`), and the decoder's history is unbounded only at 8 entries of 6-bit pixels, because its full-size induction step did not finish in 6 minutes (`verification.rst`, Colour-history proofs).
 - The rate model is proved by `make formal` only at widths below the minimum slice width, where a line has four groups, so no proof reaches a reset of the ramp (`verification.rst`, Rate model and buffer proofs).
 - `cdc_fifo.order` of `make formal` checks the order of the crossing FIFO's entries only to 58 steps, which reach a pointer wrap, because the unbounded run left it undecided after 2,700 s (`verification.rst`, Clock-crossing proofs).
@@ -164,7 +164,7 @@ TIMING_LINE
 - `make coverage` leaves some lines and branches unreached, among them the front's check for a word past the chunk's end (M49), and the clamp branches of the decoder's loop, back half and colour inverse read zero, because Verilator never counts a function branch that ends in `return` (`clamp_*` checks them, `verification.rst`, Coverage).
 - The "reset alone" cover points rely on the tests' construction, because each cover module sees only its own block's reset, and BP offsets 3, 6 and 9 at the left edge reach the decoder only through `bp_left_edge_offsets`, because the encoder never chooses them (`verification.rst`, Cover points).
 - After a chunk whose `tlast` or `tkeep` disagrees with `B(L)`, the damaged flag is stored one cycle after the beat enters the receive buffer, and no test checks that margin directly.
-- `FRAME_COUNT` wrapping is untested because it needs 2^32 frames, and a W1C write meeting a new event on `SLICE_ERR` or `CRC_ERR` is tested only on `STATUS`, because that meeting cannot be seen at the ports (`verification.rst`, Chunk CRC).
+- `FRAME_COUNT` wrapping is untested because it needs 2^32 frames, and of the W1C writes that meet a new event only `STATUS` and `SLICE_ERR` meeting a CRC failure (`err_slice_err_meets_crc`) are tested (`verification.rst`, Chunk CRC).
 - White noise and the 33-colour thrash image code at 14.4 to 21.9 dB in `make -C dv quality`, below the 30 dB minimum, because such content carries more than 3:1 allows, and the tables were tuned on the suite's own images.
 - At 8 bpp, slices of 288 to 480 pixels code poorly in `make -C dv quality`, because each line must end several hundred bits below its start.
 - A short input line holds `s_axis_tready` low for up to 959 cycles on the large build, while the encoder completes the line.
