@@ -919,11 +919,8 @@ test                                  checks
 ====================================  ========================================
 
 The ``link_start_*`` tests check every chunk and pixel as the other tests do.
-On the RTL of release 1.2 they fail with a link underflow, except
-``link_start_tail_sweep_8bpp_product`` on both builds and
-``link_start_tail_sweep_18bpp_product`` on the small one, where the model's
-word requests add at most about 30 cycles to a line-end run. With the link
-started 110 cycles later (``--link-offset 110``) every one of them passes.
+Every ``link_start_*`` test passes on both builds with a least margin of one
+cycle, at slice 1 of a frame's first line in the zero-blanking points.
 
 A test that fails on the RTL is marked as a known failure, and the mark names
 the one check that it waives. Every mark in the suite waives the latency
