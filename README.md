@@ -103,7 +103,7 @@ figures.
 | link buffer peak at the exact rate | 7,744 to 69,668 of 524,288 bits (large), 10,264 to 31,673 of 131,072 (small) | no overflow or underflow | `make test` (`throughput_*`) |
 | link drift over a 3,840-line slice row at 129/16 bpp | 0 bits (small build only) | 0 | `make test` (`rate_129_3840`) |
 | line-end flush, every chunk | 159 cycles, 166 for slice 0 of a frame's first line (large), 154 and 155 (small), whatever the content | the bound of `architecture.rst` (Budgets, Line-end flush) | `make test` (`flush_*`) |
-| top-level suite, both builds | TEST_COUNT | all pass | `make test` |
+| top-level suite, both builds | 423 passed, 14 listed known failures on latency alone (the zero-blanking points), every unit bench and the model's self-test passed | all pass | `make test` |
 | proofs | 24 of 24 runs pass, 5 of them bounded (`verification.rst`, Proof results) | all pass | `make formal` |
 | line and branch coverage per block | 95.8% to 96.9% (`verification.rst`, Coverage) | 90% | `make coverage` |
 | mutants, 72 rows | 63 killed, 7 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
