@@ -630,9 +630,13 @@ early frame start      ``tuser`` before the frame's last line is complete sets
                        the encoder. ``FRAME_DONE`` is set for the old frame
                        at the second edge after the last beat of its last
                        chunk moves, and no earlier than the fourth edge after
-                       the frame-start beat moves. The chunk stream holds
+                       the frame-start beat moves, or at the next edge, as
+                       for a complete frame, when the frame start falls
+                       inside the frame's last line. The chunk stream holds
                        only the lines coded so far, so the decoder sees a
-                       short frame.
+                       short frame. A frame start inside the last line leaves
+                       the frame with all its lines, and the decoder sees a
+                       complete frame.
 extra lines            beats after the frame's last line and before the next
                        frame start, and beats after reset before the first
                        frame start, are accepted and discarded and set
