@@ -25,20 +25,17 @@ module hsr_cdc_half_reset #(
   );
 
   // PEER LEVELS
-  // The request and answer levels and their synchronizers have no reset, so that no reset of
-  // either half cuts a handshake short or shows a level that the other half did not drive. They
-  // settle at power-up only while both resets are held and both clocks run.
+  // No reset here: a synchronizer shown low by a reset could pair a new request with a stale answer.
   logic peer_pending_seen;
   logic peer_request_seen;
   logic peer_answer_seen;
 
   hsr_cdc_sync #(
-      .WIDTH      (1),
-      .STAGES     (SYNC_STAGES),
-      .RESET_VALUE(1'b1)
+      .WIDTH (1),
+      .STAGES(SYNC_STAGES)
   ) u_pending_sync (
       .clk      (clk),
-      .rst_n    (half_rst_n),
+      .rst_n    (1'b1),
       .level_in (peer_reset_pending),
       .level_out(peer_pending_seen)
   );
@@ -64,13 +61,15 @@ module hsr_cdc_half_reset #(
   );
 
   // AGREEMENT
-  // A reset sets pending, which the peer sees at once and which stays set until the reset's
-  // request has been answered. The request changes only out of reset, rises only while the answer
-  // is seen low and falls once it is seen high, and the answer follows the request, so every
-  // answer seen high responds to the request that is up. A half that sees the peer's pending or
-  // request is idle, and it answers until the request falls. The peer's request, or its answer
-  // while this half's request is up, therefore means that the peer is idle and stays idle until
-  // this half's pending has fallen.
+  // A reset raises pending and drops the request and the answer. Pending stays up, and the half
+  // idle, until a request raised after the reset has been answered. The request rises only while
+  // the answer is seen low and falls once it is seen high, and the answer follows the request. A
+  // half that sees the peer's pending or request is idle, and it answers until the request falls.
+  // An answer seen high therefore means that the peer is idle and stays idle until this half's
+  // pending has fallen. A reset may drop a request or an answer before the peer has seen it, and
+  // the peer's answer to such a request could then be taken for the next one. Each reset is held
+  // until the other clock has risen SYNC_STAGES + 1 times to avoid that, because by then the peer
+  // has seen the drop and this half's synchronizers show what it did after.
   logic pending_q;
   logic request_q;
   logic answer_q;
@@ -79,18 +78,17 @@ module hsr_cdc_half_reset #(
 
   assign answered = request_q && peer_answer_seen;
 
-  always_ff @(posedge clk) begin
-    if (half_rst_n && answered) request_q <= 1'b0;
-    else if (half_rst_n && pending_q && !peer_answer_seen) request_q <= 1'b1;
-    answer_q <= peer_request_seen;
-  end
-
   always_ff @(posedge clk or negedge half_rst_n) begin
     if (!half_rst_n) begin
       pending_q <= 1'b1;
+      request_q <= 1'b0;
+      answer_q  <= 1'b0;
       run_q     <= 1'b0;
     end else begin
       if (answered) pending_q <= 1'b0;
+      if (answered) request_q <= 1'b0;
+      else if (pending_q && !peer_answer_seen) request_q <= 1'b1;
+      answer_q <= peer_request_seen;
       run_q <= !pending_q && !request_q && !answer_q && !peer_pending_seen && !peer_request_seen
           && !peer_answer_seen;
     end
@@ -98,12 +96,23 @@ module hsr_cdc_half_reset #(
 
   assign reset_pending = pending_q;
   assign reset_request = request_q;
-  assign reset_answer = answer_q;
+  assign reset_answer  = answer_q;
 
-  // The peer clears its registers no later than the edge at which its request falls. A half
-  // starts two edges after it sees the request fall, so a register bit seen an edge late has
-  // arrived by then.
-  assign live = run_q && !peer_pending_seen && !peer_request_seen;
-  assign clear = peer_request_seen || answered;
+  // EDGES IN RESET
+  // All ones once the peer's pending, as seen, was taken after this half's reset fell.
+  logic [SYNC_STAGES-1:0] reset_edges_q;
+
+  always_ff @(posedge clk) begin
+    reset_edges_q <= {reset_edges_q[SYNC_STAGES-2:0], !half_rst_n};
+  end
+
+  // OUTPUTS
+  // The peer clears its registers no later than the edge at which its pending falls. A half
+  // starts two edges after it sees pending and the request low, so a register bit seen an edge
+  // late has arrived by then. A half in reset also clears once it sees the peer's pending taken
+  // after its reset fell. The peer cannot start again before it has answered this half's next
+  // request, so the registers are known before either half leaves reset at power-up.
+  assign live  = run_q && !peer_pending_seen && !peer_request_seen;
+  assign clear = peer_request_seen || answered || &reset_edges_q && peer_pending_seen;
 
 endmodule
