@@ -17,3 +17,10 @@ elab_check = $(GATESYN) lint --top $(1) --rules chip --no-latches $(ELAB_MACROS)
 # SystemVerilog testbench in four-state logic.
 SIM_VERILATE = $(POPPY) verilate
 SIM_RUN = $(POPPY) sim
+
+# $(call sim_bench,top,sources) runs a SystemVerilog testbench in four-state logic on two threads at
+# most, and fails on any $error. SIM_BENCH_OPTIONS adds options of the simulator (-nospecify for a
+# netlist).
+SIM_BENCH_OPTIONS ?=
+sim_bench = $(SIM_RUN) --timescale 1ns/1ps --threads 1 --build-threads 2 $(SIM_BENCH_OPTIONS) \
+  --top $(1) $(2)
