@@ -115,7 +115,8 @@ elab: $(addprefix elab.,$(RUNS))
 # logs are printed in that order once both have ended, so that the suite's closing count comes
 # last. The whole-encoder check of enc_input links the encoder models of the top-level build, so
 # it starts when that build ends and runs beside the suite.
-UNIT_BENCHES := enc_core:run enc_mux:run enc_input:run dec_front:test dec_abort:raster dec_crc:test cdc:test
+UNIT_BENCHES := enc_core:run enc_mux:run enc_input:run dec_front:test dec_abort:raster dec_crc:test cdc:test \
+  cdc:xstart
 TB_BUILD = $(or $(BUILD),$(CURDIR)/build/tb)/$(or $(FRONTEND),verilator)
 ENC_INPUT_TOP := $(BUILD_DIR)/unit/enc_input_top
 
@@ -164,20 +165,24 @@ mutants:
 
 # The unit benches run side by side, each in its own build folder and log. Inside a bench the
 # models are still built one at a time, each with the simulator's own two compile jobs: under the
-# caller's -j, two models of one bench built side by side lost their precompiled headers.
+# caller's -j, two models of one bench built side by side lost their precompiled headers. A bench
+# listed with a second target shares its build folder, and the second target's log and result
+# carry the target's name (cdc-xstart).
+unit_log = name=$${bench%%:*}; log=$$name; \
+  case "$$seen" in *" $$name "*) log=$$name-$${bench\#*:};; esac; seen="$$seen$$name "
 test-unit:
 	$(MAKE) -C dv/model test BUILD=$(abspath $(BUILD_DIR))/model
-	@mkdir -p $(BUILD_DIR)/unit; \
+	@mkdir -p $(BUILD_DIR)/unit; seen=" "; \
 	for bench in $(UNIT_BENCHES); do \
-	  name=$${bench%%:*}; rm -f $(BUILD_DIR)/unit/$$name.rc; \
+	  $(unit_log); rm -f $(BUILD_DIR)/unit/$$log.rc; \
 	  { start=$$(date +%s); \
 	    $(MAKE) -j1 -C dv/unit/$$name $${bench#*:} BUILD=$(abspath $(BUILD_DIR))/unit/$$name \
-	      > $(BUILD_DIR)/unit/$$name.log 2>&1; \
-	    echo "$$? $$(( $$(date +%s) - start ))" > $(BUILD_DIR)/unit/$$name.rc; } & \
+	      > $(BUILD_DIR)/unit/$$log.log 2>&1; \
+	    echo "$$? $$(( $$(date +%s) - start ))" > $(BUILD_DIR)/unit/$$log.rc; } & \
 	done; wait; \
-	status=0; for bench in $(UNIT_BENCHES); do \
-	  name=$${bench%%:*}; cat $(BUILD_DIR)/unit/$$name.log; \
-	  set -- $$(cat $(BUILD_DIR)/unit/$$name.rc 2>/dev/null || echo none 0); \
-	  if [ "$$1" = 0 ]; then echo "PASS  unit bench $$name ($$2 s)"; \
-	  else echo "FAIL  unit bench $$name (exit status $$1, $$2 s, log $(BUILD_DIR)/unit/$$name.log)"; status=1; fi; \
+	status=0; seen=" "; for bench in $(UNIT_BENCHES); do \
+	  $(unit_log); cat $(BUILD_DIR)/unit/$$log.log; \
+	  set -- $$(cat $(BUILD_DIR)/unit/$$log.rc 2>/dev/null || echo none 0); \
+	  if [ "$$1" = 0 ]; then echo "PASS  unit bench $$log ($$2 s)"; \
+	  else echo "FAIL  unit bench $$log (exit status $$1, $$2 s, log $(BUILD_DIR)/unit/$$log.log)"; status=1; fi; \
 	done; exit $$status

@@ -11,8 +11,15 @@ SOURCES := $(addprefix $(RTL)/,hsr_reset_sync.sv hsr_cdc_sync.sv hsr_cdc_sync_ch
 SIM := $(BUILD)/obj/Vtb_cdc
 
 include ../rtl_home.mk
+include $(ROOT)/tools/tools.mk
 
-.PHONY: test clean
+# FOUR-STATE START
+# XSTART_DESIGN may name netlists and their cell models in place of the RTL.
+XSTART_DESIGN ?= $(filter-out tb_cdc.sv,$(SOURCES))
+XSTART_NAME ?= cdc xstart
+XSTART_LOG = $(BUILD)/xstart/sim.log
+
+.PHONY: test xstart clean
 
 $(SIM): $(SOURCES)
 	@mkdir -p $(BUILD)/obj
@@ -28,6 +35,19 @@ test: $(SIM)
 	  else echo "FAIL  cdc seed $$seed: $$(grep -m3 'ERROR\|FAIL\|%Error' $(BUILD)/seed$$seed.log | tr '\n' ' ')"; \
 	    fail=1; fi; \
 	done; exit $$fail
+
+xstart:
+	@mkdir -p $(BUILD)/xstart
+	@$(call sim_bench,tb_cdc_xstart,$(XSTART_DESIGN) $(abspath tb_cdc_xstart.sv)) > $(XSTART_LOG) 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^PASS' $(XSTART_LOG); then \
+	  grep '^case ' $(XSTART_LOG); echo "PASS  $(XSTART_NAME): $$(sed -n 's/^PASS *//p' $(XSTART_LOG))"; \
+	else \
+	  grep -o 'FAIL  .*' $(XSTART_LOG) | head -60; \
+	  grep -o 'hsr_cdc_[a-z_]*: .*' $(XSTART_LOG) | sort | uniq -c | sort -rn | head -5; \
+	  grep -q 'FAIL  ' $(XSTART_LOG) || tail -20 $(XSTART_LOG); \
+	  echo "FAIL  $(XSTART_NAME) (exit $$status), log in $(XSTART_LOG)"; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)
