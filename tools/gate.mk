@@ -1,8 +1,9 @@
 # GATE-LEVEL SIMULATION
 # The synthesized netlists of the whole encoder and decoder of GATE_CONFIG (small by default),
-# with the ASAP7 cell models and the macro models. Two checks:
+# with the ASAP7 cell models and the macro models. Three checks:
 # - gate-reset: four-state simulation from unknown state, every control output known after reset
 # - gate-test: one top-level test of the testbench on the netlists, through SIM_VERILATE
+# - gate-cdc: the crossing wrappers' four-state start bench on their layout synthesis netlists
 GATE_CONFIG ?= small
 GATE_DIR ?= $(BUILD_DIR)/gate
 GATE_TEST ?= basic_rgb8
@@ -19,11 +20,14 @@ GATE_PIXELS_small := 2
 GATE_PIXELS_large := 8
 GATE_RTL_PARAMS = '+define+HSR_GATE_PARAMS=\#(.NUM_SLICES(2),.PIXELS_PER_BEAT(2),.MAX_SLICE_WIDTH(1280))'
 
-.PHONY: gate gate-reset gate-reset-rtl gate-test gate-netlists
+GATE_CDC_UNITS ?= $(PNR_CDC_UNITS)
+GATE_CDC_NETLISTS = $(foreach unit,$(GATE_CDC_UNITS),$(PNR_DIR)/$(unit)/synth/$(unit).v)
 
-# Both checks run even when the first fails, and the target fails if either does.
+.PHONY: gate gate-reset gate-reset-rtl gate-test gate-cdc gate-netlists
+
+# Every check runs even when another fails, and the target fails if any does.
 gate:
-	@$(MAKE) --no-print-directory -k gate-reset gate-test
+	@$(MAKE) --no-print-directory -k gate-reset gate-test gate-cdc
 
 gate-netlists: synth.hsr_enc.$(GATE_CONFIG) synth.hsr_dec.$(GATE_CONFIG)
 
@@ -59,6 +63,12 @@ gate-test: gate-netlists
 	tail -5 $(GATE_DIR)/test/run.log; \
 	if [ $$status -ne 0 ]; then echo "FAIL  gate-test $(GATE_TEST) (exit $$status)"; exit 1; fi; \
 	echo "PASS  gate-test $(GATE_TEST), build $$(cat $(GATE_DIR)/test/build_wall.txt), run $$(cat $(GATE_DIR)/test/run_wall.txt)"
+
+# The wrappers are synthesized alone with their default parameters, as for their layout.
+gate-cdc: $(GATE_CDC_NETLISTS)
+	@$(MAKE) --no-print-directory -C dv/unit/cdc xstart BUILD=$(abspath $(GATE_DIR))/cdc \
+	  XSTART_NAME=gate-cdc SIM_BENCH_OPTIONS=-nospecify \
+	  XSTART_DESIGN="$(abspath $(GATE_CELL_MODELS) $(GATE_CDC_NETLISTS))"
 
 # The same reset bench on the RTL of the small build, to tell an unknown output of the RTL from
 # one of the netlist.
