@@ -1712,6 +1712,22 @@ command                                   does
                                           simulator's front end
 ``make -C dv test BLOCKS=dec``            the decoder RTL with a stand-in
                                           encoder (``BLOCKS=enc`` the reverse)
+``make -C dv/unit/cdc xstart``            both crossing wrappers in four-state
+                                          logic from unknown flops, in four
+                                          cases (write or read clock the
+                                          slower, 2.0 and 3.1 ns, and either
+                                          reset released late): 20 values
+                                          each way arrive once, in order and
+                                          unchanged within 2 us, every
+                                          ``*_peer_in_reset`` falls and the
+                                          ready rises, and every control
+                                          output is known at every edge of
+                                          its own clock after reset (a data
+                                          output while its valid is high).
+                                          ``make test`` runs it on the RTL,
+                                          and ``make gate-cdc`` (in
+                                          ``make gate``) on the wrappers'
+                                          synthesis netlists
 ========================================  ====================================
 
 For triage, ``hsr_tb --trace`` prints the cycle of every line start, chunk
