@@ -45,7 +45,8 @@ xstart:
 	else \
 	  grep -o 'FAIL  .*' $(XSTART_LOG) | head -60; \
 	  grep -o 'hsr_cdc_[a-z_]*: .*' $(XSTART_LOG) | sort | uniq -c | sort -rn | head -5; \
-	  grep -q 'FAIL  ' $(XSTART_LOG) || tail -20 $(XSTART_LOG); \
+	  grep -m3 -A1 'hsr_cdc_[a-z_]*: ' $(XSTART_LOG); \
+	  grep -q 'FAIL  \|hsr_cdc_[a-z_]*: ' $(XSTART_LOG) || tail -20 $(XSTART_LOG); \
 	  echo "FAIL  $(XSTART_NAME) (exit $$status), log in $(XSTART_LOG)"; exit 1; \
 	fi
 

@@ -18,12 +18,13 @@ module tb_cdc_xstart_case #(
     output int unsigned failures
 );
   localparam int unsigned WIDTH = 32;
+  localparam realtime RESET_FALL = 0.25;
   localparam bit WR_SLOW = WR_PERIOD > RD_PERIOD;
 
   logic wr_clk = 1'b0;
   logic rd_clk = 1'b0;
-  logic wr_rst_n = 1'b0;
-  logic rd_rst_n = 1'b0;
+  logic wr_rst_n;
+  logic rd_rst_n;
   logic slow_clk;
   logic fast_clk;
 
@@ -268,6 +269,11 @@ module tb_cdc_xstart_case #(
     done = 1'b0;
     failures = 0;
 
+    // The resets fall from unknown after time zero, so that every asynchronous reset sees its edge
+    // before the first clock edge.
+    #(RESET_FALL);
+    wr_rst_n = 1'b0;
+    rd_rst_n = 1'b0;
     repeat (RESET_EDGES) @(posedge slow_clk);
     @(negedge fast_clk);
     release_time = $realtime;
