@@ -16,31 +16,46 @@ module hsr_cdc_fifo_fv #(
   localparam int unsigned POS_W = PTR_W + 1;
 
   // RESET
-  // Both halves start in reset, and both resets are held while each clock makes four edges after
-  // the other clock's fourth. The agreement's flops without reset settle in that time. After that
-  // either reset may rise or fall at any step.
+  // Both halves start in reset. Each reset, once asserted, is held until the other clock has risen
+  // RESET_EDGES times, and it may then rise and fall again at any step. A fall flips a toggle,
+  // which the other clock takes as the start of its count.
+  localparam int unsigned RESET_EDGES = 3;  // SYNC_STAGES + 1
+
   logic       fv_first = 1'b1;
-  logic [2:0] fv_wr_edges = '0;
-  logic [2:0] fv_rd_edges = '0;
-  logic [2:0] fv_wr_late = '0;  // edges after the other clock's fourth
-  logic [2:0] fv_rd_late = '0;
-  logic       fv_power_up;
+  logic       fv_wr_falls = 1'b0;
+  logic       fv_rd_falls = 1'b0;
+  logic       fv_wr_falls_taken = 1'b0;
+  logic       fv_rd_falls_taken = 1'b0;
+  logic [2:0] fv_wr_low_edges = '0;  // edges of rd_clk since wr_rst_n fell
+  logic [2:0] fv_rd_low_edges = '0;
+  logic       fv_wr_held;
+  logic       fv_rd_held;
 
-  assign fv_power_up = fv_wr_late < 3'd4 || fv_rd_late < 3'd4;
+  always_ff @(posedge wr_clk) fv_first <= 1'b0;
 
-  always_ff @(posedge wr_clk) begin
-    fv_first <= 1'b0;
-    if (fv_wr_edges < 3'd4) fv_wr_edges <= fv_wr_edges + 1'b1;
-    if (fv_rd_edges >= 3'd4 && fv_wr_late < 3'd4) fv_wr_late <= fv_wr_late + 1'b1;
-  end
+  always_ff @(negedge wr_rst_n) fv_wr_falls <= !fv_wr_falls;
+  always_ff @(negedge rd_rst_n) fv_rd_falls <= !fv_rd_falls;
 
   always_ff @(posedge rd_clk) begin
-    if (fv_rd_edges < 3'd4) fv_rd_edges <= fv_rd_edges + 1'b1;
-    if (fv_wr_edges >= 3'd4 && fv_rd_late < 3'd4) fv_rd_late <= fv_rd_late + 1'b1;
+    fv_wr_falls_taken <= fv_wr_falls;
+    if (fv_wr_falls_taken != fv_wr_falls) fv_wr_low_edges <= 3'd1;
+    else if (fv_wr_low_edges < 3'(RESET_EDGES)) fv_wr_low_edges <= fv_wr_low_edges + 1'b1;
   end
 
+  always_ff @(posedge wr_clk) begin
+    fv_rd_falls_taken <= fv_rd_falls;
+    if (fv_rd_falls_taken != fv_rd_falls) fv_rd_low_edges <= 3'd1;
+    else if (fv_rd_low_edges < 3'(RESET_EDGES)) fv_rd_low_edges <= fv_rd_low_edges + 1'b1;
+  end
+
+  assign fv_wr_held = fv_first || fv_wr_falls_taken != fv_wr_falls
+      || fv_wr_low_edges < 3'(RESET_EDGES);
+  assign fv_rd_held = fv_first || fv_rd_falls_taken != fv_rd_falls
+      || fv_rd_low_edges < 3'(RESET_EDGES);
+
   always_comb begin
-    if (fv_power_up) assume (!wr_rst_n && !rd_rst_n);
+    if (fv_wr_held) assume (!wr_rst_n);
+    if (fv_rd_held) assume (!rd_rst_n);
   end
 
   // UNIT

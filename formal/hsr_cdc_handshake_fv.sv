@@ -12,31 +12,46 @@ module hsr_cdc_handshake_fv #(
 );
 
   // RESET
-  // Both halves start in reset, and both resets are held while each clock makes four edges after
-  // the other clock's fourth. The agreement's flops without reset settle in that time. After that
-  // either reset may rise or fall at any step.
+  // Both halves start in reset. Each reset, once asserted, is held until the other clock has risen
+  // RESET_EDGES times, and it may then rise and fall again at any step. A fall flips a toggle,
+  // which the other clock takes as the start of its count.
+  localparam int unsigned RESET_EDGES = 3;  // SYNC_STAGES + 1
+
   logic       fv_first = 1'b1;
-  logic [2:0] fv_src_edges = '0;
-  logic [2:0] fv_dst_edges = '0;
-  logic [2:0] fv_src_late = '0;  // edges after the other clock's fourth
-  logic [2:0] fv_dst_late = '0;
-  logic       fv_power_up;
+  logic       fv_src_falls = 1'b0;
+  logic       fv_dst_falls = 1'b0;
+  logic       fv_src_falls_taken = 1'b0;
+  logic       fv_dst_falls_taken = 1'b0;
+  logic [2:0] fv_src_low_edges = '0;  // edges of dst_clk since src_rst_n fell
+  logic [2:0] fv_dst_low_edges = '0;
+  logic       fv_src_held;
+  logic       fv_dst_held;
 
-  assign fv_power_up = fv_src_late < 3'd4 || fv_dst_late < 3'd4;
+  always_ff @(posedge src_clk) fv_first <= 1'b0;
 
-  always_ff @(posedge src_clk) begin
-    fv_first <= 1'b0;
-    if (fv_src_edges < 3'd4) fv_src_edges <= fv_src_edges + 1'b1;
-    if (fv_dst_edges >= 3'd4 && fv_src_late < 3'd4) fv_src_late <= fv_src_late + 1'b1;
-  end
+  always_ff @(negedge src_rst_n) fv_src_falls <= !fv_src_falls;
+  always_ff @(negedge dst_rst_n) fv_dst_falls <= !fv_dst_falls;
 
   always_ff @(posedge dst_clk) begin
-    if (fv_dst_edges < 3'd4) fv_dst_edges <= fv_dst_edges + 1'b1;
-    if (fv_src_edges >= 3'd4 && fv_dst_late < 3'd4) fv_dst_late <= fv_dst_late + 1'b1;
+    fv_src_falls_taken <= fv_src_falls;
+    if (fv_src_falls_taken != fv_src_falls) fv_src_low_edges <= 3'd1;
+    else if (fv_src_low_edges < 3'(RESET_EDGES)) fv_src_low_edges <= fv_src_low_edges + 1'b1;
   end
 
+  always_ff @(posedge src_clk) begin
+    fv_dst_falls_taken <= fv_dst_falls;
+    if (fv_dst_falls_taken != fv_dst_falls) fv_dst_low_edges <= 3'd1;
+    else if (fv_dst_low_edges < 3'(RESET_EDGES)) fv_dst_low_edges <= fv_dst_low_edges + 1'b1;
+  end
+
+  assign fv_src_held = fv_first || fv_src_falls_taken != fv_src_falls
+      || fv_src_low_edges < 3'(RESET_EDGES);
+  assign fv_dst_held = fv_first || fv_dst_falls_taken != fv_dst_falls
+      || fv_dst_low_edges < 3'(RESET_EDGES);
+
   always_comb begin
-    if (fv_power_up) assume (!src_rst_n && !dst_rst_n);
+    if (fv_src_held) assume (!src_rst_n);
+    if (fv_dst_held) assume (!dst_rst_n);
   end
 
   // UNIT
