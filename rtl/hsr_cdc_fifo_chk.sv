@@ -1,9 +1,11 @@
 // Assertions of hsr_cdc_fifo.
 module hsr_cdc_fifo_chk #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 8
+    parameter int unsigned WIDTH       = 32,
+    parameter int unsigned DEPTH       = 8,
+    parameter int unsigned SYNC_STAGES = 2
 ) (
     input logic                       wr_clk,
+    input logic                       wr_rst_n,
     input logic                       wr_half_rst_n,
     input logic                       wr_valid,
     input logic                       wr_ready,
@@ -14,6 +16,7 @@ module hsr_cdc_fifo_chk #(
     input logic [$clog2(DEPTH+1)-1:0] wr_rd_gray,
     input logic                       wr_full,
     input logic                       rd_clk,
+    input logic                       rd_rst_n,
     input logic                       rd_half_rst_n,
     input logic                       rd_valid,
     input logic                       rd_ready,
@@ -114,6 +117,39 @@ module hsr_cdc_fifo_chk #(
   ))
   else $error("hsr_cdc_fifo: an offered entry was withdrawn or changed");
 
+  // RESET LENGTH
+  // Each reset is held until the other clock has risen SYNC_STAGES + 1 times. A fall flips a
+  // toggle, which the other clock takes as the start of its count.
+  localparam int unsigned RESET_EDGES = SYNC_STAGES + 1;
+
+  bit          wr_falls;
+  bit          rd_falls;
+  bit          wr_falls_taken;
+  bit          rd_falls_taken;
+  int unsigned wr_reset_edges;  // rd_clk edges since wr_rst_n fell
+  int unsigned rd_reset_edges;
+
+  always_ff @(negedge wr_rst_n) wr_falls <= !wr_falls;
+  always_ff @(negedge rd_rst_n) rd_falls <= !rd_falls;
+
+  always_ff @(posedge rd_clk) begin
+    wr_falls_taken <= wr_falls;
+    if (wr_falls_taken != wr_falls) wr_reset_edges <= 1;
+    else if (!wr_rst_n && wr_reset_edges < RESET_EDGES) wr_reset_edges <= wr_reset_edges + 1;
+  end
+
+  always_ff @(posedge wr_clk) begin
+    rd_falls_taken <= rd_falls;
+    if (rd_falls_taken != rd_falls) rd_reset_edges <= 1;
+    else if (!rd_rst_n && rd_reset_edges < RESET_EDGES) rd_reset_edges <= rd_reset_edges + 1;
+  end
+
+  assert property (@(posedge wr_rst_n) wr_falls_taken == wr_falls && wr_reset_edges >= RESET_EDGES)
+  else $error("hsr_cdc_fifo: wr_rst_n released before rd_clk rose %0d times", RESET_EDGES);
+
+  assert property (@(posedge rd_rst_n) rd_falls_taken == rd_falls && rd_reset_edges >= RESET_EDGES)
+  else $error("hsr_cdc_fifo: rd_rst_n released before wr_clk rose %0d times", RESET_EDGES);
+
   // RESET AGREEMENT
   // Checked without disable iff, since these must hold in reset too. The last two sample the
   // other half's state on this half's clock, which only simulation can do.
@@ -141,10 +177,12 @@ module hsr_cdc_fifo_chk #(
 endmodule
 
 bind hsr_cdc_fifo hsr_cdc_fifo_chk #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .WIDTH      (WIDTH),
+    .DEPTH      (DEPTH),
+    .SYNC_STAGES(SYNC_STAGES)
 ) u_cdc_fifo_chk (
     .wr_clk       (wr_clk),
+    .wr_rst_n     (wr_rst_n),
     .wr_half_rst_n(wr_half_rst_n),
     .wr_valid     (wr_valid),
     .wr_ready     (wr_ready),
@@ -155,6 +193,7 @@ bind hsr_cdc_fifo hsr_cdc_fifo_chk #(
     .wr_rd_gray   (wr_rd_gray),
     .wr_full      (wr_full),
     .rd_clk       (rd_clk),
+    .rd_rst_n     (rd_rst_n),
     .rd_half_rst_n(rd_half_rst_n),
     .rd_valid     (rd_valid),
     .rd_ready     (rd_ready),

@@ -1,8 +1,10 @@
 // Assertions of hsr_cdc_handshake.
 module hsr_cdc_handshake_chk #(
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH       = 32,
+    parameter int unsigned SYNC_STAGES = 2
 ) (
     input logic             src_clk,
+    input logic             src_rst_n,
     input logic             src_half_rst_n,
     input logic             src_valid,
     input logic             src_ready,
@@ -16,6 +18,7 @@ module hsr_cdc_handshake_chk #(
     input logic             src_busy_q,
     input logic             src_done_q,
     input logic             dst_clk,
+    input logic             dst_rst_n,
     input logic             dst_half_rst_n,
     input logic             dst_live,
     input logic             dst_clear,
@@ -74,6 +77,39 @@ module hsr_cdc_handshake_chk #(
   assert property (@(posedge dst_clk) disable iff (!dst_half_rst_n) dst_valid_q |=> !dst_valid_q)
   else $error("hsr_cdc_handshake: dst_valid held for two cycles");
 
+  // RESET LENGTH
+  // Each reset is held until the other clock has risen SYNC_STAGES + 1 times. A fall flips a
+  // toggle, which the other clock takes as the start of its count.
+  localparam int unsigned RESET_EDGES = SYNC_STAGES + 1;
+
+  bit          src_falls;
+  bit          dst_falls;
+  bit          src_falls_taken;
+  bit          dst_falls_taken;
+  int unsigned src_reset_edges;  // dst_clk edges since src_rst_n fell
+  int unsigned dst_reset_edges;
+
+  always_ff @(negedge src_rst_n) src_falls <= !src_falls;
+  always_ff @(negedge dst_rst_n) dst_falls <= !dst_falls;
+
+  always_ff @(posedge dst_clk) begin
+    src_falls_taken <= src_falls;
+    if (src_falls_taken != src_falls) src_reset_edges <= 1;
+    else if (!src_rst_n && src_reset_edges < RESET_EDGES) src_reset_edges <= src_reset_edges + 1;
+  end
+
+  always_ff @(posedge src_clk) begin
+    dst_falls_taken <= dst_falls;
+    if (dst_falls_taken != dst_falls) dst_reset_edges <= 1;
+    else if (!dst_rst_n && dst_reset_edges < RESET_EDGES) dst_reset_edges <= dst_reset_edges + 1;
+  end
+
+  assert property (@(posedge src_rst_n) src_falls_taken == src_falls && src_reset_edges >= RESET_EDGES)
+  else $error("hsr_cdc_handshake: src_rst_n released before dst_clk rose %0d times", RESET_EDGES);
+
+  assert property (@(posedge dst_rst_n) dst_falls_taken == dst_falls && dst_reset_edges >= RESET_EDGES)
+  else $error("hsr_cdc_handshake: dst_rst_n released before src_clk rose %0d times", RESET_EDGES);
+
   // RESET AGREEMENT
   // Checked without disable iff, since these must hold in reset too. The last two sample the
   // other half's state on this half's clock, which only simulation can do.
@@ -98,9 +134,11 @@ module hsr_cdc_handshake_chk #(
 endmodule
 
 bind hsr_cdc_handshake hsr_cdc_handshake_chk #(
-    .WIDTH(WIDTH)
+    .WIDTH      (WIDTH),
+    .SYNC_STAGES(SYNC_STAGES)
 ) u_cdc_handshake_chk (
     .src_clk       (src_clk),
+    .src_rst_n     (src_rst_n),
     .src_half_rst_n(src_half_rst_n),
     .src_valid     (src_valid),
     .src_ready     (src_ready),
@@ -114,6 +152,7 @@ bind hsr_cdc_handshake hsr_cdc_handshake_chk #(
     .src_busy_q    (src_busy_q),
     .src_done_q    (src_done_q),
     .dst_clk       (dst_clk),
+    .dst_rst_n     (dst_rst_n),
     .dst_half_rst_n(dst_half_rst_n),
     .dst_live      (dst_live),
     .dst_clear     (dst_clear),
