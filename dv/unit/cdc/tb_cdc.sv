@@ -380,6 +380,14 @@ module tb_cdc;
   end
 
   // RESETS
+  // A reset is held until the other clock has risen three times, with one period to spare for the
+  // phase and the jitter of the link clock.
+  function automatic int unsigned shortest_reset();
+    int unsigned slow_half;
+    slow_half = link_half + 4 * link_jitter > CLK_HALF ? link_half + 4 * link_jitter : CLK_HALF;
+    return 8 * slow_half;
+  endfunction
+
   task automatic pulse_reset(input int unsigned side, input int unsigned width);
     resets[side]++;
     if (side == 0 ? link_rst_n : rst_n) peer_reset_falls[1-side]++;
@@ -437,7 +445,8 @@ module tb_cdc;
       if ($urandom_range(2) != 0) begin
         #($urandom_range(4 * CLK_HALF) / 4 * 4 + 1);
         side = resets[0] == resets[1] ? $urandom_range(1) : int'(resets[1] < resets[0]);
-        pulse_reset(side, 4 * $urandom_range(1, 30 * CLK_HALF) / 4 + 2);
+        pulse_reset(side, 4 * $urandom_range(
+                    shortest_reset() / 4, shortest_reset() / 4 + 30 * CLK_HALF / 4));
       end
       repeat (length) @(posedge link_clk);
       link_cycles += 2 * length;
