@@ -7,6 +7,8 @@ module hsr_cdc_fifo_chk #(
     input logic                       wr_clk,
     input logic                       wr_rst_n,
     input logic                       wr_half_rst_n,
+    input logic                       wr_reset_request,
+    input logic                       wr_reset_answer,
     input logic                       wr_valid,
     input logic                       wr_ready,
     input logic                       wr_live,
@@ -18,6 +20,8 @@ module hsr_cdc_fifo_chk #(
     input logic                       rd_clk,
     input logic                       rd_rst_n,
     input logic                       rd_half_rst_n,
+    input logic                       rd_reset_request,
+    input logic                       rd_reset_answer,
     input logic                       rd_valid,
     input logic                       rd_ready,
     input logic [          WIDTH-1:0] rd_data,
@@ -150,6 +154,13 @@ module hsr_cdc_fifo_chk #(
   assert property (@(posedge rd_rst_n) rd_falls_taken == rd_falls && rd_reset_edges >= RESET_EDGES)
   else $error("hsr_cdc_fifo: rd_rst_n released before wr_clk rose %0d times", RESET_EDGES);
 
+  // A reset drops its half's request and answer.
+  assert property (@(posedge wr_clk) !wr_half_rst_n |-> !wr_reset_request && !wr_reset_answer)
+  else $error("hsr_cdc_fifo: write half's request or answer up in reset");
+
+  assert property (@(posedge rd_clk) !rd_half_rst_n |-> !rd_reset_request && !rd_reset_answer)
+  else $error("hsr_cdc_fifo: read half's request or answer up in reset");
+
   // RESET AGREEMENT
   // Checked without disable iff, since these must hold in reset too. The last two sample the
   // other half's state on this half's clock, which only simulation can do.
@@ -181,28 +192,32 @@ bind hsr_cdc_fifo hsr_cdc_fifo_chk #(
     .DEPTH      (DEPTH),
     .SYNC_STAGES(SYNC_STAGES)
 ) u_cdc_fifo_chk (
-    .wr_clk       (wr_clk),
-    .wr_rst_n     (wr_rst_n),
-    .wr_half_rst_n(wr_half_rst_n),
-    .wr_valid     (wr_valid),
-    .wr_ready     (wr_ready),
-    .wr_live      (wr_live),
-    .wr_clear     (wr_clear),
-    .wr_ptr_q     (wr_ptr_q),
-    .wr_gray_q    (wr_gray_q),
-    .wr_rd_gray   (wr_rd_gray),
-    .wr_full      (wr_full),
-    .rd_clk       (rd_clk),
-    .rd_rst_n     (rd_rst_n),
-    .rd_half_rst_n(rd_half_rst_n),
-    .rd_valid     (rd_valid),
-    .rd_ready     (rd_ready),
-    .rd_data      (rd_data),
-    .rd_live      (rd_live),
-    .rd_clear     (rd_clear),
-    .rd_ptr_q     (rd_ptr_q),
-    .rd_gray_q    (rd_gray_q),
-    .rd_wr_gray   (rd_wr_gray),
-    .rd_empty     (rd_empty),
-    .rd_load      (rd_load)
+    .wr_clk          (wr_clk),
+    .wr_rst_n        (wr_rst_n),
+    .wr_half_rst_n   (wr_half_rst_n),
+    .wr_reset_request(wr_reset_request),
+    .wr_reset_answer (wr_reset_answer),
+    .wr_valid        (wr_valid),
+    .wr_ready        (wr_ready),
+    .wr_live         (wr_live),
+    .wr_clear        (wr_clear),
+    .wr_ptr_q        (wr_ptr_q),
+    .wr_gray_q       (wr_gray_q),
+    .wr_rd_gray      (wr_rd_gray),
+    .wr_full         (wr_full),
+    .rd_clk          (rd_clk),
+    .rd_rst_n        (rd_rst_n),
+    .rd_half_rst_n   (rd_half_rst_n),
+    .rd_reset_request(rd_reset_request),
+    .rd_reset_answer (rd_reset_answer),
+    .rd_valid        (rd_valid),
+    .rd_ready        (rd_ready),
+    .rd_data         (rd_data),
+    .rd_live         (rd_live),
+    .rd_clear        (rd_clear),
+    .rd_ptr_q        (rd_ptr_q),
+    .rd_gray_q       (rd_gray_q),
+    .rd_wr_gray      (rd_wr_gray),
+    .rd_empty        (rd_empty),
+    .rd_load         (rd_load)
 );

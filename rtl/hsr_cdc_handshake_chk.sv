@@ -6,6 +6,8 @@ module hsr_cdc_handshake_chk #(
     input logic             src_clk,
     input logic             src_rst_n,
     input logic             src_half_rst_n,
+    input logic             src_reset_request,
+    input logic             src_reset_answer,
     input logic             src_valid,
     input logic             src_ready,
     input logic             src_live,
@@ -20,6 +22,8 @@ module hsr_cdc_handshake_chk #(
     input logic             dst_clk,
     input logic             dst_rst_n,
     input logic             dst_half_rst_n,
+    input logic             dst_reset_request,
+    input logic             dst_reset_answer,
     input logic             dst_live,
     input logic             dst_clear,
     input logic             dst_valid,
@@ -110,6 +114,13 @@ module hsr_cdc_handshake_chk #(
   assert property (@(posedge dst_rst_n) dst_falls_taken == dst_falls && dst_reset_edges >= RESET_EDGES)
   else $error("hsr_cdc_handshake: dst_rst_n released before src_clk rose %0d times", RESET_EDGES);
 
+  // A reset drops its half's request and answer.
+  assert property (@(posedge src_clk) !src_half_rst_n |-> !src_reset_request && !src_reset_answer)
+  else $error("hsr_cdc_handshake: source's request or answer up in reset");
+
+  assert property (@(posedge dst_clk) !dst_half_rst_n |-> !dst_reset_request && !dst_reset_answer)
+  else $error("hsr_cdc_handshake: destination's request or answer up in reset");
+
   // RESET AGREEMENT
   // Checked without disable iff, since these must hold in reset too. The last two sample the
   // other half's state on this half's clock, which only simulation can do.
@@ -137,28 +148,32 @@ bind hsr_cdc_handshake hsr_cdc_handshake_chk #(
     .WIDTH      (WIDTH),
     .SYNC_STAGES(SYNC_STAGES)
 ) u_cdc_handshake_chk (
-    .src_clk       (src_clk),
-    .src_rst_n     (src_rst_n),
-    .src_half_rst_n(src_half_rst_n),
-    .src_valid     (src_valid),
-    .src_ready     (src_ready),
-    .src_live      (src_live),
-    .src_clear     (src_clear),
-    .src_busy      (src_busy),
-    .src_done      (src_done),
-    .src_req_q     (src_req_q),
-    .src_ack       (src_ack),
-    .src_data_q    (src_data_q),
-    .src_busy_q    (src_busy_q),
-    .src_done_q    (src_done_q),
-    .dst_clk       (dst_clk),
-    .dst_rst_n     (dst_rst_n),
-    .dst_half_rst_n(dst_half_rst_n),
-    .dst_live      (dst_live),
-    .dst_clear     (dst_clear),
-    .dst_valid     (dst_valid),
-    .dst_req       (dst_req),
-    .dst_ack_q     (dst_ack_q),
-    .dst_valid_q   (dst_valid_q),
-    .dst_data_q    (dst_data_q)
+    .src_clk          (src_clk),
+    .src_rst_n        (src_rst_n),
+    .src_half_rst_n   (src_half_rst_n),
+    .src_reset_request(src_reset_request),
+    .src_reset_answer (src_reset_answer),
+    .src_valid        (src_valid),
+    .src_ready        (src_ready),
+    .src_live         (src_live),
+    .src_clear        (src_clear),
+    .src_busy         (src_busy),
+    .src_done         (src_done),
+    .src_req_q        (src_req_q),
+    .src_ack          (src_ack),
+    .src_data_q       (src_data_q),
+    .src_busy_q       (src_busy_q),
+    .src_done_q       (src_done_q),
+    .dst_clk          (dst_clk),
+    .dst_rst_n        (dst_rst_n),
+    .dst_half_rst_n   (dst_half_rst_n),
+    .dst_reset_request(dst_reset_request),
+    .dst_reset_answer (dst_reset_answer),
+    .dst_live         (dst_live),
+    .dst_clear        (dst_clear),
+    .dst_valid        (dst_valid),
+    .dst_req          (dst_req),
+    .dst_ack_q        (dst_ack_q),
+    .dst_valid_q      (dst_valid_q),
+    .dst_data_q       (dst_data_q)
 );
