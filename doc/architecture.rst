@@ -74,13 +74,22 @@ of the other side from synchronized levels of the other half. At its next edge
 it stops offering and accepting transfers and drops what its output register
 holds, and once the other half is idle it clears the pointers or toggles that
 the other half reads. Both halves then start again after a four-phase request
-and answer between them, which no reset can cut short. Nothing written or taken
-before a reset of either side crosses after that. In the few cycles before a
-half sees the other side's reset, it may still read entries written before the
-reset, and entries it accepts in those cycles are lost. Each
-``*_peer_in_reset`` is high from a reset of either side until both halves have
-agreed. At power-up both resets must be held together for at least ten edges of
-the slower clock, so that the agreement's flops without reset settle.
+and answer between them. A reset drops the request and the answer of its own
+half, and the exchange then starts over, so neither half starts on an answer
+given before the other half's last reset. Nothing written or taken before a
+reset of either side crosses after that. In the few cycles before a half sees
+the other side's reset, it may still read entries written before the reset, and
+entries it accepts in those cycles are lost. Each ``*_peer_in_reset`` is high
+from a reset of either side until both halves have agreed.
+
+Each reset must be held until the other clock has risen three times
+(``SYNC_STAGES + 1``). By then the other half has seen a dropped request or
+answer, so no answer to a request from before the reset can be taken for the
+next one. At power-up both resets must also be asserted together and held until
+each clock has risen three times. Every control flop of the wrappers then holds
+a known value before either half leaves reset: the agreement's flops are reset,
+its synchronizers without reset follow flops that are, and a half in reset
+clears its pointers or toggles as soon as it sees that the other half is idle.
 
 ``hsr_cdc_fifo`` holds ``DEPTH`` entries in its storage and one more in its
 read register. ``hsr_cdc_handshake`` has these ports:

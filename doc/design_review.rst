@@ -395,8 +395,9 @@ smaller, and V15 was found in the test flow.
      - Each half is reset by its own reset alone. It learns of the peer's
        reset as a synchronized level, goes idle at its own edge and clears
        what the peer reads only once the peer is idle, and both halves
-       restart after a handshake. The registers that the other clock
-       samples have no reset.
+       restart after a handshake. The pointers and toggles that the other
+       clock samples have no reset and are cleared only while the other half
+       is idle.
      - The unit bench ``dv/unit/cdc`` checks that no output of a half
        changes between its own clock edges; it failed on every seed before
        the change. ``cdc_fifo.*`` and ``cdc_handshake.*`` proofs with a

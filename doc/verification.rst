@@ -1843,7 +1843,10 @@ Proof results
 Each run of ``make formal`` with its engine and depth. The wall times come
 from the previous landing's CI run on an idle machine, beside the other
 lanes, on the RTL of release 1.2 less its ``VERSION`` value. A run fails past
-2,700 s, and every run passed again in this landing's CI run.
+2,700 s, and every run passed again in this landing's CI run. The five
+clock-crossing runs are timed on the RTL and harnesses of this landing's reset
+repair of the wrappers, each run alone with ``make formal.RUN`` on a machine
+loaded by other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1947,27 +1950,27 @@ lanes, on the RTL of release 1.2 less its ``VERSION`` value. A run fails past
      - ``hsr_cdc_fifo`` with two free clocks and resets, each alone: every entry read once and never before it is written, no overflow or underflow, nothing offered while a half or its peer is in reset, each half's outputs unchanged between its own clock edges
      - abc pdr
      - unbounded
-     - pass (183 s)
+     - pass (427 s)
    * - ``cdc_fifo.order``
      - the same harness: every entry read in the order written
      - abc bmc3
      - 58
-     - pass (69 s)
+     - pass (237 s)
    * - ``cdc_fifo.cover``
      - the FIFO fills and its read pointer wraps (witness)
      - smtbmc
-     - 60
-     - pass (5 s)
+     - 100
+     - pass (49 s)
    * - ``cdc_handshake.prove``
      - ``hsr_cdc_handshake``: one value open at a time, each delivered once and unchanged, the source register still until captured
      - abc pdr
      - unbounded
-     - pass (4 s)
+     - pass (45 s)
    * - ``cdc_handshake.cover``
      - a second value completes after the first (witness)
      - smtbmc
-     - 60
-     - pass (5 s)
+     - 100
+     - pass (260 s)
 
 Rate model and buffer proofs
 ----------------------------
@@ -2041,16 +2044,22 @@ Clock-crossing proofs
 The asynchronous FIFO and the handshake wrapper are proved with two clocks in
 ``make formal``. SymbiYosys runs with ``multiclock on``, so both clocks and
 both resets are free inputs of the proof and may change at any step, at any
-rate and phase. Each harness starts with both halves in reset and holds both
-resets while each clock makes four edges after the other clock's fourth, which
-lets the agreement's flops without reset settle (Architecture, Clocks and
-resets). After that either reset may rise or fall at any time, alone and in
-the middle of traffic. The harness counts the values taken and delivered since
+rate and phase. Each harness starts with both halves in reset and holds each
+reset, from every fall, until the other clock has risen three times, the rule
+of Architecture, Clocks and resets. Either reset may then rise, and fall again,
+at any time, alone and in the middle of traffic. The flops without reset start
+at any value. The harness counts the values taken and delivered since
 each half last cleared its side of the crossing, and each half clears only
 while the other is idle, so a value written before a reset and read after both
 halves have cleared fails the proof. The outputs of each half are sampled at
 the falling edge of its clock and must be unchanged at the next rising edge
 unless the half's own reset was asserted in between.
+
+The rule on the resets is needed. With each reset held for one edge of the
+other clock, ``cdc_handshake.prove`` fails ``a_deliver_once`` and
+``a_one_open`` at step 42, because the answer to a request that a reset dropped
+is taken for the next request. With two edges it passes, and the rule keeps a
+third for a synchronizer that resolves an edge late.
 
 =======================  ====================================================  ============  ==========
 run                      property                                              engine        depth
@@ -2100,31 +2109,40 @@ planted fault                                    run                      result
 ===============================================  =======================  ===============================
 the FIFO's read register also reset by           ``cdc_fifo.prove``       fails
 ``wr_rst_n``                                                              ``a_read_outputs_at_edges``,
-                                                                          step 41
-the write pointer never cleared                  ``cdc_fifo.prove``       fails ``a_no_write_full``,
-                                                                          step 43
-a reset's request raised while the answer is     ``cdc_handshake.prove``  fails ``a_idle_delivered``,
-still seen high                                                           step 53
-the acknowledge never cleared                    ``cdc_handshake.prove``  fails ``a_deliver_once`` and
-                                                                          ``a_deliver_value``, step 42
-the source's busy and done flags also reset      ``cdc_handshake.prove``  fails ``a_one_open``, step 56
-by ``dst_rst_n``
+                                                                          step 44
+the write pointer never cleared                  ``cdc_fifo.prove``       fails ``a_no_read_empty``,
+                                                                          step 39
+the acknowledge never cleared                    ``cdc_handshake.prove``  fails ``a_done_after_delivery``
+                                                                          and ``a_idle_delivered``,
+                                                                          step 47
+the source's busy and done flags also reset      ``cdc_handshake.prove``  fails ``a_idle_delivered`` and
+by ``dst_rst_n``                                                          ``a_one_open``, step 47
 ===============================================  =======================  ===============================
+
+Three changes to the agreement pass ``cdc_handshake.prove``, because a reset
+that is held for three edges of the other clock already lets the other half
+see the dropped request and answer before the half leaves reset: a request
+that rises while the answer is still seen high, a request set rather than
+cleared by a reset (M93), and synchronizers of the other half's request and
+answer that are reset with their own half. The first failed the proof before
+the reset rule. The RTL keeps the four-phase rule and the reset values as
+``architecture.rst`` states them, and the checkers of the wrappers assert that
+a half's request and answer are low while it is in reset.
 
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 72 deliberate test bugs, ``M01``
-to ``M92`` less the twenty rows retired because their lines are gone. ``M39``
+The mutant table ``dv/mutants/mutants.tsv`` holds 73 deliberate test bugs, ``M01``
+to ``M93`` less the twenty rows retired because their lines are gone. ``M39``
 to ``M50`` were drawn on the chunk CRC's lines, ``M52`` to ``M64`` and ``M86``
-to ``M92`` on the clock-crossing wrappers, ``M65`` to ``M75`` on the encoder's
+to ``M93`` on the clock-crossing wrappers, ``M65`` to ``M75`` on the encoder's
 colour history and its match, and ``M79`` to ``M85`` on the repairs of
 release 1.2.
 Each row is a one-line fault that is applied only to a copy of ``rtl/`` and run
 against the test that the row names. A row is done when that test fails on the
 copy, when the mutant is proved equivalent to the original, or when it is
 waived with a reason. At most two rows may be waived, and two are (M20 and
-M49). Of the 72 rows, 63 are killed and 7 are proved equivalent.
+M49). Of the 73 rows, 64 are killed and 7 are proved equivalent.
 
 ==========  ==============================================================
 column      holds
@@ -2175,7 +2193,12 @@ and M55 left. M87 lets a half start once its own request has been answered,
 before the other half's answer falls, and it passed the unit bench at first.
 The bench now checks at every edge of a half that the half is out of
 peer-in-reset only while the other half's answer is low, as the four-phase
-agreement requires, and that check kills M87.
+agreement requires, and that check kills M87. M93 was drawn with a seed of its
+own on the lines that reset the agreement's request and answer, and runs the
+four-state start bench (``make -C dv/unit/cdc xstart``). It sets the request
+at a reset instead of clearing it. That passed the bench, the unit bench and
+``cdc_handshake.prove`` (Clock-crossing proofs), and the checkers' assertion
+that a half's request and answer are low in reset kills it.
 
 M79 to M85 were drawn with seeds of their own on the logic repaired in
 release 1.2. M79 to M81 are on the line-end run and the release deadline

@@ -158,7 +158,7 @@ None is a known data corruption or hang.
 - Four runs of `make formal` are bounded at 12 cycles (`ich.history`, `ich.lag`, `enc_ich.lag`, `enc_balance.order`), and the decoder's history is unbounded only at 8 entries of 6-bit pixels, because its full-size induction step did not finish in 6 minutes (`verification.rst`, Colour-history proofs).
 - The rate model is proved by `make formal` only at widths below the minimum slice width, where a line has four groups, so no proof reaches a reset of the ramp (`verification.rst`, Rate model and buffer proofs).
 - `cdc_fifo.order` of `make formal` checks the order of the crossing FIFO's entries only to 58 steps, which reach a pointer wrap, because the unbounded run left it undecided after 2,700 s (`verification.rst`, Clock-crossing proofs).
-- A half of a clock-crossing wrapper still hands out entries for the few cycles before it sees the other side's reset, and entries it takes in that window are lost, and both resets must overlap for at least ten edges of the slower clock at power-up (`architecture.rst`, Clocks and resets).
+- A half of a clock-crossing wrapper still hands out entries for the few cycles before it sees the other side's reset, and entries it takes in that window are lost, and every reset must be held until the other clock has risen three times, both together at power-up (`architecture.rst`, Clocks and resets).
 - The clock-crossing proofs of `make formal` are safety properties, so delivery of every value written is checked only by the unit bench `dv/unit/cdc` (`verification.rst`, Clock-crossing proofs).
 - `dec_backpressure_abort` of `make test` meets a full input FIFO at a frame start on one image and seed per build, and the other backpressure tests need 50 falls of `s_axis_tready` a frame with 62 the lowest seen, so the margin rests on few cases (`verification.rst`, Decoder input backpressure).
 - `make coverage` leaves some lines and branches unreached, among them the front's check for a word past the chunk's end (M49), and the clamp branches of the decoder's loop, back half and colour inverse read zero, because Verilator never counts a function branch that ends in `return` (`clamp_*` checks them, `verification.rst`, Coverage).
