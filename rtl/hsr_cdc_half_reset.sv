@@ -25,7 +25,7 @@ module hsr_cdc_half_reset #(
   );
 
   // PEER LEVELS
-  // No reset here: a synchronizer shown low by a reset could pair a new request with a stale answer.
+  // No reset, so that each shows only levels that the peer drove, in the order it drove them.
   logic peer_pending_seen;
   logic peer_request_seen;
   logic peer_answer_seen;
