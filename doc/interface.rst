@@ -752,8 +752,11 @@ subsection specifies release 2.0. There ``rst_n`` resets the ``clk`` domain and
 ``link_rst_n`` the link domain, each asserted asynchronously and released
 through the synchronizer of its domain. A reset of both acts as the reset
 above, and the link ports stay closed up to the third rising edge of
-``link_clk`` after ``link_rst_n`` rises. No port accepts a transfer while the
-logic behind it is in reset. A reset of one domain alone does this:
+``link_clk`` after ``link_rst_n`` rises. Each reset must be held low until the
+other domain's clock has risen three times, which the clock-crossing wrappers
+need (Architecture, Clocks and resets), and at power-up both are asserted
+together. No port accepts a transfer while the logic behind it is in reset. A
+reset of one domain alone does this:
 
 Encoder:
 
