@@ -29,7 +29,7 @@ GATE_CDC_NETLISTS = $(foreach unit,$(GATE_CDC_UNITS),$(PNR_DIR)/$(unit)/synth/$(
 gate:
 	@$(MAKE) --no-print-directory -k gate-reset gate-test gate-cdc
 
-gate-netlists: synth.hsr_enc.$(GATE_CONFIG) synth.hsr_dec.$(GATE_CONFIG)
+gate-netlists: $(GATE_NETLIST_enc) $(GATE_NETLIST_dec)
 
 gate-reset: gate-netlists
 	@mkdir -p $(GATE_DIR)/reset

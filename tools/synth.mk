@@ -100,11 +100,26 @@ synth_args = top $(1) list $(call synth_list,$(1)) out $(SYNTH_DIR)/$(1).$(2)$(S
 .NOTPARALLEL: synth
 synth: $(foreach top,$(TOPS),synth.$(top))
 
+# TIMING
+# The run passes only when the estimate of the layout (FLOW-040) meets the clock. A log without
+# that line, or with a line in another form, fails as well. The netlist is kept, so the check
+# runs again on every call and the gate-level checks can still use a netlist that misses.
+# $(1) log, $(2) name of the run
+synth_timing_check = line=$$(grep -h '^Note: \[FLOW-040\]' $(1) | tail -1); \
+  case "$$line" in \
+    *" is met with "*" ps to spare"*) \
+      echo "PASS  synth timing $(2): estimate meets the clock, $$(echo "$$line" | sed 's/.* is met with \([0-9.]*\) ps.*/+\1/') ps";; \
+    *" is missed by "*" ps"*) \
+      echo "FAIL  synth timing $(2): estimate misses the clock, $$(echo "$$line" | sed 's/.* is missed by \([0-9.]*\) ps.*/-\1/') ps"; exit 1;; \
+    *) echo "FAIL  synth timing $(2): no estimate line in $(1)"; exit 1;; \
+  esac
+
 # $(1) top, $(2) build
 define synth_rules
 .PHONY: synth.$(1).$(2)
 
 synth.$(1).$(2): $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/$(1).v
+	@$$(call synth_timing_check,$(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/synth.log,$(1) $(2)$(SYNTH_TAG))
 
 $(SYNTH_DIR)/$(1).$(2)$(SYNTH_TAG)/$(1).v: $(call synth_sources,$(1)) $(SYNTH_SDC) $(SYNTH_SCRIPT) tools/synth.mk \
     $(call synth_list,$(1)) $(SYNTH_MACRO_LIST)
