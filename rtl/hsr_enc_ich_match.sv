@@ -182,6 +182,7 @@ module hsr_enc_ich_match
   // and 2b - 2 for YCbCr, b being the luma width.
   logic                                          calc_write;
   hsr_cpix_t [GROUP_PIXELS-1:0]                  calc_source;
+  hsr_cpix_t                                     calc_pixel_upper;  // calc_source[0] again
   logic      [             1:0]                  calc_ich_shift;
   logic      [    MIN_QP_W-1:0]                  calc_qp_cap;
   logic      [ ICH_ENTRIES-1:0][MATCH_SAD_W-1:0] calc_sad;
@@ -215,12 +216,14 @@ module hsr_enc_ich_match
   always_ff @(posedge clk) begin
     if (ich_copy && copy_calc) begin
       calc_source <= copy_source.pix;
+      calc_pixel_upper <= copy_source.pix[0];
       calc_ich_shift <= copy_cfg.ich_shift;
       calc_qp_cap <= (MIN_QP_W'(comp_bits(
           copy_cfg.depth, copy_cfg.ycbcr, 0
       )) << 1) - (copy_cfg.ycbcr ? MIN_QP_W'(2) : MIN_QP_W'(1));
     end else if (calc_write) begin
       calc_source <= {calc_source[GROUP_PIXELS-1], calc_source[GROUP_PIXELS-1:1]};
+      calc_pixel_upper <= calc_source[1];
     end
   end
 
@@ -233,6 +236,9 @@ module hsr_enc_ich_match
     end
   end
 
+  // The upper half of the entries reads the matched pixel from a register of its own, which halves
+  // the load on each copy at the start of the path.
+  //
   // The absolute difference is a + ~b, which is one short when a > b, so the carries go into the
   // sum as the missing ones. The three distances meet in two rows of full adders and the prefix
   // adder in plain gates, because synthesis otherwise builds the whole sum as one ripple behind
@@ -249,8 +255,10 @@ module hsr_enc_ich_match
       logic    [  FAST_W-1:0]             last_carry;
       logic    [  FAST_W-1:0]             extra;
       for (int k = 0; k < NUM_COMP; k++) begin
-        logic [DIFF_W:0] sum;
-        sum = {1'b0, cpix_comp(calc_source[0], k)} + {1'b0, ~cpix_comp(copy_entry[j], k)};
+        logic [  DIFF_W:0] sum;
+        logic [DIFF_W-1:0] source_comp;
+        source_comp = cpix_comp((j < ICH_ENTRIES / 2) ? calc_source[0] : calc_pixel_upper, k);
+        sum = {1'b0, source_comp} + {1'b0, ~cpix_comp(copy_entry[j], k)};
         greater[k] = sum[DIFF_W];
         short_diff[k] = greater[k] ? sum[DIFF_W-1:0] : ~sum[DIFF_W-1:0];
         ladder[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};

@@ -13,6 +13,7 @@ module hsr_enc_ich_match_chk
     input logic [1:0] calc_left,
     input logic calc_write,
     input hsr_cpix_t [GROUP_PIXELS-1:0] calc_source,
+    input hsr_cpix_t calc_pixel_upper,
     input hsr_cpix_t [ICH_ENTRIES-1:0] copy_entry,
     input logic [ICH_ENTRIES-1:0] copy_entry_valid,
     input logic decide_fire,
@@ -154,6 +155,11 @@ module hsr_enc_ich_match_chk
   assert property (@(posedge clk) disable iff (!rst_n) match_ready |-> copy_lag >= 3'sd1)
   else $error("hsr_enc_ich_match: results ready for a group that is not the head");
 
+  a_pixel_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   calc_write |-> calc_pixel_upper == calc_source[0])
+  else $error("hsr_enc_ich_match: the two registers of the matched pixel differ");
+
   a_matched_in_three :
   assert property (@(posedge clk) disable iff (!rst_n)
                    calc_write && calc_left == 2'(GROUP_PIXELS) |=> calc_write [* 2])
@@ -213,6 +219,7 @@ bind hsr_enc_ich_match hsr_enc_ich_match_chk u_hsr_enc_ich_match_chk (
     .calc_left       (calc_left),
     .calc_write      (calc_write),
     .calc_source     (calc_source),
+    .calc_pixel_upper(calc_pixel_upper),
     .copy_entry      (copy_entry),
     .copy_entry_valid(copy_entry_valid),
     .decide_fire     (decide_fire),
