@@ -381,6 +381,8 @@ module hsr_rate_ctrl
   logic                             region_go;
   logic                             region_first;  // n = 0
   logic                             region_early;  // n < 2: state of the line start
+  logic                             region_later;  // n > 0
+  logic                             region_late;  // n >= 2
   logic                             region_act;
   logic                             region_free;
   logic [     NUM_TH-1:0]           region_above;
@@ -480,26 +482,31 @@ module hsr_rate_ctrl
 
   logic dec_line_tag;  // toggles with every line start
 
+  // The group flags are held inverted, so that they reset to 0. A flop that is set by the reset
+  // has the longer recovery time, and the reset arrives late at the engines.
+  assign region_first = ~region_later;
+  assign region_early = ~region_late;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_group       <= '0;
-      region_first    <= 1'b1;
-      region_early    <= 1'b1;
+      region_later    <= 1'b0;
+      region_late     <= 1'b0;
       dec_prev_coarse <= 1'b0;
       dec_last_qp     <= '0;
       dec_line_tag    <= 1'b0;
       line_active     <= 1'b0;
     end else if (line_start) begin
       dec_group       <= '0;
-      region_first    <= 1'b1;
-      region_early    <= 1'b1;
+      region_later    <= 1'b0;
+      region_late     <= 1'b0;
       dec_prev_coarse <= 1'b0;
       dec_line_tag    <= ~dec_line_tag;
       line_active     <= 1'b1;
     end else if (decide_en) begin
       dec_group       <= dec_group + 1'b1;
-      region_first    <= (dec_group == '1);
-      region_early    <= region_early_next;
+      region_later    <= (dec_group != '1);
+      region_late     <= ~region_early_next;
       dec_prev_coarse <= result_coarse;
       dec_last_qp     <= decide_qp;
       if (result_last) line_active <= 1'b0;
