@@ -11,6 +11,8 @@ module hsr_enc_core_chk
     input hsr_group_t                             grp,
     input logic                                   group_valid,
     input logic                                   loop_free,
+    input logic       [         1:0]              loop_pending,
+    input logic                                   loop_busy,
     input logic                                   lb_rd_next,
     input logic                                   lb_rd_valid,
     input logic                                   rc_decide_en,
@@ -46,6 +48,9 @@ module hsr_enc_core_chk
 
   a_decide_with_loop :
   assert property (@(posedge clk) disable iff (!rst_n) group_valid |-> loop_free && !stall);
+
+  a_loop_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_busy == (loop_pending != '0));
 
   a_decide_rate :
   assert property (@(posedge clk) disable iff (!rst_n) rc_decide_en |-> rc_decide_ready);
@@ -101,6 +106,8 @@ bind hsr_enc_core hsr_enc_core_chk u_hsr_enc_core_chk (
     .grp             (grp),
     .group_valid     (group_valid),
     .loop_free       (loop_free),
+    .loop_pending    (u_loop.load_pending),
+    .loop_busy       (u_loop.load_busy),
     .lb_rd_next      (lb_rd_next),
     .lb_rd_valid     (lb_rd_valid),
     .rc_decide_en    (rc_decide_en),

@@ -217,13 +217,22 @@ module hsr_enc_loop
   // GROUP IN THE LOOP
   enc_group_t       loop_group;
   logic       [1:0] load_pending;  // pixels 1 and 2 still to load
+  logic             load_busy;  // load_pending is not zero
 
+  // The zero test of the count is held in a flop of its own, because it selects the source of
+  // every load field and the adders of the MAP terms follow that select.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_pending <= '0;
+      load_busy    <= 1'b0;
     end else if (!stall) begin
-      if (group_valid) load_pending <= 2'd2;
-      else if (load_pending != '0) load_pending <= load_pending - 1'b1;
+      if (group_valid) begin
+        load_pending <= 2'd2;
+        load_busy    <= 1'b1;
+      end else if (load_busy) begin
+        load_pending <= load_pending - 1'b1;
+        load_busy    <= (load_pending != 2'd1);
+      end
     end
   end
 
@@ -233,7 +242,7 @@ module hsr_enc_loop
     end
   end
 
-  assign loop_free = (load_pending == '0);
+  assign loop_free = ~load_busy;
 
   // PIXEL LOAD
   // Pixel 0 comes from the decided group and pixels 1 and 2 from the held one. The source is
@@ -312,19 +321,19 @@ module hsr_enc_loop
   load_t     load;
   load_raw_t load_raw;
 
-  assign load_valid = group_valid | (load_pending != '0);
+  assign load_valid = group_valid | load_busy;
   assign load_first = load_of(group, '0);
   assign load_next = load_of(
       loop_group, (load_pending == 2'd2) ? PIXEL_CNT_W'(1) : PIXEL_CNT_W'(2)
   );
-  assign load_raw = (load_pending == '0) ? load_raw_of(
+  assign load_raw = !load_busy ? load_raw_of(
       group, load_first
   ) : load_raw_of(
       loop_group, load_next
   );
 
   always_comb begin
-    load = (load_pending == '0) ? load_first : load_next;
+    load = !load_busy ? load_first : load_next;
     for (int k = 0; k < NUM_COMP; k++) begin
       load.consts[k] = comp_const(comp_of(load_raw.src, k), load_raw.shift[k], load_raw.bits[k]);
       load.median[k] = comp_map(
