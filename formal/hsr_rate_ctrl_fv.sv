@@ -96,6 +96,12 @@ module hsr_rate_ctrl_fv
   end
 
   // UNIT
+  // Both banks hold the same values, so the bank select is left at 0.
+  hsr_cfg_t cfg_bank[2];
+
+  assign cfg_bank[0] = cfg;
+  assign cfg_bank[1] = cfg;
+
   logic decide_ready;
   logic [QP_W-1:0] decide_qp;
   logic decide_coarse;
@@ -105,7 +111,8 @@ module hsr_rate_ctrl_fv
   hsr_rate_ctrl u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg          (cfg),
+      .cfg_bank     (cfg_bank),
+      .cfg_parity   (1'b0),
       .line_start   (line_start),
       .row_start    (row_start),
       .decide_ready (decide_ready),

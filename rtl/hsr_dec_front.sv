@@ -128,7 +128,7 @@ module hsr_dec_front
   logic record_pending;
 
   // RATE CONTROL
-  hsr_cfg_t rc_cfg;  // bank of the line in the rate model, or of the next chunk between lines
+  logic rc_parity;  // bank of the line in the rate model, or of the next chunk between lines
   logic rc_line_start;
   logic rc_decide_ready;
   logic rc_decide_en;
@@ -518,7 +518,8 @@ module hsr_dec_front
   hsr_rate_ctrl u_rate_ctrl (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg          (rc_cfg),
+      .cfg_bank     (cfg_bank),
+      .cfg_parity   (rc_parity),
       .line_start   (rc_line_start),
       .row_start    (chunk_row_first),
       .decide_ready (rc_decide_ready),
@@ -533,7 +534,7 @@ module hsr_dec_front
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rc_cfg = cfg_bank[line_open?line_parity : chunk_parity_q];
+  assign rc_parity = line_open ? line_parity : chunk_parity_q;
 
   // The rate model only starts a line once the last one is complete. A line
   // dropped on an error is therefore run to its end with empty groups.

@@ -134,7 +134,8 @@ module hsr_enc_core
   hsr_rate_ctrl u_rate_ctrl (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg          (cfg_bank[rc_parity]),
+      .cfg_bank     (cfg_bank),
+      .cfg_parity   (rc_parity),
       .line_start   (rc_line_start),
       .row_start    (rc_row_start),
       .decide_ready (rc_decide_ready),

@@ -4,7 +4,8 @@ module hsr_rate_ctrl
 (
     input logic clk,
     input logic rst_n,
-    input hsr_cfg_t cfg,  // valid from the line_start cycle to the line end
+    input hsr_cfg_t cfg_bank[2],
+    input logic cfg_parity,  // bank of the line, from the line_start cycle to the line end
     input logic line_start,
     input logic row_start,
     // decision of group n
@@ -57,50 +58,93 @@ module hsr_rate_ctrl
     return total;
   endfunction
 
-  // CONFIGURATION CONSTANTS
-  // Registered every cycle. The first use is one cycle after line_start.
-  sum_t                                                   cfg_mx_q;  // M - X
-  sum_t                                                   cfg_ixm_q;  // I + X - M
-  sum_t                                                   cfg_xgf_q;  // X + c (G - 1) + f
-  sum_t                                                   cfg_ifx_q;  // I - f - X
-  sum_t                                                   cfg_mxx_q;  // M - 2 X
-  sum_t                                                   cfg_mxc_q;  // M - X - c
-  sum_t                                                   cfg_ifxx_q;  // I - f - 2 X
-  full_t                                                  cfg_cg2_q;  // c (G - 2)
-  logic  [GROUP_IDX_W-1:0]                                cfg_groups_q;
-  logic  [            7:0]                                cfg_ramp_q;
-  full_t [     NUM_TH-1:0]                                cfg_th_q;
-  logic  [            1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_q;  // [act][flat][region]
-  logic  [GROUP_IDX_W+4:0]                                cfg_cg_full;
-  logic  [     NUM_TH-1:0]                                cfg_init_above_q;  // I >= RC_TH[k]
-  logic  [      BPP_W+1:0]                                cfg_group_bits_q;  // 3 bpp_x16
-  logic  [      BPP_W+1:0]                                cfg_last_bits_q;  // p_last x bpp_x16
+  hsr_cfg_t cfg;
 
-  assign cfg_cg_full = ({cfg.groups, 4'b0} + {4'b0, cfg.groups, 1'b0});
+  assign cfg = cfg_bank[cfg_parity];
+
+  // CONFIGURATION CONSTANTS
+  // Registered every cycle. The first use is one cycle after line_start. The sums are formed for
+  // both banks and the bank of the line selects last, because the parity comes late at a line
+  // start.
+  typedef struct packed {
+    sum_t              mx;
+    sum_t              ixm;
+    sum_t              xgf;
+    sum_t              ifx;
+    sum_t              mxx;
+    sum_t              mxc;
+    sum_t              ifxx;
+    full_t             cg2;
+    logic [NUM_TH-1:0] init_above;
+    logic [BPP_W+1:0]  group_bits;
+    logic [BPP_W+1:0]  last_bits;
+  } consts_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic consts_t consts_of(input hsr_cfg_t bank);
+    consts_t c;
+    logic [GROUP_IDX_W+4:0] cg_full;
+    cg_full = ({bank.groups, 4'b0} + {4'b0, bank.groups, 1'b0});
+    c.mx = sum_t'(bank.model_size) - sum_t'(bank.worst_group);
+    c.ixm = sum_t'(bank.init_offset) + sum_t'(bank.worst_group) - sum_t'(bank.model_size);
+    c.xgf = sum_t'(bank.worst_group) + sum_t'(cg_full) - sum_t'(COARSE_COST) +
+        sum_t'(bank.flush_bound);
+    c.ifx = sum_t'(bank.init_offset) - sum_t'(bank.flush_bound) - sum_t'(bank.worst_group);
+    c.mxx = sum_t'(bank.model_size) - sum_t'({bank.worst_group, 1'b0});
+    c.mxc = sum_t'(bank.model_size) - sum_t'(bank.worst_group) - sum_t'(COARSE_COST);
+    c.ifxx = sum_t'(bank.init_offset) - sum_t'(bank.flush_bound) - sum_t'({bank.worst_group, 1'b0});
+    c.cg2 = full_t'(cg_full) - full_t'(2 * COARSE_COST);
+    for (int k = 0; k < NUM_TH; k++) begin
+      c.init_above[k] = (bank.init_offset >= bank.rc_th[k]);
+    end
+    c.group_bits = (BPP_W + 2)'({bank.bpp_x16, 1'b0}) + (BPP_W + 2)'(bank.bpp_x16);
+    case (bank.last_group_pixels)
+      2'd1: c.last_bits = (BPP_W + 2)'(bank.bpp_x16);
+      2'd2: c.last_bits = (BPP_W + 2)'({bank.bpp_x16, 1'b0});
+      default: c.last_bits = (BPP_W + 2)'({bank.bpp_x16, 1'b0}) + (BPP_W + 2)'(bank.bpp_x16);
+    endcase
+    return c;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sum_t                                                     cfg_mx_q;  // M - X
+  sum_t                                                     cfg_ixm_q;  // I + X - M
+  sum_t                                                     cfg_xgf_q;  // X + c (G - 1) + f
+  sum_t                                                     cfg_ifx_q;  // I - f - X
+  sum_t                                                     cfg_mxx_q;  // M - 2 X
+  sum_t                                                     cfg_mxc_q;  // M - X - c
+  sum_t                                                     cfg_ifxx_q;  // I - f - 2 X
+  full_t                                                    cfg_cg2_q;  // c (G - 2)
+  logic    [GROUP_IDX_W-1:0]                                cfg_groups_q;
+  logic    [            7:0]                                cfg_ramp_q;
+  full_t   [     NUM_TH-1:0]                                cfg_th_q;
+  logic    [            1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_q;  // [act][flat][region]
+  logic    [     NUM_TH-1:0]                                cfg_init_above_q;  // I >= RC_TH[k]
+  logic    [      BPP_W+1:0]                                cfg_group_bits_q;  // 3 bpp_x16
+  logic    [      BPP_W+1:0]                                cfg_last_bits_q;  // p_last x bpp_x16
+
+  consts_t [            1:0]                                bank_consts;
+  consts_t                                                  line_consts;
+
+  assign bank_consts[0] = consts_of(cfg_bank[0]);
+  assign bank_consts[1] = consts_of(cfg_bank[1]);
+  assign line_consts    = bank_consts[cfg_parity];
 
   always_ff @(posedge clk) begin
-    cfg_mx_q <= sum_t'(cfg.model_size) - sum_t'(cfg.worst_group);
-    cfg_ixm_q <= sum_t'(cfg.init_offset) + sum_t'(cfg.worst_group) - sum_t'(cfg.model_size);
-    cfg_xgf_q <= sum_t'(cfg.worst_group) + sum_t'(cfg_cg_full) - sum_t'(COARSE_COST) +
-        sum_t'(cfg.flush_bound);
-    cfg_ifx_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) - sum_t'(cfg.worst_group);
-    cfg_mxx_q <= sum_t'(cfg.model_size) - sum_t'({cfg.worst_group, 1'b0});
-    cfg_mxc_q <= sum_t'(cfg.model_size) - sum_t'(cfg.worst_group) - sum_t'(COARSE_COST);
-    cfg_ifxx_q <= sum_t'(cfg.init_offset) - sum_t'(cfg.flush_bound) -
-        sum_t'({cfg.worst_group, 1'b0});
-    cfg_cg2_q <= full_t'(cfg_cg_full) - full_t'(2 * COARSE_COST);
-    cfg_groups_q <= cfg.groups;
-    cfg_ramp_q <= cfg.ramp_step;
-    cfg_th_q <= cfg.rc_th;
-    for (int k = 0; k < NUM_TH; k++) begin
-      cfg_init_above_q[k] <= (cfg.init_offset >= cfg.rc_th[k]);
-    end
-    cfg_group_bits_q <= (BPP_W + 2)'({cfg.bpp_x16, 1'b0}) + (BPP_W + 2)'(cfg.bpp_x16);
-    case (cfg.last_group_pixels)
-      2'd1: cfg_last_bits_q <= (BPP_W + 2)'(cfg.bpp_x16);
-      2'd2: cfg_last_bits_q <= (BPP_W + 2)'({cfg.bpp_x16, 1'b0});
-      default: cfg_last_bits_q <= (BPP_W + 2)'({cfg.bpp_x16, 1'b0}) + (BPP_W + 2)'(cfg.bpp_x16);
-    endcase
+    cfg_mx_q         <= line_consts.mx;
+    cfg_ixm_q        <= line_consts.ixm;
+    cfg_xgf_q        <= line_consts.xgf;
+    cfg_ifx_q        <= line_consts.ifx;
+    cfg_mxx_q        <= line_consts.mxx;
+    cfg_mxc_q        <= line_consts.mxc;
+    cfg_ifxx_q       <= line_consts.ifxx;
+    cfg_cg2_q        <= line_consts.cg2;
+    cfg_groups_q     <= cfg.groups;
+    cfg_ramp_q       <= cfg.ramp_step;
+    cfg_th_q         <= cfg.rc_th;
+    cfg_init_above_q <= line_consts.init_above;
+    cfg_group_bits_q <= line_consts.group_bits;
+    cfg_last_bits_q  <= line_consts.last_bits;
   end
 
   logic [1:0][1:0][RC_REGIONS-1:0][QP_W-1:0] qp_table_d;

@@ -76,6 +76,12 @@ module hsr_rate_ctrl_miter
   end
 
   // COPIES
+  // Both banks hold the free configuration, so the bank select is left at 0.
+  hsr_cfg_t cfg_bank[2];
+
+  assign cfg_bank[0] = cfg;
+  assign cfg_bank[1] = cfg;
+
   logic [1:0]              decide_ready;
   logic [1:0][   QP_W-1:0] decide_qp;
   logic [1:0]              decide_coarse;
@@ -85,7 +91,8 @@ module hsr_rate_ctrl_miter
   hsr_rate_ctrl a (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg          (cfg),
+      .cfg_bank     (cfg_bank),
+      .cfg_parity   (1'b0),
       .line_start   (line_start),
       .row_start    (row_start),
       .decide_ready (decide_ready[0]),
@@ -102,7 +109,8 @@ module hsr_rate_ctrl_miter
   hsr_rate_ctrl_mutant b (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg          (cfg),
+      .cfg_bank     (cfg_bank),
+      .cfg_parity   (1'b0),
       .line_start   (line_start),
       .row_start    (row_start),
       .decide_ready (decide_ready[1]),

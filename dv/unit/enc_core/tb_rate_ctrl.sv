@@ -36,7 +36,8 @@ module tb_rate_ctrl
   hsr_rate_ctrl u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cfg          (cfg_bank[cfg_sel]),
+      .cfg_bank     (cfg_bank),
+      .cfg_parity   (cfg_sel),
       .line_start   (line_start),
       .row_start    (row_start),
       .decide_ready (decide_ready),
