@@ -166,8 +166,10 @@ module hsr_enc_balance
     end
   end
 
-  // Reads for each pop are formed from flops, and the late pop picks one.
+  // Reads for each pop are formed from flops, and the late pop picks one. So does the RAM count
+  // after each of them, which keeps its adder off the pop.
   logic [2:0][PREFETCH_W:0] room;  // [p]: free slots after a pop of p words
+  logic [2:0][ COUNT_W-1:0] count_after_read;  // [p]: RAM count after a pop of p words
 
   always_comb begin
     for (int popped = 0; popped < 3; popped++) begin
@@ -180,6 +182,7 @@ module hsr_enc_balance
       end else begin
         read_after_pop[popped] = '0;
       end
+      count_after_read[popped] = ram_count + COUNT_W'(wr_en) - COUNT_W'(read_after_pop[popped]);
     end
   end
 
@@ -210,7 +213,11 @@ module hsr_enc_balance
         READ_W'(2): rd_ptr <= (rd_ptr_step == ADDR_W'(DEPTH - 1)) ? '0 : rd_ptr_step + 1'b1;
         default: rd_ptr <= rd_ptr;
       endcase
-      ram_count      <= ram_count + COUNT_W'(wr_en) - COUNT_W'(rd_count);
+      case (prefetch_pop)
+        2'd0: ram_count <= count_after_read[0];
+        2'd1: ram_count <= count_after_read[1];
+        default: ram_count <= count_after_read[2];
+      endcase
       landing        <= rd_count;
       landing_bank   <= rd_ptr[0];
       prefetch_count <= count_after_pop + PREFETCH_W'(landing);
