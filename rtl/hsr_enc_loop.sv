@@ -167,10 +167,12 @@ module hsr_enc_loop
     res_t trim;
     half = (shift == '0) ? '0 : res_t'(1) <<< (shift - 1'b1);
     trim = (shift == '0) ? '0 : half - 1'b1;
-    m.delta = sub_fast(res_t'(above), res_t'(above_left));
-    m.src = sub_fast(res_t'(src), m.delta);
-    m.base_up = add_fast(m.src, half);
-    m.base_down = add_fast(m.src, trim);
+    // The load select comes late, so each term is one sum of the picked samples rather than a
+    // chain of adders through the delta.
+    m.delta = res_t'(above) - res_t'(above_left);
+    m.src = res_t'(src) - res_t'(above) + res_t'(above_left);
+    m.base_up = res_t'(src) - res_t'(above) + res_t'(above_left) + half;
+    m.base_down = res_t'(src) - res_t'(above) + res_t'(above_left) + trim;
     return m;
   endfunction
 
