@@ -137,9 +137,9 @@ module hsr_enc_decide
   logic [1:0][NUM_COMP-1:0][SHIFT_W-1:0] bank_first_shift;
   res_t [1:0][NUM_COMP-1:0] bank_first_half;
   res_t [1:0][NUM_COMP-1:0] bank_first_trim;
-  logic [1:0][NUM_COMP-1:0][SHIFT_W-1:0] decided_shift;  // QP(n-1) in each bank
-  res_t [1:0][NUM_COMP-1:0] decided_half;
-  res_t [1:0][NUM_COMP-1:0] decided_trim;
+  logic [NUM_COMP-1:0][SHIFT_W-1:0] decided_shift;  // QP(n-1) in the bank of its line
+  res_t [NUM_COMP-1:0] decided_half;
+  res_t [NUM_COMP-1:0] decided_trim;
   logic [NUM_COMP-1:0][SHIFT_W-1:0] est_shift;
   res_t [NUM_COMP-1:0] est_half;
   res_t [NUM_COMP-1:0] est_trim;  // half - 1, zero at shift 0
@@ -170,16 +170,17 @@ module hsr_enc_decide
     end
   end
 
+  // A head that does not start a line follows the decided group in its line, so the shift of
+  // QP(n-1) is formed in the bank of the decided group alone. The estimate then picks by the
+  // line start, and the parity only picks among the first shifts.
   always_ff @(posedge clk) begin
     if (decide_fire) begin
-      for (int b = 0; b < 2; b++) begin
-        for (int k = 0; k < NUM_COMP; k++) begin
-          logic [SHIFT_W-1:0] shift;
-          shift = qp_shift(rc_decide_qp, bank_bits[b][k], k);
-          decided_shift[b][k] <= shift;
-          decided_half[b][k]  <= shift_half(shift);
-          decided_trim[b][k]  <= shift_trim(shift);
-        end
+      for (int k = 0; k < NUM_COMP; k++) begin
+        logic [SHIFT_W-1:0] shift;
+        shift = qp_shift(rc_decide_qp, bank_bits[head.parity][k], k);
+        decided_shift[k] <= shift;
+        decided_half[k]  <= shift_half(shift);
+        decided_trim[k]  <= shift_trim(shift);
       end
     end
   end
@@ -191,9 +192,9 @@ module hsr_enc_decide
         est_half[k]  = bank_first_half[head.parity][k];
         est_trim[k]  = bank_first_trim[head.parity][k];
       end else begin
-        est_shift[k] = decided_shift[head.parity][k];
-        est_half[k]  = decided_half[head.parity][k];
-        est_trim[k]  = decided_trim[head.parity][k];
+        est_shift[k] = decided_shift[k];
+        est_half[k]  = decided_half[k];
+        est_trim[k]  = decided_trim[k];
       end
     end
   end
