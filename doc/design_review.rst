@@ -310,7 +310,8 @@ Review of release 1.2
 
 Release 1.2 was reviewed against its RTL, its layouts and its documents, with
 the cases below worked through the bench. V7 and V8 lose data. V9 to V14 are
-smaller, and V15 was found in the test flow.
+smaller, and V15 was found in the test flow. The repaired release was reviewed
+once more and gave V16 to V18.
 
 .. list-table::
    :header-rows: 1
@@ -423,6 +424,38 @@ smaller, and V15 was found in the test flow.
        other failure of the test fails ``make test``.
      - A marked test with a forced chunk mismatch fails ``make test``
        (Verification, Throughput).
+   * - V16
+     - The repairs of V7 to V15 added about 47,000 cells to the large
+       encoder, and the estimate of its synthesis missed 480 MHz by 6 ps, the
+       latest path running from the matched pixel to the colour-history
+       distortions, while ``make synth`` still passed.
+     - moderate
+     - The matched pixel is held in two equal registers, each driving half of
+       the 32 entries. The loop's load select, the rate model's region flags
+       and configuration sums, the balance FIFO's RAM count and the
+       decision's shift of QP(n-1) start from flops. ``make synth`` fails
+       when the estimate misses the clock.
+     - ``make synth.hsr_enc.large``, which fails on the RTL before the change.
+   * - V17
+     - ``hsr_cdc_fifo`` and ``hsr_cdc_handshake`` started from unknown
+       state: the agreement's request and answer had no reset and changed
+       only out of reset, so both halves stayed in reset and took no value.
+     - serious
+     - A reset drops its half's request and answer, and a half in reset
+       clears its pointers or toggles once it sees the other half's pending
+       level. Each reset is held until the other clock has risen three times,
+       so that no answer from before a reset is taken for the next request.
+     - ``make -C dv/unit/cdc xstart`` and ``make gate-cdc``, four-state
+       starts of both wrappers, which fail on the RTL before the change; the
+       checkers flag a shorter reset.
+   * - V18
+     - An early frame start inside the frame's last line: the encoder ends
+       the frame as a complete one and sets ``FRAME_DONE`` at the next edge
+       after its last chunk beat, at least one edge earlier than the
+       specification gave.
+     - minor
+     - Interface, Stream errors states the case.
+     - Documents only.
 
 Link clock domain
 -----------------
