@@ -80,8 +80,8 @@ target keeps its own log under `build/ci`, its result and its time.
 | `make -C dv flip-seeds` | the bit-flip tests over 20 seeds |
 | `make -C dv soak` | the random, bit-flip and stall tests over `SOAK_SEEDS` |
 | `make -C dv quality` | PSNR report on the project's and ffmpeg's images |
-| `make synth` | synthesis of both tops of the large build at 480 MHz |
-| `make pnr`, `make eq`, `make gate` | layout of the engine units, equivalence of the routed units, gate-level checks |
+| `make synth` | synthesis of both tops of the large build at 480 MHz, failing when the estimate misses the clock |
+| `make pnr`, `make eq`, `make gate` | layout of the engine units and crossing wrappers, equivalence of the routed units, gate-level checks (both tops, and the wrappers started from unknown state) |
 
 The tools, their versions and the step each one runs are in `tools/README.rst`.
 
