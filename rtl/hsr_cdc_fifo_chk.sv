@@ -121,45 +121,30 @@ module hsr_cdc_fifo_chk #(
   ))
   else $error("hsr_cdc_fifo: an offered entry was withdrawn or changed");
 
-  // RESET LENGTH
-  // Each reset is held until the other clock has risen SYNC_STAGES + 1 times. A fall flips a
-  // toggle, which the other clock takes as the start of its count.
-  localparam int unsigned RESET_EDGES = SYNC_STAGES + 1;
+  // RESETS
+  hsr_cdc_reset_chk #(
+      .SYNC_STAGES(SYNC_STAGES),
+      .HALF       ("hsr_cdc_fifo: write half")
+  ) u_wr_reset_chk (
+      .clk          (wr_clk),
+      .rst_n        (wr_rst_n),
+      .half_rst_n   (wr_half_rst_n),
+      .reset_request(wr_reset_request),
+      .reset_answer (wr_reset_answer),
+      .peer_clk     (rd_clk)
+  );
 
-  bit          wr_falls;
-  bit          rd_falls;
-  bit          wr_falls_taken;
-  bit          rd_falls_taken;
-  int unsigned wr_reset_edges;  // rd_clk edges since wr_rst_n fell
-  int unsigned rd_reset_edges;
-
-  always_ff @(negedge wr_rst_n) wr_falls <= !wr_falls;
-  always_ff @(negedge rd_rst_n) rd_falls <= !rd_falls;
-
-  always_ff @(posedge rd_clk) begin
-    wr_falls_taken <= wr_falls;
-    if (wr_falls_taken != wr_falls) wr_reset_edges <= 1;
-    else if (!wr_rst_n && wr_reset_edges < RESET_EDGES) wr_reset_edges <= wr_reset_edges + 1;
-  end
-
-  always_ff @(posedge wr_clk) begin
-    rd_falls_taken <= rd_falls;
-    if (rd_falls_taken != rd_falls) rd_reset_edges <= 1;
-    else if (!rd_rst_n && rd_reset_edges < RESET_EDGES) rd_reset_edges <= rd_reset_edges + 1;
-  end
-
-  assert property (@(posedge wr_rst_n) wr_falls_taken == wr_falls && wr_reset_edges >= RESET_EDGES)
-  else $error("hsr_cdc_fifo: wr_rst_n released before rd_clk rose %0d times", RESET_EDGES);
-
-  assert property (@(posedge rd_rst_n) rd_falls_taken == rd_falls && rd_reset_edges >= RESET_EDGES)
-  else $error("hsr_cdc_fifo: rd_rst_n released before wr_clk rose %0d times", RESET_EDGES);
-
-  // A reset drops its half's request and answer.
-  assert property (@(posedge wr_clk) !wr_half_rst_n |-> !wr_reset_request && !wr_reset_answer)
-  else $error("hsr_cdc_fifo: write half's request or answer up in reset");
-
-  assert property (@(posedge rd_clk) !rd_half_rst_n |-> !rd_reset_request && !rd_reset_answer)
-  else $error("hsr_cdc_fifo: read half's request or answer up in reset");
+  hsr_cdc_reset_chk #(
+      .SYNC_STAGES(SYNC_STAGES),
+      .HALF       ("hsr_cdc_fifo: read half")
+  ) u_rd_reset_chk (
+      .clk          (rd_clk),
+      .rst_n        (rd_rst_n),
+      .half_rst_n   (rd_half_rst_n),
+      .reset_request(rd_reset_request),
+      .reset_answer (rd_reset_answer),
+      .peer_clk     (wr_clk)
+  );
 
   // RESET AGREEMENT
   // Checked without disable iff, since these must hold in reset too. The last two sample the

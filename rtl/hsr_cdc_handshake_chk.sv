@@ -81,45 +81,30 @@ module hsr_cdc_handshake_chk #(
   assert property (@(posedge dst_clk) disable iff (!dst_half_rst_n) dst_valid_q |=> !dst_valid_q)
   else $error("hsr_cdc_handshake: dst_valid held for two cycles");
 
-  // RESET LENGTH
-  // Each reset is held until the other clock has risen SYNC_STAGES + 1 times. A fall flips a
-  // toggle, which the other clock takes as the start of its count.
-  localparam int unsigned RESET_EDGES = SYNC_STAGES + 1;
+  // RESETS
+  hsr_cdc_reset_chk #(
+      .SYNC_STAGES(SYNC_STAGES),
+      .HALF       ("hsr_cdc_handshake: source")
+  ) u_src_reset_chk (
+      .clk          (src_clk),
+      .rst_n        (src_rst_n),
+      .half_rst_n   (src_half_rst_n),
+      .reset_request(src_reset_request),
+      .reset_answer (src_reset_answer),
+      .peer_clk     (dst_clk)
+  );
 
-  bit          src_falls;
-  bit          dst_falls;
-  bit          src_falls_taken;
-  bit          dst_falls_taken;
-  int unsigned src_reset_edges;  // dst_clk edges since src_rst_n fell
-  int unsigned dst_reset_edges;
-
-  always_ff @(negedge src_rst_n) src_falls <= !src_falls;
-  always_ff @(negedge dst_rst_n) dst_falls <= !dst_falls;
-
-  always_ff @(posedge dst_clk) begin
-    src_falls_taken <= src_falls;
-    if (src_falls_taken != src_falls) src_reset_edges <= 1;
-    else if (!src_rst_n && src_reset_edges < RESET_EDGES) src_reset_edges <= src_reset_edges + 1;
-  end
-
-  always_ff @(posedge src_clk) begin
-    dst_falls_taken <= dst_falls;
-    if (dst_falls_taken != dst_falls) dst_reset_edges <= 1;
-    else if (!dst_rst_n && dst_reset_edges < RESET_EDGES) dst_reset_edges <= dst_reset_edges + 1;
-  end
-
-  assert property (@(posedge src_rst_n) src_falls_taken == src_falls && src_reset_edges >= RESET_EDGES)
-  else $error("hsr_cdc_handshake: src_rst_n released before dst_clk rose %0d times", RESET_EDGES);
-
-  assert property (@(posedge dst_rst_n) dst_falls_taken == dst_falls && dst_reset_edges >= RESET_EDGES)
-  else $error("hsr_cdc_handshake: dst_rst_n released before src_clk rose %0d times", RESET_EDGES);
-
-  // A reset drops its half's request and answer.
-  assert property (@(posedge src_clk) !src_half_rst_n |-> !src_reset_request && !src_reset_answer)
-  else $error("hsr_cdc_handshake: source's request or answer up in reset");
-
-  assert property (@(posedge dst_clk) !dst_half_rst_n |-> !dst_reset_request && !dst_reset_answer)
-  else $error("hsr_cdc_handshake: destination's request or answer up in reset");
+  hsr_cdc_reset_chk #(
+      .SYNC_STAGES(SYNC_STAGES),
+      .HALF       ("hsr_cdc_handshake: destination")
+  ) u_dst_reset_chk (
+      .clk          (dst_clk),
+      .rst_n        (dst_rst_n),
+      .half_rst_n   (dst_half_rst_n),
+      .reset_request(dst_reset_request),
+      .reset_answer (dst_reset_answer),
+      .peer_clk     (src_clk)
+  );
 
   // RESET AGREEMENT
   // Checked without disable iff, since these must hold in reset too. The last two sample the

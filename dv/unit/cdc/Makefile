@@ -6,7 +6,7 @@ SEEDS   ?= 1 2 3
 VERILATOR ?= verilator
 
 SOURCES := $(addprefix $(RTL)/,hsr_reset_sync.sv hsr_cdc_sync.sv hsr_cdc_sync_chk.sv \
-  hsr_cdc_half_reset.sv hsr_cdc_fifo.sv hsr_cdc_fifo_chk.sv hsr_cdc_handshake.sv \
+  hsr_cdc_half_reset.sv hsr_cdc_reset_chk.sv hsr_cdc_fifo.sv hsr_cdc_fifo_chk.sv hsr_cdc_handshake.sv \
   hsr_cdc_handshake_chk.sv) tb_cdc.sv
 SIM := $(BUILD)/obj/Vtb_cdc
 
@@ -47,7 +47,8 @@ xstart:
 	  grep -o 'hsr_cdc_[a-z_]*: .*' $(XSTART_LOG) | sort | uniq -c | sort -rn | head -5; \
 	  grep -m3 -A1 'hsr_cdc_[a-z_]*: ' $(XSTART_LOG); \
 	  grep -q 'FAIL  \|hsr_cdc_[a-z_]*: ' $(XSTART_LOG) || tail -20 $(XSTART_LOG); \
-	  echo "FAIL  $(XSTART_NAME) (exit $$status), log in $(XSTART_LOG)"; exit 1; \
+	  first=$$(grep -m1 -o 'hsr_cdc_[a-z_]*: .*' $(XSTART_LOG)); \
+	  echo "FAIL  $(XSTART_NAME) (exit $$status)$${first:+: $$first}"; echo "log in $(XSTART_LOG)"; exit 1; \
 	fi
 
 clean:
