@@ -240,9 +240,9 @@ module hsr_enc_ich_match
   // the load on each copy at the start of the path.
   //
   // The absolute difference is a + ~b, which is one short when a > b, so the carries go into the
-  // sum as the missing ones. The three distances meet in two rows of full adders and the prefix
-  // adder in plain gates, because synthesis otherwise builds the whole sum as one ripple behind
-  // the differences.
+  // sum as the missing ones. The differences go through the prefix adder in plain gates, and so
+  // does the sum of the three distances after two rows of full adders, because synthesis
+  // otherwise ripples both, the sum behind the differences.
   always_comb begin
     for (int j = 0; j < ICH_ENTRIES; j++) begin
       logic    [NUM_COMP-1:0][DIFF_W-1:0] short_diff;  // |a - b| less the carry
@@ -257,8 +257,10 @@ module hsr_enc_ich_match
       for (int k = 0; k < NUM_COMP; k++) begin
         logic [  DIFF_W:0] sum;
         logic [DIFF_W-1:0] source_comp;
+        logic [DIFF_W-1:0] entry_inverse;
         source_comp = cpix_comp((j < ICH_ENTRIES / 2) ? calc_source[0] : calc_pixel_upper, k);
-        sum = {1'b0, source_comp} + {1'b0, ~cpix_comp(copy_entry[j], k)};
+        entry_inverse = ~cpix_comp(copy_entry[j], k);
+        sum = (DIFF_W + 1)'(fast_add(FAST_W'(source_comp), FAST_W'(entry_inverse), 1'b0));
         greater[k] = sum[DIFF_W];
         short_diff[k] = greater[k] ? sum[DIFF_W-1:0] : ~sum[DIFF_W-1:0];
         ladder[k] = {above_powers(short_diff[k], greater[k]), greater[k] | (short_diff[k] != '0)};
