@@ -175,12 +175,14 @@ the cycle after its push at the earliest. The copy takes the next state of the
 entries, so a pixel applied in the copy cycle is in it. The pixel being matched
 is held in two registers that load together, each read by 16 entries, because
 one register for all 32 made the start of the match's longest path too slow.
+Each difference and the sum of the three distances go through a prefix adder,
+because a ripple of the difference put its sign late on that path.
 
 Before this, three match units of 32 entries matched the three pixels of a
 group at once. In ``make synth.hsr_enc.large`` they came to 65,299 cells
 (8,350 µm²) of an engine of 159,464, and the encoder to 1,300,578 cells
-(242,451 µm², estimate +66 ps). One unit comes to 45,208 cells (5,955 µm²)
-of an engine of 145,340.
+(242,451 µm², estimate +66 ps). One unit comes to 48,518 cells (6,310 µm²)
+of an engine of 147,777.
 
 When the decisions follow every three cycles, group ``n`` copies in the cycle
 before the decision of group ``n - 1`` and its pixels are matched in that
