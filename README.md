@@ -103,16 +103,16 @@ figures.
 | link buffer peak at the exact rate | 7,744 to 69,668 of 524,288 bits (large), 10,264 to 31,673 of 131,072 (small) | no overflow or underflow | `make test` (`throughput_*`) |
 | link drift over a 3,840-line slice row at 129/16 bpp | 0 bits (small build only) | 0 | `make test` (`rate_129_3840`) |
 | line-end flush, every chunk | 159 cycles, 166 for slice 0 of a frame's first line (large), 154 and 155 (small), whatever the content | the bound of `architecture.rst` (Budgets, Line-end flush) | `make test` (`flush_*`) |
-| top-level suite, both builds | 423 passed, 14 listed known failures on latency alone (the zero-blanking points), every unit bench and the model's self-test passed | all pass | `make test` |
+| top-level suite, both builds | 423 passed, 14 listed known failures on latency alone (the zero-blanking points), every unit bench (the crossing wrappers' four-state start among them) and the model's self-test passed | all pass | `make test` |
 | proofs | 24 of 24 runs pass, 5 of them bounded (`verification.rst`, Proof results) | all pass | `make formal` |
 | line and branch coverage per block | 95.8% to 96.9% (`verification.rst`, Coverage) | 90% | `make coverage` |
-| mutants, 72 rows | 63 killed, 7 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| random reset state, 2 tests, seeds 1 to 16, both builds | 64 of 64 | all pass | `make -C dv reset-seeds` |
-| bit flips, 19 tests, seeds 1001 to 1020, both builds | 760 of 760 | all pass | `make -C dv flip-seeds` |
-| synthesis timing estimate at 480 MHz, slow corner | -6 ps (`hsr_enc`, missed), +117 ps (`hsr_dec`) | no negative slack | `make synth` |
+| mutants, 73 rows | 64 killed, 7 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
+| random reset state, 2 tests, seeds 1 to 16, both builds, previous landing | 64 of 64 | all pass | `make -C dv reset-seeds` |
+| bit flips, 19 tests, seeds 1001 to 1020, both builds, previous landing | 760 of 760 | all pass | `make -C dv flip-seeds` |
+| synthesis timing estimate at 480 MHz, slow corner | +20 ps (`hsr_enc`), +140 ps (`hsr_dec`); small build +36 ps and +0 ps | no negative slack | `make synth`, `make synth.TOP.small` |
 | layout of every unit at both corners | no router DRC violation, no negative setup or hold slack, every port budget pair within one period (`tools/README.rst`) | all clean | `make pnr`, `make pnr-summary` |
 | equivalence of every routed unit | equivalent | equivalent | `make eq` |
-| gate-level checks, both builds | reset check and `basic_rgb8` passed | pass | `make gate` |
+| gate-level checks, both builds | reset check and `basic_rgb8` passed, and the crossing wrappers' netlists left reset from unknown state | pass | `make gate` |
 | PSNR, 8-bit sources at 8 bpp, median (lowest image), previous landing | 49.64 (14.47) dB large, 49.36 (14.36) small | median 40 dB, each image 30 dB (missed) | `make -C dv quality` |
 | PSNR, 10-bit sources at 10 bpp, median (lowest image), previous landing | 55.99 (16.21) dB large, 52.89 (17.07) small | median 40 dB, each image 30 dB (missed) | `make -C dv quality` |
 
@@ -134,8 +134,8 @@ counts buffering, wires and the clock tree, and by the post-route slacks of
 
 | block | cells | registers | area µm² | estimate |
 |---|---|---|---|---|
-| `hsr_enc` | 1,188,941 | 202,768 | 230,372 | -6 ps |
-| `hsr_dec` | 489,544 | 88,241 | 124,259 | +117 ps |
+| `hsr_enc` | 1,206,772 | 202,592 | 232,703 | +20 ps |
+| `hsr_dec` | 496,105 | 88,241 | 125,029 | +140 ps |
 
 The named paths of the synthesis report (slacks before repair, for the
 designers) are listed in `tools/README.rst`. `make in2out.hsr_enc.large` and
@@ -149,16 +149,16 @@ None is a known data corruption or hang.
 
 - The 14 zero-blanking latency tests of `make test` are listed known failures (2.131 to 2.169 line times of 960 cycles in the large build's twelve `throughput_*_zero_blanking`, 2.580 and 2.521 of 288 cycles in `zero_blanking_latency` on the large and small builds), because the link's chunk order alone costs 1.875 or 1.5 line times and the line-end flush does not fit in the rest (`architecture.rst`, Budgets). Their marks waive the latency limit alone, and any other failure of these tests fails `make test` (`verification.rst`, Throughput).
 - The link started by the frame's first chunk beat keeps a margin of only 1 cycle at slice 1 of a frame's first line in the zero-blanking `link_start_*` tests of `make test`, because slice 0's first line is 7 cycles late (large build) while every chunk's flush is fixed (`architecture.rst`, Budgets, Line-end flush).
-- The estimate of `make synth.hsr_enc.large` misses 480 MHz by 6 ps (1,188,941 cells), with the latest path in the colour-history match, whose RTL did not change, because the repairs added about 47,000 cells and deepened the estimated clock tree. Two attempts on that path each made the estimate worse (36 and 110 ps) and were not kept. Every unit of `make pnr` meets the clock at both corners, the core with 340 ps at WC (`tools/README.rst`, Repairs of release 1.2).
+- The synthesis estimates keep little margin: +20 ps on the large encoder and +0 ps on the small build's decoder (`make synth`, `make synth.hsr_dec.small`), and the estimate moved by tens of picoseconds between versions of the RTL whose changes lay elsewhere, so a later change may push a top over again, which `make synth` then fails (`tools/README.rst`, Repairs of the repaired release 1.2).
 - The registered ports add about 18 cycles to a frame's first line and one cycle to every line of the latency of `make test`, because the frame-start beat waits in the input skid buffer while its bank is prepared (`interface.rst`, Port timing).
 - `make mutants` waives M20 and M49, the most allowed, and proves M06 equivalent only on accepted configurations, because M20 only changes the macro shape chosen and M49's check is out of reach with no proof over the front and rate model written (`verification.rst`, Mutants).
 - `crc_step` of `make formal` proves the 256-bit step on unit inputs and zero and relies on linearity for the rest, because the proof over all 2^288 inputs did not close (`verification.rst`, Chunk CRC).
 - At the CRC's minimum width for RGB 12 at 8 bpp (296 large, 294 small) 57.6% (text) and 99% (gradient) of the groups are coarse in `crc_min_width_*` of `make test`, against 4.7% for RGB 8 at 288, so the picture is poor although every line starts free (`rate_control.rst`).
-- `make pnr` and `make eq` run unit by unit, because each block is far past 40,000 cells, and the layouts of this landing ran in several folders on the RTL of this landing's merges (the units' own RTL as landed, `tools/README.rst`). Four units end with hold slack at the fast corner below the flow's 20 ps margin though positive (lowest 16.5 ps, `hsr_enc_core`).
+- `make pnr` and `make eq` run unit by unit, because each block is far past 40,000 cells. Four units end with hold slack at the fast corner below the flow's 20 ps margin though positive (lowest 18.9 ps, `hsr_dec_front`, `tools/README.rst`, Repairs of the repaired release 1.2).
 - Four runs of `make formal` are bounded at 12 cycles (`ich.history`, `ich.lag`, `enc_ich.lag`, `enc_balance.order`), and the decoder's history is unbounded only at 8 entries of 6-bit pixels, because its full-size induction step did not finish in 6 minutes (`verification.rst`, Colour-history proofs).
 - The rate model is proved by `make formal` only at widths below the minimum slice width, where a line has four groups, so no proof reaches a reset of the ramp (`verification.rst`, Rate model and buffer proofs).
 - `cdc_fifo.order` of `make formal` checks the order of the crossing FIFO's entries only to 58 steps, which reach a pointer wrap, because the unbounded run left it undecided after 2,700 s (`verification.rst`, Clock-crossing proofs).
-- A half of a clock-crossing wrapper still hands out entries for the few cycles before it sees the other side's reset, and entries it takes in that window are lost, and every reset must be held until the other clock has risen three times, both together at power-up (`architecture.rst`, Clocks and resets).
+- A half of a clock-crossing wrapper still hands out entries for the few cycles before it sees the other side's reset, and entries it takes in that window are lost, and every reset must be held until the other clock has risen three times, both together at power-up (`architecture.rst`, Clocks and resets). The wrappers do not stretch a shorter reset themselves; their checkers flag one in simulation. `make formal` shows that two edges suffice for synchronizers that take exactly two, and the third edge, for a synchronizer that resolves an edge late, is argued and not proved (`verification.rst`, Clock-crossing proofs).
 - The clock-crossing proofs of `make formal` are safety properties, so delivery of every value written is checked only by the unit bench `dv/unit/cdc` (`verification.rst`, Clock-crossing proofs).
 - `dec_backpressure_abort` of `make test` meets a full input FIFO at a frame start on one image and seed per build, and the other backpressure tests need 50 falls of `s_axis_tready` a frame with 62 the lowest seen, so the margin rests on few cases (`verification.rst`, Decoder input backpressure).
 - `make coverage` leaves some lines and branches unreached, among them the front's check for a word past the chunk's end (M49), and the clamp branches of the decoder's loop, back half and colour inverse read zero, because Verilator never counts a function branch that ends in `return` (`clamp_*` checks them, `verification.rst`, Coverage).
@@ -173,6 +173,8 @@ None is a known data corruption or hang.
 - The link clock domain of release 2.0 is not in the tops, because its specification has open faults: at the lowest allowed `link_clk` the decoder's frame-start hold is never caught up (L9), and the encoder's crossing was sized for two mux words a `clk` cycle, which the line-end run now exceeds (`architecture.rst`, Link clock domain). The three crossing wrappers with their unit bench and proofs, and the testbench's two-clock mode with the tests of L1 to L5 (listed only for tops with `link_clk`), are in the tree.
 - The large build's test models verilate the slice engines as hierarchical blocks only with an empty file of hierarchical parameters, because Verilator otherwise inlines them again without a message, and the coverage and mutant models stay flat (`verification.rst`, Models).
 - The rate model computes group 0's drain as a full group when a line has a single group, which no legal configuration has (the fewest is 96 groups).
-- Six of the seven mutant rows drawn on this landing's repairs (M79 to M85) are killed by `basic_rgb8`, the first test of their lists, so they show that the repaired lines are reached rather than that the new tests are needed (`verification.rst`, Mutants).
+- Six of the seven mutant rows drawn on the repairs of release 1.2 (M79 to M85) are killed by `basic_rgb8`, the first test of their lists, so they show that the repaired lines are reached rather than that the new tests are needed (`verification.rst`, Mutants).
 - The balance FIFOs now read two words a cycle from two RAM banks each, which doubles their macros (48 in the large build) and adds about 1,000 flops to each encoder engine (`make synth`).
-- The quality suite, the soak and the long suites of both builds were not run on this landing's RTL.
+- M93 of `make mutants` sets a half's request at its reset instead of clearing it, which under the wrappers' reset rule still works. Only the checkers' assertion that a half's request and answer are low in reset kills it, and that assertion was written after the row had passed the other checks (`verification.rst`, Mutants).
+- Without ffmpeg, the three tests of `make test` that render ffmpeg's images end on the large build with a segmentation fault rather than the setup failure that the small build reports, because the bench goes on after a failed frame setup. They fail either way, and `.ci/run` installs ffmpeg.
+- The quality suite, the soak, the long suites, `reset-seeds` and `flip-seeds` were not run on this landing's RTL. The bitstream is unchanged, which every chunk of `make test` checks against the reference model.
