@@ -107,7 +107,7 @@ figures.
 | proofs | 24 of 24 runs pass, 5 of them bounded (`verification.rst`, Proof results) | all pass | `make formal` |
 | line and branch coverage per block | 95.8% to 96.9% (`verification.rst`, Coverage) | 90% | `make coverage` |
 | mutants, 73 rows | 64 killed, 7 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| random reset state, 2 tests, seeds 1 to 16, both builds, previous landing | 64 of 64 | all pass | `make -C dv reset-seeds` |
+| random reset state, 2 tests, seeds 1 to 16, both builds | 64 of 64 | all pass | `make -C dv reset-seeds` |
 | bit flips, 19 tests, seeds 1001 to 1020, both builds, previous landing | 760 of 760 | all pass | `make -C dv flip-seeds` |
 | synthesis timing estimate at 480 MHz, slow corner | +20 ps (`hsr_enc`), +140 ps (`hsr_dec`); small build +36 ps and +0 ps | no negative slack | `make synth`, `make synth.TOP.small` |
 | layout of every unit at both corners | no router DRC violation, no negative setup or hold slack, every port budget pair within one period (`tools/README.rst`) | all clean | `make pnr`, `make pnr-summary` |
@@ -177,4 +177,4 @@ None is a known data corruption or hang.
 - The balance FIFOs now read two words a cycle from two RAM banks each, which doubles their macros (48 in the large build) and adds about 1,000 flops to each encoder engine (`make synth`).
 - M93 of `make mutants` sets a half's request at its reset instead of clearing it, which under the wrappers' reset rule still works. Only the checkers' assertion that a half's request and answer are low in reset kills it, and that assertion was written after the row had passed the other checks (`verification.rst`, Mutants).
 - Without ffmpeg, the three tests of `make test` that render ffmpeg's images end on the large build with a segmentation fault rather than the setup failure that the small build reports, because the bench goes on after a failed frame setup. They fail either way, and `.ci/run` installs ffmpeg.
-- The quality suite, the soak, the long suites, `reset-seeds` and `flip-seeds` were not run on this landing's RTL. The bitstream is unchanged, which every chunk of `make test` checks against the reference model.
+- The quality suite, the soak, the long suites and `flip-seeds` were not run on this landing's RTL. The bitstream is unchanged, which every chunk of `make test` checks against the reference model.
